@@ -1,0 +1,387 @@
+Interface
+=========
+
+This note specifies what is seen at the ports of ``mdr_rast``: the signals, the registers, the command ring, the memory formats that the block reads and writes, the shading-stage payloads, and the behaviour on reset and abort. The arithmetic that decides which samples are covered and what values they get is in ``spec.rst``.
+
+Ports
+-----
+
+The block has one clock ``clk_i`` and one active-low asynchronous reset ``rst_ni``. The reset is deasserted inside the block through a two-stage synchronizer, so the block leaves reset on the second rising edge after ``rst_ni`` rises. While the block is in reset every ``valid`` and ``ready`` output is low, so no port accepts a transfer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - direction
+     - description
+   * - ``s_axil_*``
+     - subordinate
+     - AXI4-Lite, 12-bit address, 32-bit data. Registers below. ``*prot`` is ignored. Responses are OKAY, or SLVERR for an address that is not a register.
+   * - ``m_axi_*``
+     - manager
+     - AXI4, 32-bit address, 128-bit data, 4-bit ID. INCR bursts of 1 to 16 beats of 16 bytes (``*size`` = 4), never crossing a 4 KB boundary. At most 16 read and 16 write bursts outstanding. ``*cache`` = 0011, ``*prot`` = 000, ``*lock`` = 0.
+   * - ``sh_out_*``
+     - source
+     - valid/ready quad stream to the shading stage
+   * - ``sh_ret_*``
+     - sink
+     - valid/ready stream of shaded quads, one per ``sh_out`` quad, in the same order
+   * - ``irq_o``
+     - output
+     - level interrupt, the OR of ``IRQ_STATUS & IRQ_ENABLE``
+
+AXI IDs identify the clients. Reads: 0 ring, 1 index, 2 vertex, 3 bin list, 4 record, 5 tile load. Writes: 0 binner, 1 fence, 2 tile store. Responses within one ID are expected in order, as AXI requires. Responses of different IDs may be reordered by the memory.
+
+Shading-stage payloads
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``sh_out_x``, ``sh_out_y``
+     - 13
+     - pixel position of the quad's top-left pixel (both even)
+   * - ``sh_out_cov``
+     - 16
+     - covered samples after clip rectangles and early depth, bit ``4*p + s`` for pixel ``p = 2*dy + dx`` and sample ``s``
+   * - ``sh_out_draw``
+     - 8
+     - draw-state slot of the primitive
+   * - ``sh_out_seq``
+     - 16
+     - primitive sequence number in the pass, modulo 2^16
+   * - ``sh_out_front``
+     - 1
+     - primitive is front-facing (always 1 for lines and points)
+   * - ``sh_out_attr``
+     - 1024
+     - per pixel ``p`` and attribute ``i`` at bits ``256*p + 32*i``: binary32 perspective-correct attribute value
+   * - ``sh_ret_color``
+     - 128
+     - RGBA8 per pixel ``p`` at bits ``32*p``, R in the low byte
+   * - ``sh_ret_kill``
+     - 16
+     - samples to discard, same bit order as ``sh_out_cov``
+
+A quad is sent on ``sh_out`` only for draws with external shading (``shade_ext`` = 1) and only with a non-zero coverage. At most 64 quads are outstanding between ``sh_out`` and ``sh_ret``. The block accepts ``sh_ret`` whenever a quad is outstanding, except while its color write pipeline is stalled.
+
+Registers
+---------
+
+All registers are 32 bits wide at word addresses. Byte strobes are honoured on RW registers. Reserved bits read as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4D445231
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - bit 0 ``ENABLE``: the ring is processed while set. Bit 1 ``ABORT``: writing 1 aborts the current pass, reads as 0.
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - bit 0 ``IDLE``, bit 1 ``PASS_ACTIVE``, bit 2 ``POOL_STALL``, bit 3 ``RING_HALT``, bits 6:4 phase (0 idle, 1 geometry, 2 render, 3 draining after abort)
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - bit 0 fence, bit 1 command error, bit 2 bus error, bit 3 pool exhausted, bit 4 time limit, bit 5 pass end
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - same bits as ``IRQ_STATUS``
+   * - 0x018
+     - ``RING_BASE``
+     - RW
+     - ring start, 16-byte aligned (bits 3:0 read as zero)
+   * - 0x01C
+     - ``RING_SIZE``
+     - RW
+     - ring size in bytes, a power of two from 64 to 2^24
+   * - 0x020
+     - ``RING_RPTR``
+     - RW
+     - byte offset of the next command to be read. Writable only while ``ENABLE`` is clear or ``RING_HALT`` is set; a write clears ``RING_HALT``.
+   * - 0x024
+     - ``RING_WPTR``
+     - RW
+     - byte offset after the last command written by the host, 16-byte aligned. The doorbell.
+   * - 0x028
+     - ``TIME_LIMIT``
+     - RW
+     - render-time limit of a pass in cycles, 0 for none. Taken at each ``BEGIN_PASS``.
+   * - 0x02C
+     - ``ERR_ADDR``
+     - RO
+     - address of the first bus error, or ring offset of the first command error, since the last clear
+   * - 0x030
+     - ``ERR_INFO``
+     - RO
+     - bits 2:0 pass status code of the error, bit 3 write, bits 6:4 client ID
+   * - 0x034
+     - ``POOL_EXT_BASE``
+     - RW
+     - base of a pool extension region, 64-byte aligned
+   * - 0x038
+     - ``POOL_EXT_END``
+     - RW
+     - end (exclusive) of the extension region, 64-byte aligned
+   * - 0x03C
+     - ``POOL_EXT_ARM``
+     - WO
+     - a write of any value arms the extension, taken only while ``POOL_STALL`` is set
+   * - 0x040
+     - ``CNT_REJECT``
+     - RW
+     - triangles rejected by the guard band, since written
+   * - 0x044
+     - ``CNT_CULL``
+     - RW
+     - primitives dropped as culled, zero area or outside the target, since written
+   * - 0x048
+     - ``LAST_TILE``
+     - RO
+     - index of the last tile stored in the current or last pass
+   * - 0x04C
+     - ``PASS_COUNT``
+     - RO
+     - passes ended since reset
+
+Concurrent accesses resolve as follows.
+
+* A write to ``IRQ_STATUS`` in the same cycle as a new event of the same bit leaves the bit set: the event wins over the clear.
+* ``RING_WPTR`` may be written at any time. The command processor compares it with its read pointer each cycle and fetches while they differ. A write of a value equal to the read pointer stops fetching after the current command.
+* ``RING_RPTR`` is read by the host as the command processor's own pointer. A write while the ring is being processed is ignored with an OKAY response.
+* ``POOL_EXT_ARM`` written in the same cycle as ``CTRL.ABORT`` is ignored: the abort wins. Writes to ``POOL_EXT_ARM`` while the binner is not stalled are ignored.
+* ``TIME_LIMIT`` written during a pass takes effect at the next ``BEGIN_PASS``.
+* A counter written in the same cycle as an increment takes the written value.
+* The AXI4-Lite port is never blocked by the pipeline: every access completes within a few cycles whatever the block is doing.
+
+Command ring
+------------
+
+The ring is a circular buffer of 16-byte beats in memory at ``RING_BASE``. A command is one or more beats. Word 0 of the first beat holds the opcode in bits 7:0 and the command length in beats in bits 15:8. The command processor fetches the ring in bursts up to the write pointer, never across the ring's end or a 4 KB boundary, and executes commands in order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - opcode
+     - command
+     - beats
+     - words after word 0
+   * - 0x00
+     - ``NOP``
+     - 1
+     - none
+   * - 0x01
+     - ``SET_STATE``
+     - 3
+     - words 1 to 8: the draw state (below)
+   * - 0x02
+     - ``BEGIN_PASS``
+     - 7
+     - words 1 to 25: the pass layout (below)
+   * - 0x03
+     - ``DRAW``
+     - 3
+     - 1: bits 2:0 topology, bits 5:4 index type (0 none, 1 16-bit, 2 32-bit), bit 8 restart enable. 2: vertex base. 3: vertex stride in bytes (bits 11:0, a multiple of 4). 4: index base. 5: first (vertex or index number). 6: count (vertices or indices). 7: restart index
+   * - 0x04
+     - ``END_PASS``
+     - 1
+     - none
+   * - 0x05
+     - ``FENCE``
+     - 1
+     - 1: address of the 16-byte fence record (16-byte aligned). 2: value
+
+Topologies: 0 point list, 1 line list, 2 line strip, 3 triangle list, 4 triangle strip, 5 triangle fan.
+
+A command with an unknown opcode, a length that does not match its opcode, ``SET_STATE`` or ``DRAW`` outside a pass, or ``BEGIN_PASS`` inside a pass is a command error. A ``DRAW`` whose draw state differs from the last snapshot of the pass when the table already holds 256 snapshots is a command error too. ``FENCE`` and ``NOP`` are legal inside and outside a pass. A fence inside a pass waits for the pass to end.
+
+Draw state
+~~~~~~~~~~
+
+The draw state is eight words, set by ``SET_STATE`` and used by every later ``DRAW``. The state is part of the command processor and survives passes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - 1:0
+     - ``fill``: 0 solid, 1 conservative, 2 outline
+   * - 0
+     - 3:2
+     - ``cull``: 0 none, 1 back faces, 2 front faces
+   * - 0
+     - 4
+     - ``front_cw``: front faces have negative ``area2`` (see spec) instead of positive
+   * - 0
+     - 5
+     - ``msaa4``: 4 samples, else 1 sample
+   * - 0
+     - 6
+     - ``shade_ext``: external shading, else Gouraud bypass
+   * - 0
+     - 7
+     - ``centroid``: evaluate color and attributes at the centroid sample
+   * - 0
+     - 8
+     - ``late_z``: depth and stencil after shading
+   * - 0
+     - 10:9
+     - ``line_mode``: 0 aliased, 1 wide, 2 anti-aliased
+   * - 0
+     - 14:11
+     - ``attr_count``: 0 to 8 attributes per vertex
+   * - 0
+     - 15
+     - ``stipple_en``
+   * - 0
+     - 31:16
+     - ``stipple_pattern``
+   * - 1
+     - 15:0
+     - ``line_width`` in 1/16 pixel (wide and anti-aliased lines)
+   * - 1
+     - 31:16
+     - ``point_size`` in 1/16 pixel
+   * - 2
+     - 7:0
+     - ``stipple_factor`` minus one
+   * - 2
+     - 15:8
+     - ``clip_en``: clip rectangle enables
+   * - 2
+     - 23:16
+     - ``clip_excl``: exclusive rectangles, else inclusive
+   * - 3
+     - 31:0
+     - sample position ``s`` in bits ``8s+7:8s``: x in the low nibble, y in the high nibble, 1/16 pixel
+   * - 4
+     - 0, 3:1, 4
+     - ``depth_en``, ``depth_func``, ``depth_write``
+   * - 4
+     - 5, 8:6
+     - ``stencil_en``, ``stencil_func``
+   * - 4
+     - 11:9, 14:12, 17:15
+     - ``stencil_sfail``, ``stencil_zfail``, ``stencil_zpass``
+   * - 4
+     - 25:18
+     - ``stencil_ref``
+   * - 5
+     - 7:0, 15:8
+     - ``stencil_read_mask``, ``stencil_write_mask``
+   * - 5
+     - 19:16
+     - ``color_mask``: bit 0 R to bit 3 A
+   * - 5
+     - 20, 24:21
+     - ``logic_en``, ``logic_op``
+   * - 6
+     - 0
+     - ``blend_en``
+   * - 6
+     - 4:1, 8:5
+     - ``blend_src_rgb``, ``blend_dst_rgb``
+   * - 6
+     - 12:9, 16:13
+     - ``blend_src_a``, ``blend_dst_a``
+   * - 6
+     - 19:17, 22:20
+     - ``blend_eq_rgb``, ``blend_eq_a``
+   * - 7
+     - 31:0
+     - ``blend_const``, RGBA8
+
+Compare functions: 0 never, 1 less, 2 equal, 3 less or equal, 4 greater, 5 not equal, 6 greater or equal, 7 always. Stencil operations: 0 keep, 1 zero, 2 replace, 3 increment and clamp, 4 decrement and clamp, 5 invert, 6 increment and wrap, 7 decrement and wrap. Blend factors: 0 zero, 1 one, 2 source color, 3 one minus source color, 4 destination color, 5 one minus destination color, 6 source alpha, 7 one minus source alpha, 8 destination alpha, 9 one minus destination alpha, 10 constant, 11 one minus constant, 12 source alpha saturate. Blend equations: 0 add, 1 subtract (source minus destination), 2 reverse subtract, 3 minimum, 4 maximum. Logic operations use the usual 4-bit code in which bit ``2*s + d`` of ``logic_op`` is the result for source bit ``s`` and destination bit ``d`` (0 clear, 3 copy inverted, 5 invert, 8 and, 12 copy, 14 or, 6 xor, 15 set).
+
+Pass layout
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - field
+   * - 1
+     - target base, 64-byte aligned
+   * - 2
+     - bits 15:0 target stride in bytes, a multiple of 64
+   * - 3
+     - bits 12:0 target width, bits 28:16 target height, 1 to 4096 pixels each
+   * - 4
+     - bin table base, 64-byte aligned
+   * - 5
+     - pool base, 64-byte aligned
+   * - 6
+     - pool end (exclusive), 64-byte aligned
+   * - 7
+     - clear color, RGBA8
+   * - 8
+     - bits 23:0 clear depth, bits 31:24 clear stencil
+   * - 9
+     - bit 0 color load (load the target into each tile instead of clearing it), bit 1 store (write tiles back)
+   * - 10 + 2r
+     - clip rectangle ``r``: bits 12:0 x0, bits 28:16 y0 (inclusive)
+   * - 11 + 2r
+     - clip rectangle ``r``: bits 12:0 x1, bits 28:16 y1 (exclusive)
+
+The bin table needs 64 bytes per tile. The pool holds setup records from its base upward and overflow bin blocks from its end downward.
+
+Vertex format
+~~~~~~~~~~~~~
+
+A vertex is ``4 + attr_count`` words at ``vertex base + n * stride``: word 0 x and word 1 y as signed integers in 1/256 pixel (16.8 fixed point, sign-extended to 32 bits), word 2 z in bits 23:0 as unsigned normalized and the edge flag in bit 31, word 3 1/w as binary32, words 4 onward the attributes as binary32. In Gouraud bypass attributes 0 to 3 are the red, green, blue and alpha of the vertex in [0, 1]. Indices are little-endian 16- or 32-bit unsigned numbers at ``index base + n * size``.
+
+Memory formats written by the block
+-----------------------------------
+
+Render target
+~~~~~~~~~~~~~
+
+RGBA8, pixel (x, y) at ``base + y*stride + 4*x``, red in the lowest byte. Only pixels inside the target width and height are written. Depth and stencil are never stored.
+
+Fence record
+~~~~~~~~~~~~
+
+16 bytes at the fence address: word 0 the fence value, word 1 the pass status (0 completed, 1 command error, 2 bus error, 3 host abort, 4 time limit, 5 ring error), word 2 ``LAST_TILE``, word 3 the number of primitives binned in the pass. A fence outside any pass writes status 0 and the values of the last pass.
+
+Bin lists and records
+~~~~~~~~~~~~~~~~~~~~~
+
+The first bin block of tile ``t`` (row-major, ``t = ty * tiles_x + tx``) is at ``bin_base + 64*t``. A block holds 15 entries in words 0 to 14 and a link in word 15: the address of the next block in 64-byte units, valid only when the block is full and the list goes on. An entry is ``len << 28 | addr16``: the record address in 16-byte units and its length in beats. Entries of a tile are in primitive order. Overflow blocks are allocated downward from the pool end. Setup records are allocated upward from the pool base, contiguous except that no record straddles a 4 KB page. The record format is given in ``spec.rst``. These regions are scratch: their contents after a pass are not part of the result, except that every entry written is reachable from its tile's first block, in order.
+
+When the records and blocks would meet, the pool is exhausted: the binner stalls with ``POOL_STALL`` set and raises the pool interrupt. The host either writes ``POOL_EXT_BASE`` and ``POOL_EXT_END`` and then ``POOL_EXT_ARM``, after which allocation continues in the extension region in the same way, or aborts.
+
+Pass sequence
+-------------
+
+``BEGIN_PASS`` takes the layout and the time limit, and starts the geometry phase. Each ``DRAW`` is assembled, set up and binned. ``END_PASS`` ends the geometry phase once every binner write has its response. The render phase then renders every tile of the target in row-major order: clear (or load), the tile's primitives in order, then store unless store is off. The pass ends when every store has its write response. A ``FENCE`` then writes its record and sets the fence interrupt. The pass-end interrupt is set at each pass end.
+
+Abort
+-----
+
+A pass is aborted by a host write of ``CTRL.ABORT``, a bus error response, a command error, a ring read error, or the render-time limit (counted in cycles from ``BEGIN_PASS``). On abort no new memory reads, records or tiles are started, every burst in flight completes, and every quad already sent on ``sh_out`` is still taken back on ``sh_ret``. Tiles not yet stored are not stored, except that a store already started completes. The tile-state table is swept. After a host abort, bus error or time limit the command processor skips ring commands up to and including the aborted pass's ``END_PASS`` and continues with the next command. After a command error or a ring read error it stops parsing, sets ``RING_HALT`` with ``RING_RPTR`` at the failing command, and resumes only when the host writes ``RING_RPTR``. In both cases the next ``FENCE`` reports the abort status. An abort outside a pass is ignored.
+
+Reset
+-----
+
+Reset clears every register to its reset value (zero except ``ID`` and ``VERSION``), empties every queue and abandons AXI transactions in flight. The memory, the AXI4-Lite manager and the shading stage must be reset together with the block. The first access on any port in the first cycle after reset ends is accepted normally.

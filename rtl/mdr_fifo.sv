@@ -1,0 +1,84 @@
+// Synchronous FIFO with valid/ready on both sides, flops or RAM free.
+module mdr_fifo #(
+  parameter type         data_t = logic [7:0],
+  parameter int unsigned Depth  = 4,
+  localparam int unsigned CountW = $clog2(Depth + 1)
+) (
+  input  logic              clk_i,
+  input  logic              rst_ni,
+  input  logic              flush_i,
+  input  logic              in_valid_i,
+  output logic              in_ready_o,
+  input  data_t             in_data_i,
+  output logic              out_valid_o,
+  input  logic              out_ready_i,
+  output data_t             out_data_o,
+  output logic [CountW-1:0] count_o
+);
+
+  localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
+
+  data_t             mem_q [Depth];
+  logic [PtrW-1:0]   rd_ptr_q;
+  logic [PtrW-1:0]   wr_ptr_q;
+  logic [CountW-1:0] count_q;
+  logic              push;
+  logic              pop;
+
+  assign in_ready_o  = (count_q != CountW'(Depth));
+  assign out_valid_o = (count_q != '0);
+  assign out_data_o  = mem_q[rd_ptr_q];
+  assign count_o     = count_q;
+  assign push        = in_valid_i && in_ready_o;
+  assign pop         = out_valid_o && out_ready_i;
+
+  function automatic logic [PtrW-1:0] next_ptr(input logic [PtrW-1:0] ptr);
+    if (ptr == PtrW'(Depth - 1)) begin
+      return '0;
+    end
+    return ptr + 1'b1;
+  endfunction
+
+  // POINTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_ptr_q <= '0;
+      wr_ptr_q <= '0;
+      count_q  <= '0;
+    end else if (flush_i) begin
+      rd_ptr_q <= '0;
+      wr_ptr_q <= '0;
+      count_q  <= '0;
+    end else begin
+      if (push) begin
+        wr_ptr_q <= next_ptr(wr_ptr_q);
+      end
+      if (pop) begin
+        rd_ptr_q <= next_ptr(rd_ptr_q);
+      end
+      if (push && !pop) begin
+        count_q <= count_q + 1'b1;
+      end else if (pop && !push) begin
+        count_q <= count_q - 1'b1;
+      end
+    end
+  end
+
+  // STORAGE
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      mem_q[wr_ptr_q] <= in_data_i;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_no_overflow : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    count_q <= CountW'(Depth));
+  a_in_stable : assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    in_valid_i && !in_ready_o |=> in_valid_i);
+  a_out_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o |-> !$isunknown(rd_ptr_q));
+`endif
+
+endmodule

@@ -1,0 +1,684 @@
+// Tile-based rasterizer top: geometry units, render pipeline and memory port.
+module mdr_rast
+  import mdr_pkg::*;
+#(
+  parameter mdr_cfg_t Cfg = MdrDefaultCfg
+) (
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+
+  // AXI4-Lite subordinate
+  input  logic [LiteAddrW-1:0]  s_axil_awaddr,
+  input  logic [2:0]            s_axil_awprot,
+  input  logic                  s_axil_awvalid,
+  output logic                  s_axil_awready,
+  input  logic [31:0]           s_axil_wdata,
+  input  logic [3:0]            s_axil_wstrb,
+  input  logic                  s_axil_wvalid,
+  output logic                  s_axil_wready,
+  output logic [1:0]            s_axil_bresp,
+  output logic                  s_axil_bvalid,
+  input  logic                  s_axil_bready,
+  input  logic [LiteAddrW-1:0]  s_axil_araddr,
+  input  logic [2:0]            s_axil_arprot,
+  input  logic                  s_axil_arvalid,
+  output logic                  s_axil_arready,
+  output logic [31:0]           s_axil_rdata,
+  output logic [1:0]            s_axil_rresp,
+  output logic                  s_axil_rvalid,
+  input  logic                  s_axil_rready,
+
+  // AXI4 manager
+  output logic [AxiIdW-1:0]     m_axi_awid,
+  output logic [AddrW-1:0]      m_axi_awaddr,
+  output logic [7:0]            m_axi_awlen,
+  output logic [2:0]            m_axi_awsize,
+  output logic [1:0]            m_axi_awburst,
+  output logic                  m_axi_awlock,
+  output logic [3:0]            m_axi_awcache,
+  output logic [2:0]            m_axi_awprot,
+  output logic                  m_axi_awvalid,
+  input  logic                  m_axi_awready,
+  output logic [DataW-1:0]      m_axi_wdata,
+  output logic [StrbW-1:0]      m_axi_wstrb,
+  output logic                  m_axi_wlast,
+  output logic                  m_axi_wvalid,
+  input  logic                  m_axi_wready,
+  input  logic [AxiIdW-1:0]     m_axi_bid,
+  input  logic [1:0]            m_axi_bresp,
+  input  logic                  m_axi_bvalid,
+  output logic                  m_axi_bready,
+  output logic [AxiIdW-1:0]     m_axi_arid,
+  output logic [AddrW-1:0]      m_axi_araddr,
+  output logic [7:0]            m_axi_arlen,
+  output logic [2:0]            m_axi_arsize,
+  output logic [1:0]            m_axi_arburst,
+  output logic                  m_axi_arlock,
+  output logic [3:0]            m_axi_arcache,
+  output logic [2:0]            m_axi_arprot,
+  output logic                  m_axi_arvalid,
+  input  logic                  m_axi_arready,
+  input  logic [AxiIdW-1:0]     m_axi_rid,
+  input  logic [DataW-1:0]      m_axi_rdata,
+  input  logic [1:0]            m_axi_rresp,
+  input  logic                  m_axi_rlast,
+  input  logic                  m_axi_rvalid,
+  output logic                  m_axi_rready,
+
+  // Quads to the shading stage
+  output logic                  sh_out_valid,
+  input  logic                  sh_out_ready,
+  output logic [CoordW-1:0]     sh_out_x,
+  output logic [CoordW-1:0]     sh_out_y,
+  output logic [15:0]           sh_out_cov,
+  output logic [DrawIdxW-1:0]   sh_out_draw,
+  output logic [SeqW-1:0]       sh_out_seq,
+  output logic                  sh_out_front,
+  output logic [1023:0]         sh_out_attr,
+
+  // Shaded quads back, in order
+  input  logic                  sh_ret_valid,
+  output logic                  sh_ret_ready,
+  input  logic [127:0]          sh_ret_color,
+  input  logic [15:0]           sh_ret_kill,
+
+  output logic                  irq_o
+);
+
+  logic rst_n;
+
+  // RESET
+  mdr_reset_sync u_reset_sync (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .rst_no(rst_n)
+  );
+
+  // PORT STRUCTS
+  mdr_lite_req_t lite_req;
+  mdr_lite_rsp_t lite_rsp;
+  mdr_axi_req_t  axi_req;
+  mdr_axi_rsp_t  axi_rsp;
+
+  assign lite_req.aw_addr  = s_axil_awaddr;
+  assign lite_req.aw_valid = s_axil_awvalid;
+  assign lite_req.w_data   = s_axil_wdata;
+  assign lite_req.w_strb   = s_axil_wstrb;
+  assign lite_req.w_valid  = s_axil_wvalid;
+  assign lite_req.b_ready  = s_axil_bready;
+  assign lite_req.ar_addr  = s_axil_araddr;
+  assign lite_req.ar_valid = s_axil_arvalid;
+  assign lite_req.r_ready  = s_axil_rready;
+  assign s_axil_awready    = lite_rsp.aw_ready;
+  assign s_axil_wready     = lite_rsp.w_ready;
+  assign s_axil_bresp      = lite_rsp.b_resp;
+  assign s_axil_bvalid     = lite_rsp.b_valid;
+  assign s_axil_arready    = lite_rsp.ar_ready;
+  assign s_axil_rdata      = lite_rsp.r_data;
+  assign s_axil_rresp      = lite_rsp.r_resp;
+  assign s_axil_rvalid     = lite_rsp.r_valid;
+
+  assign m_axi_awid        = axi_req.aw_id;
+  assign m_axi_awaddr      = axi_req.aw_addr;
+  assign m_axi_awlen       = axi_req.aw_len;
+  assign m_axi_awsize      = 3'd4;
+  assign m_axi_awburst     = 2'b01;
+  assign m_axi_awlock      = 1'b0;
+  assign m_axi_awcache     = 4'b0011;
+  assign m_axi_awprot      = 3'b000;
+  assign m_axi_awvalid     = axi_req.aw_valid;
+  assign m_axi_wdata       = axi_req.w_data;
+  assign m_axi_wstrb       = axi_req.w_strb;
+  assign m_axi_wlast       = axi_req.w_last;
+  assign m_axi_wvalid      = axi_req.w_valid;
+  assign m_axi_bready      = axi_req.b_ready;
+  assign m_axi_arid        = axi_req.ar_id;
+  assign m_axi_araddr      = axi_req.ar_addr;
+  assign m_axi_arlen       = axi_req.ar_len;
+  assign m_axi_arsize      = 3'd4;
+  assign m_axi_arburst     = 2'b01;
+  assign m_axi_arlock      = 1'b0;
+  assign m_axi_arcache     = 4'b0011;
+  assign m_axi_arprot      = 3'b000;
+  assign m_axi_arvalid     = axi_req.ar_valid;
+  assign m_axi_rready      = axi_req.r_ready;
+  assign axi_rsp.aw_ready  = m_axi_awready;
+  assign axi_rsp.w_ready   = m_axi_wready;
+  assign axi_rsp.b_id      = m_axi_bid;
+  assign axi_rsp.b_resp    = m_axi_bresp;
+  assign axi_rsp.b_valid   = m_axi_bvalid;
+  assign axi_rsp.ar_ready  = m_axi_arready;
+  assign axi_rsp.r_id      = m_axi_rid;
+  assign axi_rsp.r_data    = m_axi_rdata;
+  assign axi_rsp.r_resp    = m_axi_rresp;
+  assign axi_rsp.r_last    = m_axi_rlast;
+  assign axi_rsp.r_valid   = m_axi_rvalid;
+
+  // MEMORY CLIENTS
+  mdr_rd_req_t [NumRdClients-1:0] rd_req;
+  mdr_rd_rsp_t [NumRdClients-1:0] rd_rsp;
+  mdr_wr_req_t [NumWrClients-1:0] wr_req;
+  mdr_wr_rsp_t [NumWrClients-1:0] wr_rsp;
+
+  logic             bus_err;
+  logic [AddrW-1:0] bus_err_addr;
+  logic [3:0]       bus_err_client;
+  logic             arb_idle;
+
+  mdr_mem_arb #(
+    .Cfg      (Cfg),
+    .rd_req_t (mdr_rd_req_t),
+    .rd_rsp_t (mdr_rd_rsp_t),
+    .wr_req_t (mdr_wr_req_t),
+    .wr_rsp_t (mdr_wr_rsp_t),
+    .axi_req_t(mdr_axi_req_t),
+    .axi_rsp_t(mdr_axi_rsp_t)
+  ) u_mem_arb (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .rd_req_i        (rd_req),
+    .rd_rsp_o        (rd_rsp),
+    .wr_req_i        (wr_req),
+    .wr_rsp_o        (wr_rsp),
+    .axi_req_o       (axi_req),
+    .axi_rsp_i       (axi_rsp),
+    .bus_err_o       (bus_err),
+    .bus_err_addr_o  (bus_err_addr),
+    .bus_err_client_o(bus_err_client),
+    .idle_o          (arb_idle)
+  );
+
+  // COMMAND PROCESSOR
+  logic            draw_valid;
+  logic            draw_ready;
+  mdr_draw_cmd_t   draw_cmd;
+  logic            dst_we;
+  logic [7:0]      dst_waddr;
+  mdr_draw_state_t dst_wdata;
+  mdr_pass_t       pass;
+  logic            pass_start;
+  logic            geom_done;
+  logic            render_start;
+  logic            render_done;
+  logic            abort;
+  logic            units_idle;
+  logic            pool_stall;
+  logic [AddrW-1:0] pool_ext_base;
+  logic [AddrW-1:0] pool_ext_end;
+  logic            pool_arm;
+  logic [1:0]      reject_inc;
+  logic [1:0]      cull_inc;
+  logic            tile_stored;
+  logic [TileIdxW-1:0] tile_stored_idx;
+
+  mdr_cmd_proc #(
+    .Cfg       (Cfg),
+    .lite_req_t(mdr_lite_req_t),
+    .lite_rsp_t(mdr_lite_rsp_t),
+    .rd_req_t  (mdr_rd_req_t),
+    .rd_rsp_t  (mdr_rd_rsp_t),
+    .wr_req_t  (mdr_wr_req_t),
+    .wr_rsp_t  (mdr_wr_rsp_t)
+  ) u_cmd_proc (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .lite_req_i       (lite_req),
+    .lite_rsp_o       (lite_rsp),
+    .ring_rd_req_o    (rd_req[RdRing]),
+    .ring_rd_rsp_i    (rd_rsp[RdRing]),
+    .fence_wr_req_o   (wr_req[WrFence]),
+    .fence_wr_rsp_i   (wr_rsp[WrFence]),
+    .draw_valid_o     (draw_valid),
+    .draw_ready_i     (draw_ready),
+    .draw_o           (draw_cmd),
+    .dst_we_o         (dst_we),
+    .dst_waddr_o      (dst_waddr),
+    .dst_wdata_o      (dst_wdata),
+    .pass_o           (pass),
+    .pass_start_o     (pass_start),
+    .geom_done_i      (geom_done),
+    .render_start_o   (render_start),
+    .render_done_i    (render_done),
+    .abort_o          (abort),
+    .units_idle_i     (units_idle),
+    .pool_stall_i     (pool_stall),
+    .pool_ext_base_o  (pool_ext_base),
+    .pool_ext_end_o   (pool_ext_end),
+    .pool_arm_o       (pool_arm),
+    .bus_err_i        (bus_err),
+    .bus_err_addr_i   (bus_err_addr),
+    .bus_err_client_i (bus_err_client),
+    .reject_inc_i     (reject_inc),
+    .cull_inc_i       (cull_inc),
+    .tile_stored_i    (tile_stored),
+    .tile_stored_idx_i(tile_stored_idx),
+    .irq_o            (irq_o)
+  );
+
+  // DRAW-STATE TABLE
+  logic            dt_re;
+  logic [7:0]      dt_raddr;
+  mdr_draw_state_t dt_rdata;
+
+  mdr_draw_table #(
+    .Cfg(Cfg)
+  ) u_draw_table (
+    .clk_i  (clk_i),
+    .rst_ni (rst_n),
+    .we_i   (dst_we),
+    .waddr_i(dst_waddr),
+    .wdata_i(dst_wdata),
+    .re_i   (dt_re),
+    .raddr_i(dt_raddr),
+    .rdata_o(dt_rdata)
+  );
+
+  // PRIMITIVE ASSEMBLY
+  logic      prim_valid;
+  logic      prim_ready;
+  mdr_prim_t prim;
+  logic      pa_idle;
+
+  mdr_prim_asm #(
+    .Cfg     (Cfg),
+    .rd_req_t(mdr_rd_req_t),
+    .rd_rsp_t(mdr_rd_rsp_t)
+  ) u_prim_asm (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_n),
+    .abort_i     (abort),
+    .draw_valid_i(draw_valid),
+    .draw_ready_o(draw_ready),
+    .draw_i      (draw_cmd),
+    .idx_rd_req_o(rd_req[RdIndex]),
+    .idx_rd_rsp_i(rd_rsp[RdIndex]),
+    .vtx_rd_req_o(rd_req[RdVertex]),
+    .vtx_rd_rsp_i(rd_rsp[RdVertex]),
+    .prim_valid_o(prim_valid),
+    .prim_ready_i(prim_ready),
+    .prim_o      (prim),
+    .idle_o      (pa_idle)
+  );
+
+  // SETUP
+  logic           tri_in_valid;
+  logic           tri_in_ready;
+  mdr_prim_t      tri_in;
+  logic           line_in_valid;
+  logic           line_in_ready;
+  mdr_prim_t      line_in;
+  logic           tri_rec_valid;
+  logic           tri_rec_ready;
+  mdr_setup_rec_t tri_rec;
+  logic           line_rec_valid;
+  logic           line_rec_ready;
+  mdr_setup_rec_t line_rec;
+  logic           rec_valid;
+  logic           rec_ready;
+  mdr_setup_rec_t rec;
+  logic           route_idle;
+  logic           ts_idle;
+  logic           ls_idle;
+
+  mdr_setup_route #(
+    .Cfg(Cfg)
+  ) u_setup_route (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .prim_valid_i    (prim_valid),
+    .prim_ready_o    (prim_ready),
+    .prim_i          (prim),
+    .tri_valid_o     (tri_in_valid),
+    .tri_ready_i     (tri_in_ready),
+    .tri_o           (tri_in),
+    .line_valid_o    (line_in_valid),
+    .line_ready_i    (line_in_ready),
+    .line_o          (line_in),
+    .tri_rec_valid_i (tri_rec_valid),
+    .tri_rec_ready_o (tri_rec_ready),
+    .tri_rec_i       (tri_rec),
+    .line_rec_valid_i(line_rec_valid),
+    .line_rec_ready_o(line_rec_ready),
+    .line_rec_i      (line_rec),
+    .rec_valid_o     (rec_valid),
+    .rec_ready_i     (rec_ready),
+    .rec_o           (rec),
+    .idle_o          (route_idle)
+  );
+
+  mdr_tri_setup #(
+    .Cfg(Cfg)
+  ) u_tri_setup (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_n),
+    .abort_i     (abort),
+    .pass_i      (pass),
+    .prim_valid_i(tri_in_valid),
+    .prim_ready_o(tri_in_ready),
+    .prim_i      (tri_in),
+    .rec_valid_o (tri_rec_valid),
+    .rec_ready_i (tri_rec_ready),
+    .rec_o       (tri_rec),
+    .reject_o    (reject_inc[0]),
+    .cull_o      (cull_inc[0]),
+    .idle_o      (ts_idle)
+  );
+
+  mdr_line_setup #(
+    .Cfg(Cfg)
+  ) u_line_setup (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_n),
+    .abort_i     (abort),
+    .pass_i      (pass),
+    .prim_valid_i(line_in_valid),
+    .prim_ready_o(line_in_ready),
+    .prim_i      (line_in),
+    .rec_valid_o (line_rec_valid),
+    .rec_ready_i (line_rec_ready),
+    .rec_o       (line_rec),
+    .reject_o    (reject_inc[1]),
+    .cull_o      (cull_inc[1]),
+    .idle_o      (ls_idle)
+  );
+
+  // BINNER
+  logic                  sched_ts_re;
+  logic [TileIdxW-1:0]   sched_ts_idx;
+  mdr_tile_state_t       sched_ts_rdata;
+  logic                  sched_ts_clr;
+  logic [TileIdxW-1:0]   sched_ts_clr_idx;
+  logic                  bin_idle;
+
+  mdr_binner #(
+    .Cfg     (Cfg),
+    .wr_req_t(mdr_wr_req_t),
+    .wr_rsp_t(mdr_wr_rsp_t)
+  ) u_binner (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .abort_i        (abort),
+    .pass_i         (pass),
+    .pass_start_i   (pass_start),
+    .rec_valid_i    (rec_valid),
+    .rec_ready_o    (rec_ready),
+    .rec_i          (rec),
+    .wr_req_o       (wr_req[WrBinner]),
+    .wr_rsp_i       (wr_rsp[WrBinner]),
+    .pool_ext_base_i(pool_ext_base),
+    .pool_ext_end_i (pool_ext_end),
+    .pool_arm_i     (pool_arm),
+    .pool_stall_o   (pool_stall),
+    .geom_done_o    (geom_done),
+    .ts_re_i        (sched_ts_re),
+    .ts_idx_i       (sched_ts_idx),
+    .ts_rdata_o     (sched_ts_rdata),
+    .ts_clr_i       (sched_ts_clr),
+    .ts_clr_idx_i   (sched_ts_clr_idx),
+    .idle_o         (bin_idle)
+  );
+
+  // TILE SCHEDULER
+  logic            tb_begin_valid;
+  logic            tb_begin_ready;
+  mdr_tb_begin_t   tb_begin;
+  logic [1:0]      tb_half_ready;
+  logic [1:0]      tb_half_free;
+  logic            store_idle;
+  logic            stok_valid;
+  logic            stok_ready;
+  mdr_sched_tok_t  stok;
+  logic            plane_valid;
+  logic            plane_ready;
+  mdr_plane_beat_t plane;
+  logic            sched_idle;
+
+  mdr_tile_sched #(
+    .Cfg     (Cfg),
+    .rd_req_t(mdr_rd_req_t),
+    .rd_rsp_t(mdr_rd_rsp_t)
+  ) u_tile_sched (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .abort_i         (abort),
+    .pass_i          (pass),
+    .render_start_i  (render_start),
+    .render_done_o   (render_done),
+    .ts_re_o         (sched_ts_re),
+    .ts_idx_o        (sched_ts_idx),
+    .ts_rdata_i      (sched_ts_rdata),
+    .ts_clr_o        (sched_ts_clr),
+    .ts_clr_idx_o    (sched_ts_clr_idx),
+    .bin_rd_req_o    (rd_req[RdBin]),
+    .bin_rd_rsp_i    (rd_rsp[RdBin]),
+    .rec_rd_req_o    (rd_req[RdRecord]),
+    .rec_rd_rsp_i    (rd_rsp[RdRecord]),
+    .dt_re_o         (dt_re),
+    .dt_raddr_o      (dt_raddr),
+    .dt_rdata_i      (dt_rdata),
+    .tb_begin_valid_o(tb_begin_valid),
+    .tb_begin_ready_i(tb_begin_ready),
+    .tb_begin_o      (tb_begin),
+    .tb_half_ready_i (tb_half_ready),
+    .tb_half_free_i  (tb_half_free),
+    .store_idle_i    (store_idle),
+    .tok_valid_o     (stok_valid),
+    .tok_ready_i     (stok_ready),
+    .tok_o           (stok),
+    .plane_valid_o   (plane_valid),
+    .plane_ready_i   (plane_ready),
+    .plane_o         (plane),
+    .idle_o          (sched_idle)
+  );
+
+  // RASTERIZER
+  logic            rtok_valid;
+  logic            rtok_ready;
+  mdr_raster_tok_t rtok;
+  logic            tile_win_open;
+  logic [TileIdxW-1:0] tile_win_open_idx;
+  logic            rast_idle;
+
+  mdr_raster #(
+    .Cfg(Cfg)
+  ) u_raster (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .abort_i         (abort),
+    .pass_i          (pass),
+    .tok_valid_i     (stok_valid),
+    .tok_ready_o     (stok_ready),
+    .tok_i           (stok),
+    .out_valid_o     (rtok_valid),
+    .out_ready_i     (rtok_ready),
+    .out_o           (rtok),
+    .tile_begin_o    (tile_win_open),
+    .tile_begin_idx_o(tile_win_open_idx),
+    .idle_o          (rast_idle)
+  );
+
+  // INTERPOLATOR
+  logic          itok_valid;
+  logic          itok_ready;
+  mdr_frag_tok_t itok;
+  logic          interp_idle;
+
+  mdr_interp #(
+    .Cfg(Cfg)
+  ) u_interp (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .tok_valid_i  (rtok_valid),
+    .tok_ready_o  (rtok_ready),
+    .tok_i        (rtok),
+    .plane_valid_i(plane_valid),
+    .plane_ready_o(plane_ready),
+    .plane_i      (plane),
+    .out_valid_o  (itok_valid),
+    .out_ready_i  (itok_ready),
+    .out_o        (itok),
+    .idle_o       (interp_idle)
+  );
+
+  // DEPTH AND STENCIL
+  logic           dtok_valid;
+  logic           dtok_ready;
+  mdr_frag_tok_t  dtok;
+  logic           late_req_valid;
+  logic           late_req_ready;
+  mdr_frag_tok_t  late_req;
+  logic           late_rsp_valid;
+  logic           late_rsp_ready;
+  mdr_frag_tok_t  late_rsp;
+  mdr_tb_rd_req_t zb_rd_req;
+  mdr_tb_rd_rsp_t zb_rd_rsp;
+  mdr_tb_wr_req_t zb_wr_req;
+  mdr_tb_wr_rsp_t zb_wr_rsp;
+  logic           depth_idle;
+
+  mdr_depth #(
+    .Cfg(Cfg)
+  ) u_depth (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .abort_i         (abort),
+    .pass_i          (pass),
+    .tok_valid_i     (itok_valid),
+    .tok_ready_o     (itok_ready),
+    .tok_i           (itok),
+    .out_valid_o     (dtok_valid),
+    .out_ready_i     (dtok_ready),
+    .out_o           (dtok),
+    .late_valid_i    (late_req_valid),
+    .late_ready_o    (late_req_ready),
+    .late_i          (late_req),
+    .late_out_valid_o(late_rsp_valid),
+    .late_out_ready_i(late_rsp_ready),
+    .late_out_o      (late_rsp),
+    .tb_rd_req_o     (zb_rd_req),
+    .tb_rd_rsp_i     (zb_rd_rsp),
+    .tb_wr_req_o     (zb_wr_req),
+    .tb_wr_rsp_i     (zb_wr_rsp),
+    .idle_o          (depth_idle)
+  );
+
+  // COLOR BACK END
+  mdr_sh_out_t    sh_out;
+  mdr_sh_ret_t    sh_ret;
+  mdr_tb_rd_req_t cb_rd_req;
+  mdr_tb_rd_rsp_t cb_rd_rsp;
+  mdr_tb_wr_req_t cb_wr_req;
+  mdr_tb_wr_rsp_t cb_wr_rsp;
+  logic           tile_end_valid;
+  logic           tile_end_ready;
+  mdr_tile_info_t tile_end;
+  logic           color_idle;
+
+  assign sh_ret.color = sh_ret_color;
+  assign sh_ret.kill  = sh_ret_kill;
+  assign sh_out_x     = sh_out.x;
+  assign sh_out_y     = sh_out.y;
+  assign sh_out_cov   = sh_out.cov;
+  assign sh_out_draw  = sh_out.draw_idx;
+  assign sh_out_seq   = sh_out.seq;
+  assign sh_out_front = sh_out.front;
+  assign sh_out_attr  = sh_out.attr;
+
+  mdr_color #(
+    .Cfg(Cfg)
+  ) u_color (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .abort_i         (abort),
+    .pass_i          (pass),
+    .tok_valid_i     (dtok_valid),
+    .tok_ready_o     (dtok_ready),
+    .tok_i           (dtok),
+    .sh_out_valid_o  (sh_out_valid),
+    .sh_out_ready_i  (sh_out_ready),
+    .sh_out_o        (sh_out),
+    .sh_ret_valid_i  (sh_ret_valid),
+    .sh_ret_ready_o  (sh_ret_ready),
+    .sh_ret_i        (sh_ret),
+    .late_valid_o    (late_req_valid),
+    .late_ready_i    (late_req_ready),
+    .late_o          (late_req),
+    .late_in_valid_i (late_rsp_valid),
+    .late_in_ready_o (late_rsp_ready),
+    .late_in_i       (late_rsp),
+    .tb_rd_req_o     (cb_rd_req),
+    .tb_rd_rsp_i     (cb_rd_rsp),
+    .tb_wr_req_o     (cb_wr_req),
+    .tb_wr_rsp_i     (cb_wr_rsp),
+    .tile_end_valid_o(tile_end_valid),
+    .tile_end_ready_i(tile_end_ready),
+    .tile_end_o      (tile_end),
+    .idle_o          (color_idle)
+  );
+
+  // TILE BUFFER
+  logic tb_idle;
+
+  mdr_tile_buf #(
+    .Cfg     (Cfg),
+    .rd_req_t(mdr_rd_req_t),
+    .rd_rsp_t(mdr_rd_rsp_t),
+    .wr_req_t(mdr_wr_req_t),
+    .wr_rsp_t(mdr_wr_rsp_t)
+  ) u_tile_buf (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .abort_i          (abort),
+    .pass_i           (pass),
+    .begin_valid_i    (tb_begin_valid),
+    .begin_ready_o    (tb_begin_ready),
+    .begin_i          (tb_begin),
+    .half_ready_o     (tb_half_ready),
+    .half_free_o      (tb_half_free),
+    .zb_rd_req_i      (zb_rd_req),
+    .zb_rd_rsp_o      (zb_rd_rsp),
+    .zb_wr_req_i      (zb_wr_req),
+    .zb_wr_rsp_o      (zb_wr_rsp),
+    .cb_rd_req_i      (cb_rd_req),
+    .cb_rd_rsp_o      (cb_rd_rsp),
+    .cb_wr_req_i      (cb_wr_req),
+    .cb_wr_rsp_o      (cb_wr_rsp),
+    .tile_end_valid_i (tile_end_valid),
+    .tile_end_ready_o (tile_end_ready),
+    .tile_end_i       (tile_end),
+    .load_rd_req_o    (rd_req[RdLoad]),
+    .load_rd_rsp_i    (rd_rsp[RdLoad]),
+    .store_wr_req_o   (wr_req[WrStore]),
+    .store_wr_rsp_i   (wr_rsp[WrStore]),
+    .tile_stored_o    (tile_stored),
+    .tile_stored_idx_o(tile_stored_idx),
+    .store_idle_o     (store_idle),
+    .idle_o           (tb_idle)
+  );
+
+  // TILE WINDOW EVENTS
+  // Observed by the testbench for the per-tile render bound
+  logic                tile_win_close;
+  logic [TileIdxW-1:0] tile_win_close_idx;
+
+  assign tile_win_close     = tile_end_valid && tile_end_ready;
+  assign tile_win_close_idx = tile_end.index;
+
+  assign units_idle = arb_idle && pa_idle && route_idle && ts_idle && ls_idle && bin_idle &&
+                      sched_idle && rast_idle && interp_idle && depth_idle && color_idle &&
+                      tb_idle;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_rst_quiet : assert property (@(posedge clk_i) !rst_n |->
+    !s_axil_awready && !s_axil_wready && !s_axil_bvalid && !s_axil_arready && !s_axil_rvalid &&
+    !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid && !sh_out_valid && !sh_ret_ready);
+  a_axi_4k_ar : assert property (@(posedge clk_i) disable iff (!rst_n)
+    m_axi_arvalid |-> (m_axi_araddr[11:4] + m_axi_arlen) < 9'h100);
+  a_axi_4k_aw : assert property (@(posedge clk_i) disable iff (!rst_n)
+    m_axi_awvalid |-> (m_axi_awaddr[11:4] + m_axi_awlen) < 9'h100);
+  a_axi_len : assert property (@(posedge clk_i) disable iff (!rst_n)
+    (m_axi_arvalid |-> m_axi_arlen < 8'd16) and (m_axi_awvalid |-> m_axi_awlen < 8'd16));
+`endif
+
+endmodule
