@@ -15,7 +15,7 @@ Vertex x and y arrive in 1/256 pixel. A vertex is inside the guard band when ``-
 Samples
 ~~~~~~~
 
-The draw state holds four sample positions ``(sx[s], sy[s])`` in 1/16 pixel, each 0 to 15. Sample s of pixel (px, py) is at ``(16*px + sx[s], 16*py + sy[s])``. In a 4x draw each of the four samples is evaluated. In a 1x draw only sample 0's position is evaluated, and its coverage, depth and stencil result apply to all four stored samples of the pixel. The tile buffer always stores four samples per pixel.
+The draw state holds four sample positions ``(sx[s], sy[s])`` in 1/16 pixel, each 0 to 15. Sample s of pixel (px, py) is at ``(16*px + sx[s], 16*py + sy[s])``. In a 4x draw each of the four samples is evaluated. In a 1x draw only sample 0's position is evaluated. Its coverage and its depth apply to all four stored samples of the pixel, and each stored sample is then tested and written with that depth as in a 4x draw. The tile buffer always stores four samples per pixel.
 
 Triangles
 ---------
@@ -194,7 +194,7 @@ A record is a sequence of 16-byte beats.
    * - 3 on
      - external shading: ``1 + attr_count`` planes of three binary32 (v0 value, d/dX, d/dY, low word first), 96 bits each, packed back to back across beats, rhw first
 
-Header fields from bit 0: kind (2 bits: 0 triangle, 1 aliased or wide line or point, 2 anti-aliased line), front (1), reserved (1), ``color_flat`` (1), perspective plane count (4, 0 in bypass), length in beats (4), draw slot (8), sequence number (16), bounding box ``xmin``, ``xmax``, ``ymin``, ``ymax`` (12 bits each), reserved (3), and 40 bits of auxiliary data: the constant RGBA8 of a flat-colored triangle in bits 119:88, or a line's stipple start ``s0`` in bits 103:88.
+Header fields from bit 0: kind (2 bits: 0 triangle, 1 aliased or wide line or point, 2 anti-aliased line), front (1), reserved (1), ``color_flat`` (1), perspective plane count (4, 0 in bypass), length in beats (4), draw slot (8), sequence number (16), bounding box ``xmin``, ``xmax``, ``ymin``, ``ymax`` (12 bits each), reserved (3), and 40 bits of auxiliary data: the constant RGBA8 of a flat-colored triangle in bits 119:88, or a line's stipple start ``s0`` in bits 103:88. An anti-aliased line also holds its inverse length in bits 127:104: a 16-bit mantissa m in bits 119:104 (``2^15 <= m < 2^16``) and a shift s in bits 127:120, with ``1/sqrt(DX*DX + DY*DY)`` within 2^-15 relative of ``m * 2^-s``.
 
 Geometry of a triangle: ``X0, Y0, X1, Y1, X2, Y2`` as 20-bit signed fields from bit 0. Geometry of a line or point: ``X0, Y0, X1, Y1`` (20 bits each), the half width or half size (12 bits), a point flag, an x-major flag, 2 reserved bits, and the constant RGBA8 of a flat-colored line or point in bits 127:96.
 

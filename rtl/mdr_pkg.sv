@@ -412,7 +412,7 @@ package mdr_pkg;
 
   // Beat 0
   typedef struct packed {
-    logic [39:0]         aux;       // triangle: constant RGBA8 in 31:0, line: stipple start in 15:0
+    logic [39:0]         aux;       // triangle: constant RGBA8 in 31:0; line: stipple start in 15:0, smooth line 1/length in 39:16
     logic [2:0]          rsvd;
     logic [CoordW-2:0]   ymax;      // inclusive pixel bounding box, clipped to the target
     logic [CoordW-2:0]   ymin;
@@ -553,6 +553,7 @@ package mdr_pkg;
     mdr_tile_info_t   tile;
     mdr_draw_state_t  draw;
     logic [DataW-1:0] hdr;
+    logic [DataW-1:0] geom;
     mdr_quad_t        quad;
   } mdr_raster_tok_t;
 
