@@ -1,0 +1,9 @@
+# Commands of the team's simulator and synthesis tool, included by the Makefile.
+
+SIM_RUN := bash tools/cocotb_sim.sh
+
+# Structural checks: no latch, no loop, no undriven or multiply driven net
+ELAB_CMD = gatesyn lint --top $(TOP) --rules chip --no-latches -f $(FILELIST)
+
+# Full-size synthesis to the slow corner of the reference PDK
+SYNTH_CMD = bash tools/synth.sh $(TOP) $(FILELIST) $(BUILD)/synth
