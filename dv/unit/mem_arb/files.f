@@ -1,0 +1,8 @@
+--stop-after-errors 1
+../../../rtl/mdr_pkg.sv
+../../../rtl/mdr_fifo.sv
+../../../rtl/mdr_mem_arb_track.sv
+../../../rtl/mdr_mem_arb_rd.sv
+../../../rtl/mdr_mem_arb_wr.sv
+../../../rtl/mdr_mem_arb.sv
+tb_mem_arb.sv

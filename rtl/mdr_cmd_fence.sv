@@ -1,0 +1,145 @@
+// Fence records: queued while their pass runs, written once it has ended.
+module mdr_cmd_fence
+  import mdr_pkg::*;
+#(
+  parameter type         wr_req_t = mdr_wr_req_t,
+  parameter type         wr_rsp_t = mdr_wr_rsp_t,
+  parameter int unsigned Depth    = 4
+) (
+  input  logic                clk_i,
+  input  logic                rst_ni,
+  input  logic                push_i,
+  input  logic [AddrW-1:0]    push_addr_i,
+  input  logic [31:0]         push_value_i,
+  output logic                full_o,
+  input  logic                go_i,          // no pass is running
+  input  logic [2:0]          status_i,
+  input  logic [TileIdxW-1:0] last_tile_i,
+  input  logic [31:0]         prims_i,
+  output wr_req_t             wr_req_o,
+  input  wr_rsp_t             wr_rsp_i,
+  output logic                done_o,
+  output logic                idle_o
+);
+
+  localparam int unsigned CountW = $clog2(Depth + 1);
+
+  typedef struct packed {
+    logic [AddrW-1:0] addr;
+    logic [31:0]      value;
+  } fence_t;
+
+  typedef enum logic [1:0] {
+    FenceIdle,
+    FenceSend,
+    FenceResp
+  } fence_state_e;
+
+  fence_state_e      state_q;
+  fence_t            push_entry;
+  fence_t            head;
+  logic              head_valid;
+  logic              push_ready;
+  logic              pop;
+  logic [CountW-1:0] count;
+  logic              aw_valid_q;
+  logic              w_valid_q;
+  logic [AddrW-1:0]  addr_q;
+  logic [DataW-1:0]  record_q;
+  logic              done_q;
+
+  // QUEUE
+  assign push_entry.addr  = push_addr_i;
+  assign push_entry.value = push_value_i;
+  assign pop              = (state_q == FenceResp) && wr_rsp_i.b_valid;
+
+  mdr_fifo #(
+    .data_t(fence_t),
+    .Depth (Depth)
+  ) u_queue (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (push_i),
+    .in_ready_o (push_ready),
+    .in_data_i  (push_entry),
+    .out_valid_o(head_valid),
+    .out_ready_i(pop),
+    .out_data_o (head),
+    .count_o    (count)
+  );
+
+  assign full_o = !push_ready;
+
+  // RECORD WRITE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q    <= FenceIdle;
+      aw_valid_q <= 1'b0;
+      w_valid_q  <= 1'b0;
+      done_q     <= 1'b0;
+    end else begin
+      done_q <= pop;
+      unique case (state_q)
+        FenceIdle: begin
+          if (head_valid && go_i) begin
+            aw_valid_q <= 1'b1;
+            w_valid_q  <= 1'b1;
+            state_q    <= FenceSend;
+          end
+        end
+        FenceSend: begin
+          if (wr_rsp_i.aw_ready) begin
+            aw_valid_q <= 1'b0;
+          end
+          if (wr_rsp_i.w_ready) begin
+            w_valid_q <= 1'b0;
+          end
+          if ((!aw_valid_q || wr_rsp_i.aw_ready) && (!w_valid_q || wr_rsp_i.w_ready)) begin
+            state_q <= FenceResp;
+          end
+        end
+        FenceResp: begin
+          if (wr_rsp_i.b_valid) begin
+            state_q <= FenceIdle;
+          end
+        end
+        default: state_q <= FenceIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if ((state_q == FenceIdle) && head_valid && go_i) begin
+      addr_q   <= head.addr;
+      record_q <= {prims_i, 32'(last_tile_i), 29'd0, status_i, head.value};
+    end
+  end
+
+  assign wr_req_o.aw_addr  = addr_q;
+  assign wr_req_o.aw_len   = 4'd0;
+  assign wr_req_o.aw_valid = aw_valid_q;
+  assign wr_req_o.w_data   = record_q;
+  assign wr_req_o.w_strb   = '1;
+  assign wr_req_o.w_last   = 1'b1;
+  assign wr_req_o.w_valid  = w_valid_q;
+
+  assign done_o = done_q;
+  assign idle_o = (state_q == FenceIdle) && !head_valid;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic unused_signals;
+  assign unused_signals = ^count ^ wr_rsp_i.b_err;
+
+  a_push_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push_i |-> push_ready);
+  a_aw_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_req_o.aw_valid && !wr_rsp_i.aw_ready |=> wr_req_o.aw_valid && $stable(wr_req_o.aw_addr));
+  a_w_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_req_o.w_valid && !wr_rsp_i.w_ready |=> wr_req_o.w_valid && $stable(wr_req_o.w_data));
+  a_b_expected : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_rsp_i.b_valid |-> state_q == FenceResp);
+`endif
+
+endmodule

@@ -1,0 +1,348 @@
+// AXI4-Lite register file of the command processor, with interrupts and counters.
+module mdr_cmd_regs
+  import mdr_pkg::*;
+#(
+  parameter type lite_req_t = mdr_lite_req_t,
+  parameter type lite_rsp_t = mdr_lite_rsp_t
+) (
+  input  logic                clk_i,
+  input  logic                rst_ni,
+  input  lite_req_t           lite_req_i,
+  output lite_rsp_t           lite_rsp_o,
+
+  // Control toward the ring and the sequencer
+  output logic                enable_o,
+  output logic                abort_wr_o,     // CTRL.ABORT written with 1
+  output logic [AddrW-1:0]    ring_base_o,
+  output logic [31:0]         ring_size_o,
+  output logic [31:0]         ring_wptr_o,
+  output logic                rptr_wr_o,
+  output logic [31:0]         rptr_wdata_o,
+  output logic [31:0]         time_limit_o,
+  output logic [AddrW-1:0]    pool_ext_base_o,
+  output logic [AddrW-1:0]    pool_ext_end_o,
+  output logic                pool_arm_wr_o,
+
+  // Status and events
+  input  logic                idle_i,
+  input  logic                pass_active_i,
+  input  logic                pool_stall_i,
+  input  logic                ring_halt_i,
+  input  logic [2:0]          phase_i,
+  input  logic [31:0]         rptr_i,
+  input  logic [5:0]          irq_set_i,
+  input  logic                err_set_i,
+  input  logic [31:0]         err_addr_i,
+  input  logic [6:0]          err_info_i,
+  input  logic                pass_end_i,
+  input  logic [1:0]          reject_inc_i,
+  input  logic [1:0]          cull_inc_i,
+  input  logic                tile_stored_i,
+  input  logic [TileIdxW-1:0] tile_stored_idx_i,
+  output logic [TileIdxW-1:0] last_tile_o,
+  output logic                irq_o
+);
+
+  // REGISTER MAP
+  typedef enum logic [9:0] {
+    RegId          = 10'h000,
+    RegVersion     = 10'h001,
+    RegCtrl        = 10'h002,
+    RegStatus      = 10'h003,
+    RegIrqStatus   = 10'h004,
+    RegIrqEnable   = 10'h005,
+    RegRingBase    = 10'h006,
+    RegRingSize    = 10'h007,
+    RegRingRptr    = 10'h008,
+    RegRingWptr    = 10'h009,
+    RegTimeLimit   = 10'h00A,
+    RegErrAddr     = 10'h00B,
+    RegErrInfo     = 10'h00C,
+    RegPoolExtBase = 10'h00D,
+    RegPoolExtEnd  = 10'h00E,
+    RegPoolExtArm  = 10'h00F,
+    RegCntReject   = 10'h010,
+    RegCntCull     = 10'h011,
+    RegLastTile    = 10'h012,
+    RegPassCount   = 10'h013
+  } reg_e;
+
+  localparam logic [31:0] IdValue      = 32'h4D44_5231;
+  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [1:0]  RespOkay     = 2'b00;
+  localparam logic [1:0]  RespSlvErr   = 2'b10;
+  localparam int unsigned IrqW         = 6;
+  localparam int unsigned IrqCmdErr    = 1;
+  localparam int unsigned IrqBusErr    = 2;
+  localparam int unsigned IrqPool      = 3;
+  localparam int unsigned IrqTime      = 4;
+
+  function automatic logic reg_mapped(input logic [9:0] word);
+    return word <= 10'(RegPassCount);
+  endfunction
+
+  function automatic logic [31:0] merge(input logic [31:0] old_value,
+                                        input logic [31:0] new_value,
+                                        input logic [3:0]  strb);
+    logic [31:0] result;
+    for (int b = 0; b < 4; b++) begin
+      result[8*b+:8] = strb[b] ? new_value[8*b+:8] : old_value[8*b+:8];
+    end
+    return result;
+  endfunction
+
+  logic                ready_q;
+  logic                aw_held_q;
+  logic [9:0]          aw_word_q;
+  logic                w_held_q;
+  logic [31:0]         w_data_q;
+  logic [3:0]          w_strb_q;
+  logic                b_valid_q;
+  logic [1:0]          b_resp_q;
+  logic                r_valid_q;
+  logic [31:0]         r_data_q;
+  logic [1:0]          r_resp_q;
+  logic                wr_fire;
+  logic                ar_fire;
+
+  logic                enable_q;
+  logic [IrqW-1:0]     irq_status_q;
+  logic [IrqW-1:0]     irq_enable_q;
+  logic [AddrW-1:0]    ring_base_q;
+  logic [31:0]         ring_size_q;
+  logic [31:0]         ring_wptr_q;
+  logic [31:0]         time_limit_q;
+  logic [31:0]         err_addr_q;
+  logic [6:0]          err_info_q;
+  logic [AddrW-1:0]    pool_ext_base_q;
+  logic [AddrW-1:0]    pool_ext_end_q;
+  logic [31:0]         cnt_reject_q;
+  logic [31:0]         cnt_cull_q;
+  logic [TileIdxW-1:0] last_tile_q;
+  logic [31:0]         pass_count_q;
+  logic                pool_stall_q;
+  logic                irq_q;
+  logic [IrqW-1:0]     irq_clear;
+  logic [IrqW-1:0]     irq_events;
+  logic [31:0]         read_value;
+
+  // WRITE CHANNEL
+  // aw and w are held separately so they can come in either order.
+  assign wr_fire = aw_held_q && w_held_q && !b_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q   <= 1'b0;
+      aw_held_q <= 1'b0;
+      w_held_q  <= 1'b0;
+      b_valid_q <= 1'b0;
+      b_resp_q  <= RespOkay;
+    end else begin
+      ready_q <= 1'b1;
+      if (lite_req_i.aw_valid && lite_rsp_o.aw_ready) begin
+        aw_held_q <= 1'b1;
+      end else if (wr_fire) begin
+        aw_held_q <= 1'b0;
+      end
+      if (lite_req_i.w_valid && lite_rsp_o.w_ready) begin
+        w_held_q <= 1'b1;
+      end else if (wr_fire) begin
+        w_held_q <= 1'b0;
+      end
+      if (wr_fire) begin
+        b_valid_q <= 1'b1;
+        b_resp_q  <= reg_mapped(aw_word_q) ? RespOkay : RespSlvErr;
+      end else if (lite_req_i.b_ready) begin
+        b_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lite_req_i.aw_valid && lite_rsp_o.aw_ready) begin
+      aw_word_q <= lite_req_i.aw_addr[LiteAddrW-1:2];
+    end
+    if (lite_req_i.w_valid && lite_rsp_o.w_ready) begin
+      w_data_q <= lite_req_i.w_data;
+      w_strb_q <= lite_req_i.w_strb;
+    end
+  end
+
+  // READ CHANNEL
+  assign ar_fire = lite_req_i.ar_valid && lite_rsp_o.ar_ready;
+
+  always_comb begin
+    read_value = '0;
+    unique case (lite_req_i.ar_addr[LiteAddrW-1:2])
+      RegId:          read_value = IdValue;
+      RegVersion:     read_value = VersionValue;
+      RegCtrl:        read_value = {31'd0, enable_q};
+      RegStatus:      read_value = {25'd0, phase_i, ring_halt_i, pool_stall_i, pass_active_i,
+                                    idle_i};
+      RegIrqStatus:   read_value = 32'(irq_status_q);
+      RegIrqEnable:   read_value = 32'(irq_enable_q);
+      RegRingBase:    read_value = ring_base_q;
+      RegRingSize:    read_value = ring_size_q;
+      RegRingRptr:    read_value = rptr_i;
+      RegRingWptr:    read_value = ring_wptr_q;
+      RegTimeLimit:   read_value = time_limit_q;
+      RegErrAddr:     read_value = err_addr_q;
+      RegErrInfo:     read_value = 32'(err_info_q);
+      RegPoolExtBase: read_value = pool_ext_base_q;
+      RegPoolExtEnd:  read_value = pool_ext_end_q;
+      RegCntReject:   read_value = cnt_reject_q;
+      RegCntCull:     read_value = cnt_cull_q;
+      RegLastTile:    read_value = 32'(last_tile_q);
+      RegPassCount:   read_value = pass_count_q;
+      default:        read_value = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+      r_resp_q  <= RespOkay;
+    end else if (ar_fire) begin
+      r_valid_q <= 1'b1;
+      r_resp_q  <= reg_mapped(lite_req_i.ar_addr[LiteAddrW-1:2]) ? RespOkay : RespSlvErr;
+    end else if (lite_req_i.r_ready) begin
+      r_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ar_fire) begin
+      r_data_q <= read_value;
+    end
+  end
+
+  assign lite_rsp_o.aw_ready = ready_q && !aw_held_q;
+  assign lite_rsp_o.w_ready  = ready_q && !w_held_q;
+  assign lite_rsp_o.b_valid  = b_valid_q;
+  assign lite_rsp_o.b_resp   = b_resp_q;
+  assign lite_rsp_o.ar_ready = ready_q && !r_valid_q;
+  assign lite_rsp_o.r_valid  = r_valid_q;
+  assign lite_rsp_o.r_data   = r_data_q;
+  assign lite_rsp_o.r_resp   = r_resp_q;
+
+  // WRITE DECODE
+  function automatic logic write_to(input reg_e target);
+    return wr_fire && (aw_word_q == target);
+  endfunction
+
+  assign abort_wr_o    = write_to(RegCtrl) && w_strb_q[0] && w_data_q[1];
+  assign rptr_wr_o     = write_to(RegRingRptr);
+  assign rptr_wdata_o  = merge(rptr_i, w_data_q, w_strb_q);
+  assign pool_arm_wr_o = write_to(RegPoolExtArm);
+
+  // INTERRUPTS
+  // A new event wins over a clear of the same bit.
+  always_comb begin
+    irq_clear = '0;
+    if (write_to(RegIrqStatus) && w_strb_q[0]) begin
+      irq_clear = w_data_q[IrqW-1:0];
+    end
+    irq_events          = irq_set_i;
+    irq_events[IrqPool] = irq_set_i[IrqPool] || (pool_stall_i && !pool_stall_q);
+  end
+
+  // REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q        <= 1'b0;
+      irq_status_q    <= '0;
+      irq_enable_q    <= '0;
+      ring_base_q     <= '0;
+      ring_size_q     <= '0;
+      ring_wptr_q     <= '0;
+      time_limit_q    <= '0;
+      err_addr_q      <= '0;
+      err_info_q      <= '0;
+      pool_ext_base_q <= '0;
+      pool_ext_end_q  <= '0;
+      cnt_reject_q    <= '0;
+      cnt_cull_q      <= '0;
+      last_tile_q     <= '0;
+      pass_count_q    <= '0;
+      pool_stall_q    <= 1'b0;
+      irq_q           <= 1'b0;
+    end else begin
+      pool_stall_q <= pool_stall_i;
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_events;
+      irq_q        <= |(irq_status_q & irq_enable_q);
+
+      if (write_to(RegCtrl) && w_strb_q[0]) begin
+        enable_q <= w_data_q[0];
+      end
+      if (write_to(RegIrqEnable)) begin
+        irq_enable_q <= IrqW'(merge(32'(irq_enable_q), w_data_q, w_strb_q));
+      end
+      if (write_to(RegRingBase)) begin
+        ring_base_q <= merge(ring_base_q, w_data_q, w_strb_q) & ~32'hF;
+      end
+      if (write_to(RegRingSize)) begin
+        ring_size_q <= merge(ring_size_q, w_data_q, w_strb_q);
+      end
+      if (write_to(RegRingWptr)) begin
+        ring_wptr_q <= merge(ring_wptr_q, w_data_q, w_strb_q);
+      end
+      if (write_to(RegTimeLimit)) begin
+        time_limit_q <= merge(time_limit_q, w_data_q, w_strb_q);
+      end
+      if (write_to(RegPoolExtBase)) begin
+        pool_ext_base_q <= merge(pool_ext_base_q, w_data_q, w_strb_q);
+      end
+      if (write_to(RegPoolExtEnd)) begin
+        pool_ext_end_q <= merge(pool_ext_end_q, w_data_q, w_strb_q);
+      end
+
+      // First error since the error interrupts were last all clear
+      if (err_set_i && !(irq_status_q[IrqCmdErr] || irq_status_q[IrqBusErr] ||
+                         irq_status_q[IrqTime])) begin
+        err_addr_q <= err_addr_i;
+        err_info_q <= err_info_i;
+      end
+
+      // Counters: a write wins over an increment
+      if (write_to(RegCntReject)) begin
+        cnt_reject_q <= merge(cnt_reject_q, w_data_q, w_strb_q);
+      end else begin
+        cnt_reject_q <= cnt_reject_q + 32'(reject_inc_i[0]) + 32'(reject_inc_i[1]);
+      end
+      if (write_to(RegCntCull)) begin
+        cnt_cull_q <= merge(cnt_cull_q, w_data_q, w_strb_q);
+      end else begin
+        cnt_cull_q <= cnt_cull_q + 32'(cull_inc_i[0]) + 32'(cull_inc_i[1]);
+      end
+      if (tile_stored_i) begin
+        last_tile_q <= tile_stored_idx_i;
+      end
+      if (pass_end_i) begin
+        pass_count_q <= pass_count_q + 32'd1;
+      end
+    end
+  end
+
+  assign enable_o        = enable_q;
+  assign ring_base_o     = ring_base_q;
+  assign ring_size_o     = ring_size_q;
+  assign ring_wptr_o     = ring_wptr_q;
+  assign time_limit_o    = time_limit_q;
+  assign pool_ext_base_o = pool_ext_base_q;
+  assign pool_ext_end_o  = pool_ext_end_q;
+  assign last_tile_o     = last_tile_q;
+  assign irq_o           = irq_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_b_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lite_rsp_o.b_valid && !lite_req_i.b_ready |=> lite_rsp_o.b_valid &&
+    $stable(lite_rsp_o.b_resp));
+  a_r_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lite_rsp_o.r_valid && !lite_req_i.r_ready |=> lite_rsp_o.r_valid &&
+    $stable(lite_rsp_o.r_data) && $stable(lite_rsp_o.r_resp));
+  a_one_write : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_fire |-> !b_valid_q);
+`endif
+
+endmodule
