@@ -17,6 +17,6 @@ rm -f "$results"
   COCOTB_TEST_MODULES="$module" COCOTB_TOPLEVEL="$top" TOPLEVEL_LANG=verilog \
   PYGPI_PYTHON_BIN="$py" GPI_USERS="$(cocotb-config --libpython);$(python3 -m cocotb_tools.config --pygpi-entry-point)" \
   COCOTB_RESULTS_FILE="$results" \
-  poppy sim -F "$root/$filelist" --top "$top" --timescale 1ns/1ps -vpi "$vpi" "$@"
+  poppy sim --stop-after-errors 1 -F "$root/$filelist" --top "$top" --timescale 1ns/1ps -vpi "$vpi" "$@"
 ) > "$build/${module}.log" 2>&1 || true
 python3 "$root/tools/cocotb_results.py" "$results" "$build/${module}.log"
