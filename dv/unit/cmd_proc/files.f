@@ -1,4 +1,3 @@
---stop-after-errors 1
 ../../../rtl/mdr_pkg.sv
 ../../../rtl/mdr_fifo.sv
 ../../../rtl/mdr_cmd_regs.sv
