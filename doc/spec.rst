@@ -198,7 +198,7 @@ Header fields from bit 0: kind (2 bits: 0 triangle, 1 aliased or wide line or po
 
 Geometry of a triangle: ``X0, Y0, X1, Y1, X2, Y2`` as 20-bit signed fields from bit 0. Geometry of a line or point: ``X0, Y0, X1, Y1`` (20 bits each), the half width or half size (12 bits), a point flag, an x-major flag, 2 reserved bits, and the constant RGBA8 of a flat-colored line or point in bits 127:96.
 
-A depth-tested, constant-color triangle is three beats. With Gouraud color it is five. With external shading and n attributes it is ``3 + ceil(96*(n+1)/128)`` beats: 6 for up to three attributes, 7 for four, 9 for eight.
+A depth-tested, constant-color triangle is three beats. With Gouraud color it is five. With external shading and n attributes it is ``3 + ceil(96*(n+1)/128)`` beats: 6 for up to three attributes, 7 for four and 10 for eight.
 
 Sequence numbers count the records written in a pass from 0, modulo 2^16.
 
@@ -212,6 +212,6 @@ Render-time bound
 
 Each tile's render window opens when the rasterizer accepts its tile-begin token and closes when its last color write is accepted by the tile buffer (the tile-end handshake). With p primitives binned to the tile and q quads with non-zero coverage emitted for it, the window is at most ``64 + 6*p + q`` cycles, measured with memory of 40 cycles latency and no backpressure and a shading stage that accepts a quad every cycle and returns it 16 cycles later. Stall cycles of the memory or shading stage beyond those nominal models are added to the allowance. Waits before the window opens (for a free half, for the first bin block and records) and the tile store are outside it and reported separately.
 
-A triangle with five to eight external attributes has a record of 7 to 9 beats. The 16-byte read port carries it in 7 to 9 cycles, so a tile of small such triangles can exceed 6 cycles a primitive.
+A triangle with five to eight external attributes has a record of 8 to 10 beats. The 16-byte read port carries it in 8 to 10 cycles, so a tile of small such triangles can exceed 6 cycles a primitive.
 
 The setup units take a new triangle every 4 cycles. The binner keeps that rate for records of at most 3 beats with one tile each. Larger records are bound by the write port at one beat a cycle.

@@ -1,0 +1,2 @@
+../../../rtl/mdr_recip.sv
+tb_recip.sv

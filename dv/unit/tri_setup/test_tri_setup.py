@@ -1,0 +1,338 @@
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, ReadOnly
+
+from tri_model import (GUARD, bits_f32, f32_bits, pack_pass, pack_prim, setup, to_signed,
+                       unpack_rec, field)
+
+WIDTH, HEIGHT = 1920, 1080
+
+
+def vertex(x, y, z=0, rhw=1.0, attr=()):
+    attr = [f32_bits(a) if isinstance(a, float) else a for a in attr]
+    return {"x": x & 0xFFFFFFFF, "y": y & 0xFFFFFFFF, "z": z, "rhw": f32_bits(rhw),
+            "attr": list(attr) + [0] * (8 - len(attr))}
+
+
+def tri(v, draw_idx=0, **state):
+    return {"v": v, "draw_idx": draw_idx, "state": state}
+
+
+class Bench:
+    def __init__(self, dut, ready_rate=1.0, valid_rate=1.0, seed=1):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.ready_rate = ready_rate
+        self.valid_rate = valid_rate
+        self.records = []
+        self.rejects = 0
+        self.culls = 0
+        self.accept_cycles = []
+        self.cycle = 0
+
+    async def start(self, width=WIDTH, height=HEIGHT):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
+        dut.rst_ni.value = 0
+        dut.abort_i.value = 0
+        dut.prim_valid_i.value = 0
+        dut.rec_ready_i.value = 0
+        dut.prim_i.value = 0
+        dut.pass_i.value = pack_pass(width, height)
+        await ClockCycles(dut.clk_i, 3)
+        await ReadOnly()
+        assert dut.prim_ready_o.value == 0 and dut.rec_valid_o.value == 0
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        cocotb.start_soon(self.monitor())
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk_i)
+            dut.rec_ready_i.value = int(self.rng.random() < self.ready_rate)
+            await RisingEdge(dut.clk_i)
+            self.cycle += 1
+            if dut.rec_valid_o.value == 1 and dut.rec_ready_i.value == 1:
+                self.records.append(int(dut.rec_o.value))
+            self.rejects += int(dut.reject_o.value)
+            self.culls += int(dut.cull_o.value)
+            if dut.prim_valid_i.value == 1 and dut.prim_ready_o.value == 1:
+                self.accept_cycles.append(self.cycle)
+
+    async def send(self, prims):
+        dut = self.dut
+        for prim in prims:
+            await FallingEdge(dut.clk_i)
+            while self.rng.random() >= self.valid_rate:
+                dut.prim_valid_i.value = 0
+                await FallingEdge(dut.clk_i)
+            dut.prim_valid_i.value = 1
+            dut.prim_i.value = pack_prim(prim)
+            while True:
+                await ReadOnly()
+                fire = dut.prim_ready_o.value == 1
+                await RisingEdge(dut.clk_i)
+                if fire:
+                    break
+                await FallingEdge(dut.clk_i)
+        await FallingEdge(dut.clk_i)
+        dut.prim_valid_i.value = 0
+
+    async def run(self, prims, width=WIDTH, height=HEIGHT):
+        await self.send(prims)
+        for _ in range(2000):
+            if len(self.records) >= len(prims):
+                break
+            await RisingEdge(self.dut.clk_i)
+        await ClockCycles(self.dut.clk_i, 40)
+        await ReadOnly()
+        assert self.dut.idle_o.value == 1
+        check(prims, self.records, self.rejects, self.culls, width, height)
+
+
+def check_persp(index, got_beats, planes):
+    bits = 0
+    for b in range(3, 10):
+        bits |= got_beats[b] << (128 * (b - 3))
+    for p, (v0, gx, gy, bx, by, qmax) in enumerate(planes):
+        word = (bits >> (96 * p)) & ((1 << 96) - 1)
+        g_v0 = bits_f32(word & 0xFFFFFFFF)
+        g_gx = bits_f32((word >> 32) & 0xFFFFFFFF)
+        g_gy = bits_f32((word >> 64) & 0xFFFFFFFF)
+        assert abs(g_v0 - v0) <= 2**-23 * abs(v0) + 1e-38, f"prim {index} plane {p} v0 {g_v0} != {v0}"
+        assert abs(g_gx - gx) <= 2**-19 * bx + 2**-19 * abs(gx) + 1e-30, \
+            f"prim {index} plane {p} gx {g_gx} != {gx} (bound {bx})"
+        assert abs(g_gy - gy) <= 2**-19 * by + 2**-19 * abs(gy) + 1e-30, \
+            f"prim {index} plane {p} gy {g_gy} != {gy} (bound {by})"
+    used = 96 * len(planes)
+    assert bits >> used == 0, f"prim {index}: bits beyond the planes"
+
+
+def check(prims, records, rejects, culls, width, height):
+    assert len(records) == len(prims), f"{len(records)} records for {len(prims)} prims"
+    want_rejects = want_culls = 0
+    for index, (prim, raw) in enumerate(zip(prims, records)):
+        want, counter = setup(prim, width, height)
+        want_rejects += counter == "reject"
+        want_culls += counter == "cull"
+        got = unpack_rec(raw)
+        assert got["prim_last"] == 1, f"prim {index}: prim_last"
+        assert got["present"] == want["present"], f"prim {index}: present {got['present']} want {want['present']}"
+        assert got["eop"] == want["eop"], f"prim {index}: eop"
+        if not want["present"]:
+            assert raw >> 3 == 0, f"prim {index}: drop token carries data"
+            continue
+        for key in ("conservative", "edge_en", "edges"):
+            assert got[key] == want[key], f"prim {index}: {key} {got[key]} want {want[key]}"
+        names = ["header", "geometry", "depth"]
+        for b in range(3):
+            assert got["beats"][b] == want["beats"][b], \
+                f"prim {index}: {names[b]} {got['beats'][b]:#x} want {want['beats'][b]:#x}"
+        if want["shade_ext"]:
+            check_persp(index, got["beats"], want["persp"])
+        else:
+            for b in range(3, 10):
+                assert got["beats"][b] == want["beats"][b], \
+                    f"prim {index}: beat {b} {got['beats'][b]:#x} want {want['beats'][b]:#x}"
+    assert rejects == want_rejects, f"rejects {rejects} want {want_rejects}"
+    assert culls == want_culls, f"culls {culls} want {want_culls}"
+
+
+def rand_color(rng):
+    choice = rng.random()
+    if choice < 0.1:
+        return rng.choice([0.0, 1.0, -0.5, 2.0, float("inf"), -0.0])
+    if choice < 0.15:
+        return f32_bits(float("nan")) | 1
+    return rng.random()
+
+
+def rand_tri(rng, span=2000 * 256, center=(1000 * 256, 500 * 256), shade_ext=None, **state):
+    if shade_ext is None:
+        shade_ext = rng.random() < 0.3
+    vs = []
+    for _ in range(3):
+        x = center[0] + rng.randint(-span, span)
+        y = center[1] + rng.randint(-span, span)
+        z = rng.randrange(1 << 24)
+        rhw = rng.uniform(0.05, 2.0)
+        if shade_ext:
+            attr = [rng.uniform(-4.0, 4.0) for _ in range(8)]
+        else:
+            attr = [rand_color(rng) for _ in range(8)]
+        vs.append(vertex(x, y, z, rhw, attr))
+    if shade_ext is None:
+        shade_ext = rng.random() < 0.3
+    st = {"fill": rng.choice([0, 0, 1]), "cull": rng.choice([0, 0, 1, 2]),
+          "front_cw": rng.randint(0, 1), "shade_ext": int(shade_ext), "attr_count": rng.randint(0, 8)}
+    st.update(state)
+    return tri(vs, draw_idx=rng.randrange(256), **st)
+
+
+@cocotb.test()
+async def test_basic(dut):
+    """Both windings, flat and Gouraud color, depth planes."""
+    bench = Bench(dut)
+    await bench.start()
+    red = [1.0, 0.0, 0.0, 1.0]
+    prims = [
+        tri([vertex(100 * 256, 100 * 256, 1000, attr=red), vertex(200 * 256, 100 * 256, 2000, attr=red),
+             vertex(100 * 256, 200 * 256, 3000, attr=red)]),
+        tri([vertex(100 * 256, 100 * 256, 1000, attr=red), vertex(100 * 256, 200 * 256, 3000, attr=red),
+             vertex(200 * 256, 100 * 256, 2000, attr=[0.0, 1.0, 0.5, 0.25])]),
+        tri([vertex(10 * 256 + 3, 7 * 256 + 9, 0xFFFFFF, attr=[0.5, 0.5, 0.5, 0.5]),
+             vertex(640 * 256 + 77, 30 * 256, 0, attr=[0.25, 0.75, 1.0, 0.0]),
+             vertex(300 * 256, 470 * 256 + 200, 12345, attr=[0.1, 0.2, 0.3, 0.4])]),
+    ]
+    await bench.run(prims)
+
+
+@cocotb.test()
+async def test_cull_modes(dut):
+    """Back, front and no culling with both front_cw settings, zero area, eop."""
+    bench = Bench(dut, seed=3)
+    await bench.start()
+    a = vertex(100 * 256, 100 * 256)
+    b = vertex(200 * 256, 100 * 256)
+    c = vertex(100 * 256, 200 * 256)
+    prims = []
+    for cull in range(3):
+        for front_cw in range(2):
+            prims.append(tri([a, b, c], cull=cull, front_cw=front_cw))
+            prims.append(tri([a, c, b], cull=cull, front_cw=front_cw))
+    prims.append(tri([a, b, vertex(300 * 256, 100 * 256)]))
+    prims.append(tri([a, a, c]))
+    prims.append({"v": [a, b, c], "draw_idx": 0, "state": {}, "eop": 1})
+    prims.append(tri([a, b, c]))
+    await bench.run(prims)
+
+
+@cocotb.test()
+async def test_guard_and_box(dut):
+    """Guard band edges, clipping, empty boxes and conservative boxes."""
+    bench = Bench(dut, seed=5)
+    await bench.start()
+    g = GUARD
+    prims = [
+        tri([vertex(-g, 0), vertex(g, 0), vertex(0, g)]),
+        tri([vertex(-g - 1, 0), vertex(g, 0), vertex(0, g)]),
+        tri([vertex(0, 0), vertex(g + 1, 0), vertex(0, g)]),
+        tri([vertex(0, -g), vertex(g, -g), vertex(0, -g - 1)]),
+        tri([vertex(-900 * 256, -900 * 256), vertex(-800 * 256, -900 * 256), vertex(-900 * 256, -800 * 256)]),
+        tri([vertex(5000 * 256, 100), vertex(5100 * 256, 100), vertex(5000 * 256, 900)]),
+        tri([vertex(16 * 16, 16 * 16), vertex(48 * 16, 16 * 16), vertex(16 * 16, 48 * 16)], fill=1),
+        tri([vertex(16 * 16 + 5, 16 * 16 + 5), vertex(48 * 16, 16 * 16), vertex(16 * 16, 48 * 16)], fill=1),
+        tri([vertex(-8, -8), vertex(300, -8), vertex(-8, 300)], fill=1),
+        tri([vertex(-100, -100), vertex(-50, -100), vertex(-100, -50)], fill=1),
+        tri([vertex(-100, -100), vertex(-50, -100), vertex(-100, -50)], fill=0),
+        tri([vertex(1919 * 256, 1079 * 256), vertex(1925 * 256, 1079 * 256), vertex(1919 * 256, 1085 * 256)]),
+    ]
+    await bench.run(prims)
+
+
+@cocotb.test()
+async def test_gradient_limits(dut):
+    """One minimum and two maximum vertices and the reverse: gradient overflow and underflow."""
+    bench = Bench(dut, seed=9)
+    await bench.start()
+    g = GUARD
+    prims = []
+    for z_lo, z_hi in ((0, (1 << 24) - 1), ((1 << 24) - 1, 0)):
+        prims.append(tri([vertex(0, 0, z_lo, attr=[0.0] * 4), vertex(16, 0, z_hi, attr=[1.0] * 4),
+                          vertex(0, 16, z_hi, attr=[1.0] * 4)]))
+        prims.append(tri([vertex(0, 0, z_lo, attr=[0.0] * 4), vertex(g, 16, z_hi, attr=[1.0] * 4),
+                          vertex(16, g, z_hi, attr=[1.0] * 4)]))
+        prims.append(tri([vertex(-g, -g, z_lo, attr=[0.0] * 4), vertex(g, -g, z_hi, attr=[1.0] * 4),
+                          vertex(-g, g, z_hi, attr=[1.0] * 4)]))
+        prims.append(tri([vertex(0, 0, z_lo, attr=[0.0] * 4), vertex(g, 0, z_hi, attr=[1.0] * 4),
+                          vertex(g, 16, z_hi, attr=[1.0] * 4)]))
+        prims.append(tri([vertex(0, 0, z_lo, attr=[0.0] * 4), vertex(24, 8, z_hi, attr=[1.0] * 4),
+                          vertex(8, 9, z_hi, attr=[1.0] * 4)]))
+        # Slivers of area 1/2 subpixel squared saturate every gradient
+        lo, hi = [0.0] * 4, [1.0] * 4
+        if z_lo:
+            lo, hi = hi, lo
+        for v1, v2 in (((1000, 1), (1001, 1)), ((1, 1000), (1, 1001)), ((16000, 1), (16001, 1))):
+            prims.append(tri([vertex(0, 0, z_lo, attr=lo), vertex(v1[0] * 16, v1[1] * 16, z_lo, attr=lo),
+                              vertex(v2[0] * 16, v2[1] * 16, z_hi, attr=hi)]))
+            prims.append(tri([vertex(0, 0, z_hi, attr=hi), vertex(v1[0] * 16, v1[1] * 16, z_hi, attr=hi),
+                              vertex(v2[0] * 16, v2[1] * 16, z_lo, attr=lo)]))
+    saturated = set()
+    for prim in prims:
+        rec, _ = setup(prim, WIDTH, HEIGHT)
+        if rec["present"]:
+            depth = rec["beats"][2]
+            for lsb, width in ((24, 40), (64, 40)):
+                g = to_signed(field(depth, lsb, width), width)
+                if g in (2**39 - 1, -2**39):
+                    saturated.add(("z", g > 0))
+            colors = rec["beats"][3] | rec["beats"][4] << 128
+            for chan in range(4):
+                for lsb in (8, 36):
+                    g = to_signed(field(colors, 64 * chan + lsb, 28), 28)
+                    if g in (2**27 - 1, -2**27):
+                        saturated.add(("c", g > 0))
+    assert saturated == {("z", True), ("z", False), ("c", True), ("c", False)}, saturated
+    await bench.run(prims)
+
+
+@cocotb.test()
+async def test_random(dut):
+    """Random triangles of all modes with random valid and ready."""
+    bench = Bench(dut, ready_rate=0.6, valid_rate=0.7, seed=21)
+    await bench.start()
+    rng = random.Random(1234)
+    prims = []
+    for i in range(300):
+        span = rng.choice([40 * 256, 2000 * 256, GUARD])
+        prims.append(rand_tri(rng, span=span))
+    await bench.run(prims)
+
+
+@cocotb.test()
+async def test_persp(dut):
+    """External shading planes of rhw and attributes within tolerance."""
+    bench = Bench(dut, seed=31)
+    await bench.start()
+    rng = random.Random(99)
+    prims = [rand_tri(rng, span=300 * 256, shade_ext=True, cull=0) for _ in range(80)]
+    await bench.run(prims)
+
+
+@cocotb.test()
+async def test_abort(dut):
+    """Under abort every output is a token without a record and nothing is counted."""
+    bench = Bench(dut, ready_rate=0.8, seed=51)
+    await bench.start()
+    dut.abort_i.value = 1
+    rng = random.Random(8)
+    prims = [rand_tri(rng, span=GUARD) for _ in range(30)]
+    prims.append({"v": prims[0]["v"], "draw_idx": 0, "state": {}, "eop": 1})
+    await bench.send(prims)
+    for _ in range(400):
+        if len(bench.records) >= len(prims):
+            break
+        await RisingEdge(dut.clk_i)
+    await ClockCycles(dut.clk_i, 40)
+    await ReadOnly()
+    assert dut.idle_o.value == 1
+    assert len(bench.records) == len(prims)
+    for index, raw in enumerate(bench.records):
+        want_eop = int(index == len(prims) - 1)
+        assert raw == (0b10 | want_eop), f"prim {index}: {raw:#x}"
+    assert bench.rejects == 0 and bench.culls == 0
+
+
+@cocotb.test()
+async def test_rate(dut):
+    """A long stream is taken at one triangle every 4 cycles."""
+    bench = Bench(dut, seed=41)
+    await bench.start()
+    rng = random.Random(5)
+    prims = [rand_tri(rng, cull=0) for _ in range(200)]
+    await bench.run(prims)
+    gaps = [b - a for a, b in zip(bench.accept_cycles, bench.accept_cycles[1:])]
+    assert max(gaps) == 4 and min(gaps) == 4, f"accept gaps {sorted(set(gaps))}"
