@@ -198,7 +198,7 @@ Header fields from bit 0: kind (2 bits: 0 triangle, 1 aliased or wide line or po
 
 Geometry of a triangle: ``X0, Y0, X1, Y1, X2, Y2`` as 20-bit signed fields from bit 0. Geometry of a line or point: ``X0, Y0, X1, Y1`` (20 bits each), the half width or half size (12 bits), a point flag, an x-major flag, 2 reserved bits, and the constant RGBA8 of a flat-colored line or point in bits 127:96.
 
-A depth-tested, constant-color triangle is three beats. With Gouraud color it is five. With external shading and n attributes it is ``3 + ceil(96*(n+1)/128)`` beats: 6 for up to three attributes, 7 for four and 10 for eight.
+A depth-tested, constant-color triangle is three beats. With Gouraud color it is five. With external shading and n attributes it is ``3 + ceil(96*(n+1)/128)`` beats: at most 6 for up to three attributes, 7 for four and 10 for eight.
 
 Sequence numbers count the records written in a pass from 0, modulo 2^16.
 
