@@ -17,4 +17,4 @@ done
 gatesyn --top "$top" "${libs[@]}" "${lefs[@]}" --threads "$(nproc)" \
   --sdc "$root/syn/$top.sdc" --same-polarity \
   -D SYNTHESIS -D MDR_SRAM_MACROS \
-  -o "$out/$top.v" -f "$root/$filelist" 2>&1 | tee "$out/synth.log"
+  -o "$out/$top.v" -F "$root/$filelist" 2>&1 | tee "$out/synth.log"

@@ -3,7 +3,7 @@
 SIM_RUN := bash tools/cocotb_sim.sh
 
 # Structural checks: no latch, no loop, no undriven or multiply driven net
-ELAB_CMD = gatesyn lint --top $(TOP) --rules chip --no-latches -f $(FILELIST)
+ELAB_CMD = gatesyn lint --top $(TOP) --rules chip --no-latches -F $(FILELIST)
 
 # Full-size synthesis to the slow corner of the reference PDK
 SYNTH_CMD = bash tools/synth.sh $(TOP) $(FILELIST) $(BUILD)/synth
