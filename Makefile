@@ -35,8 +35,8 @@ all: lint elab test
 
 # LINT
 lint:
-	verilator --lint-only -Wall --top-module $(TOP) -f $(FILELIST)
-	slang --top $(TOP) -f $(FILELIST) -Weverything -Wno-unused-but-set-variable -Wno-unused-param \
+	verilator --lint-only -Wall --top-module $(TOP) -F $(FILELIST)
+	slang --top $(TOP) -F $(FILELIST) -Weverything -Wno-unused-but-set-variable -Wno-unused-param \
 	  -Wno-implicit-port-type-mismatch --error-limit 20
 
 # ELABORATION
