@@ -1,0 +1,614 @@
+"""Unit tests of the coarse and fine rasterizer against the reference coverage."""
+
+import math
+import random
+
+import numpy as np
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+import raster_model as rm
+
+TOK_TILE_BEGIN = 0
+TOK_DRAW = 1
+TOK_PRIM = 2
+TOK_QUAD = 3
+TOK_TILE_END = 4
+
+TARGET = 4096
+GUARD = 16384 * 16
+
+
+# TOKEN PACKING
+
+def pack_tile(tx, ty, index=None):
+    if index is None:
+        index = ty * 128 + tx
+    return rm.put(index, 16, 14) | rm.put(tx, 9, 7) | rm.put(ty, 2, 7)
+
+
+def pack_tok(kind, tile=0, draw=0, hdr=0, geom=0):
+    return (rm.put(geom, 0, 128) | rm.put(hdr, 128, 128) | rm.put(draw, 256, 256)
+            | rm.put(tile, 512, 30) | rm.put(kind, 542, 3))
+
+
+def unpack_out(value):
+    quad = rm.field(value, 0, 56)
+    return {
+        'kind': rm.field(value, 598, 3),
+        'tile': rm.field(value, 568, 30),
+        'draw': rm.field(value, 312, 256),
+        'hdr': rm.field(value, 184, 128),
+        'geom': rm.field(value, 56, 128),
+        'qy': rm.field(quad, 0, 4),
+        'qx': rm.field(quad, 4, 4),
+        'cov': rm.field(quad, 8, 16),
+        'smooth': rm.field(quad, 24, 32),
+    }
+
+
+def pack_pass(rects):
+    clip = 0
+    for r, (x0, y0, x1, y1) in enumerate(rects):
+        rect = rm.put(y1, 0, 13) | rm.put(x1, 13, 13) | rm.put(y0, 26, 13) | rm.put(x0, 39, 13)
+        clip |= rect << (52 * r)
+    return clip
+
+
+# PRIMITIVES
+
+def make_tri(verts, conservative=False, seq=0):
+    rec = rm.tri_record(verts, TARGET, TARGET, conservative)
+    if rec is None or rec[1] is None:
+        return None
+    verts, box = rec
+    prim = {'kind': rm.REC_TRI, 'verts': verts, 'box': box}
+    prim['hdr'] = rm.pack_hdr(rm.REC_TRI, box, seq=seq)
+    prim['geom'] = rm.pack_tri(verts)
+    return prim
+
+
+def make_line(p0, p1, half, seq=0, s0=0):
+    if p0 == p1:
+        return None
+    x_major, box = rm.line_record(p0, p1, half, TARGET, TARGET)
+    if box is None:
+        return None
+    prim = {'kind': rm.REC_QUAD, 'p0': p0, 'p1': p1, 'half': half, 'point': 0,
+            'x_major': x_major, 'box': box, 's0': s0}
+    prim['hdr'] = rm.pack_hdr(rm.REC_QUAD, box, seq=seq, aux=s0)
+    prim['geom'] = rm.pack_line(p0, p1, half, 0, x_major)
+    return prim
+
+
+def make_smooth(p0, p1, width, seq=0, s0=0):
+    """Anti-aliased line with the box of its widened band and its inverse length."""
+    if p0 == p1:
+        return None
+    half = max(1, width >> 1)
+    dx = p1[0] - p0[0]
+    dy = p1[1] - p0[1]
+    x_major = int(abs(dx) >= abs(dy))
+    grow = half + 16
+    if x_major:
+        xs = [min(p0[0], p1[0]) - 8, max(p0[0], p1[0]) + 8]
+        ys = [min(p0[1], p1[1]) - grow, max(p0[1], p1[1]) + grow]
+    else:
+        xs = [min(p0[0], p1[0]) - grow, max(p0[0], p1[0]) + grow]
+        ys = [min(p0[1], p1[1]) - 8, max(p0[1], p1[1]) + 8]
+    box = rm.clip_box(min(xs) >> 4, max(xs) >> 4, min(ys) >> 4, max(ys) >> 4, TARGET, TARGET)
+    if box is None:
+        return None
+    inv = 1.0 / math.sqrt(dx * dx + dy * dy)
+    shift = 15 - math.floor(math.log2(inv))
+    mant = min(int(round(inv * 2 ** shift)), 0xffff)
+    aux = s0 | mant << 16 | shift << 32
+    prim = {'kind': rm.REC_SMOOTH, 'p0': p0, 'p1': p1, 'half': half, 'point': 0,
+            'x_major': x_major, 'box': box, 's0': s0}
+    prim['hdr'] = rm.pack_hdr(rm.REC_SMOOTH, box, seq=seq, aux=aux)
+    prim['geom'] = rm.pack_line(p0, p1, half, 0, x_major)
+    return prim
+
+
+def make_point(p0, half, seq=0):
+    box = rm.point_record(p0, half, TARGET, TARGET)
+    if box is None:
+        return None
+    prim = {'kind': rm.REC_QUAD, 'p0': p0, 'p1': p0, 'half': half, 'point': 1,
+            'x_major': 1, 'box': box}
+    prim['hdr'] = rm.pack_hdr(rm.REC_QUAD, box, seq=seq)
+    prim['geom'] = rm.pack_line(p0, p0, half, 1, 1)
+    return prim
+
+
+# HARNESS
+
+def start_clock(dut):
+    cocotb.start_soon(Clock(dut.clk_i, 10, unit='ns').start())
+
+
+class Bench:
+    """Drives tokens, takes the output stream, and records tile windows."""
+
+    def __init__(self, dut, rects=(), ready_prob=1.0, valid_prob=1.0, seed=1):
+        self.dut = dut
+        self.rects = list(rects) + [(0, 0, 0, 0)] * (8 - len(rects))
+        self.ready_prob = ready_prob
+        self.valid_prob = valid_prob
+        self.rng = random.Random(seed)
+        self.out = []
+        self.cycle = 0
+        self.begin_cycles = []
+        self.begin_index = []
+        self.end_cycles = []
+        self.abort_cycle = None
+        self.worst_smooth = 0.0
+
+    async def start(self):
+        dut = self.dut
+        await RisingEdge(dut.clk_i)
+        dut.rst_ni.value = 0
+        dut.abort_i.value = 0
+        dut.tok_valid_i.value = 0
+        dut.tok_i.value = 0
+        dut.out_ready_i.value = 0
+        dut.pass_i.value = pack_pass(self.rects)
+        await ClockCycles(dut.clk_i, 3)
+        await ReadOnly()
+        assert int(dut.tok_ready_o.value) == 0
+        assert int(dut.out_valid_o.value) == 0
+        await RisingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        self.monitor_task = cocotb.start_soon(self.monitor())
+
+    def stop(self):
+        self.monitor_task.cancel()
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            ready = 1 if self.rng.random() < self.ready_prob else 0
+            dut.out_ready_i.value = ready
+            await ReadOnly()
+            if int(dut.tile_begin_o.value):
+                self.begin_cycles.append(self.cycle)
+                self.begin_index.append(int(dut.tile_begin_idx_o.value))
+            if int(dut.out_valid_o.value) and ready:
+                tok = unpack_out(int(dut.out_o.value))
+                tok['cycle'] = self.cycle
+                self.out.append(tok)
+                if tok['kind'] == TOK_TILE_END:
+                    self.end_cycles.append(self.cycle)
+            await RisingEdge(dut.clk_i)
+            self.cycle += 1
+
+    async def send(self, toks):
+        dut = self.dut
+        for tok in toks:
+            while self.rng.random() >= self.valid_prob:
+                dut.tok_valid_i.value = 0
+                await RisingEdge(dut.clk_i)
+            dut.tok_valid_i.value = 1
+            dut.tok_i.value = tok
+            while True:
+                await ReadOnly()
+                accepted = int(dut.tok_ready_o.value)
+                await RisingEdge(dut.clk_i)
+                if accepted:
+                    break
+        dut.tok_valid_i.value = 0
+
+    async def drain(self, expect_tokens, limit=20000):
+        for _ in range(limit):
+            await RisingEdge(self.dut.clk_i)
+            if sum(1 for t in self.out if t['kind'] != TOK_QUAD) >= expect_tokens:
+                break
+        await ClockCycles(self.dut.clk_i, 4)
+        await ReadOnly()
+        assert int(self.dut.idle_o.value) == 1, 'not idle after the stream'
+
+
+def build_stream(tiles):
+    """tiles: list of (tx, ty, draw, prims). Returns the tokens and the expected list."""
+    toks = []
+    expect = []
+    for tx, ty, draw, prims in tiles:
+        tile = pack_tile(tx, ty)
+        toks.append(pack_tok(TOK_TILE_BEGIN, tile=tile))
+        expect.append((TOK_TILE_BEGIN, None))
+        toks.append(pack_tok(TOK_DRAW, tile=tile, draw=draw))
+        expect.append((TOK_DRAW, None))
+        for prim in prims:
+            toks.append(pack_tok(TOK_PRIM, tile=tile, hdr=prim['hdr'], geom=prim['geom']))
+            expect.append((TOK_PRIM, (prim, draw, tx, ty)))
+        toks.append(pack_tok(TOK_TILE_END, tile=tile))
+        expect.append((TOK_TILE_END, None))
+    return toks, expect
+
+
+def check_stream(bench, expect, rects, aborted=False):
+    """Compares the output with the reference. Returns the quads per primitive."""
+    out = bench.out
+    pos = 0
+    per_prim = []
+    for kind, info in expect:
+        assert pos < len(out), f'stream ended early, expected kind {kind}'
+        tok = out[pos]
+        assert tok['kind'] == kind, f'token {pos}: kind {tok["kind"]}, expected {kind}'
+        pos += 1
+        if kind != TOK_PRIM:
+            continue
+        prim, draw_word, tx, ty = info
+        assert tok['hdr'] == prim['hdr'] and tok['geom'] == prim['geom']
+        assert tok['draw'] == draw_word
+        got = {}
+        smooth = {}
+        while pos < len(out) and out[pos]['kind'] == TOK_QUAD:
+            q = out[pos]
+            key = (q['qx'], q['qy'])
+            assert key not in got, f'quad {key} emitted twice'
+            assert q['cov'] != 0, 'empty quad emitted'
+            assert q['hdr'] == prim['hdr']
+            if prim['kind'] != rm.REC_SMOOTH:
+                assert q['smooth'] == 0xffffffff
+            got[key] = q['cov']
+            smooth[key] = q['smooth']
+            pos += 1
+        if aborted:
+            continue
+        draw = rm.draw_fields(draw_word)
+        ref = rm.quads(rm.coverage(prim, draw, rects, tx, ty))
+        if got != ref:
+            missing = {k: v for k, v in ref.items() if got.get(k) != v}
+            extra = {k: v for k, v in got.items() if ref.get(k) != v}
+            raise AssertionError(f'prim {prim}: wrong quads, expected {missing}, got {extra}')
+        if prim['kind'] == rm.REC_SMOOTH:
+            check_smooth(bench, prim, draw, tx, ty, got, smooth)
+        per_prim.append(got)
+    assert pos == len(out), f'{len(out) - pos} extra tokens'
+    return per_prim
+
+
+def check_smooth(bench, prim, draw, tx, ty, got, smooth):
+    """Coverage values within 1/16 of the exact area, zero on uncovered pixels."""
+    for (qx, qy), cov in got.items():
+        px = np.array([32 * tx + 2 * qx + dx for dy in range(2) for dx in range(2)])
+        py = np.array([32 * ty + 2 * qy + dy for dy in range(2) for dx in range(2)])
+        area = rm.smooth_area(prim, draw['line_width'], px, py)
+        for p in range(4):
+            value = (smooth[(qx, qy)] >> (8 * p)) & 255
+            if (cov >> (4 * p)) & 15:
+                error = abs(value / 255.0 - area[p])
+                bench.worst_smooth = max(bench.worst_smooth, error)
+                assert error <= 1 / 16, (f'pixel {px[p]},{py[p]}: coverage {value}, '
+                                         f'area {area[p]:.4f}, prim {prim}')
+            else:
+                assert value == 0, f'uncovered pixel with coverage {value}'
+
+
+async def run_tiles(dut, tiles, rects=(), ready_prob=1.0, valid_prob=1.0, seed=1):
+    start_clock(dut)
+    bench = Bench(dut, rects, ready_prob, valid_prob, seed)
+    await bench.start()
+    toks, expect = build_stream(tiles)
+    await bench.send(toks)
+    await bench.drain(len(expect))
+    quads = check_stream(bench, expect, bench.rects)
+    return bench, quads
+
+
+def rand_vert(rng, tx, ty, spread):
+    cx = 512 * tx + 256
+    cy = 512 * ty + 256
+    return (cx + rng.randint(-spread, spread), cy + rng.randint(-spread, spread))
+
+
+def rand_samples(rng):
+    return tuple(rng.randrange(16) | rng.randrange(16) << 4 for _ in range(4))
+
+
+# TESTS
+
+@cocotb.test()
+async def test_random_triangles(dut):
+    """Random triangles of every size and orientation, 4x with random positions."""
+    rng = random.Random(11)
+    tiles = []
+    for t in range(10):
+        tx, ty = rng.randrange(1, 126), rng.randrange(1, 126)
+        draw = rm.pack_draw(msaa4=1, sample_pos=rand_samples(rng))
+        prims = []
+        while len(prims) < 8:
+            spread = rng.choice([40, 200, 400, 1200, 20000, GUARD - 70000])
+            verts = [rand_vert(rng, tx, ty, spread) for _ in range(3)]
+            verts = [(max(-GUARD, min(GUARD, x)), max(-GUARD, min(GUARD, y))) for x, y in verts]
+            prim = make_tri(verts, seq=len(prims))
+            if prim is not None:
+                prims.append(prim)
+        tiles.append((tx, ty, draw, prims))
+    await run_tiles(dut, tiles, ready_prob=0.7, valid_prob=0.8, seed=3)
+
+
+@cocotb.test()
+async def test_edge_cases(dut):
+    """Edges through sample positions, along rows and columns, at tile and block corners."""
+    tx, ty = 5, 7
+    ox, oy = 512 * tx, 512 * ty
+    prims = []
+    centre = [(0x88,) * 4, (0x00, 0xff, 0x0f, 0xf0)]
+    # Edges along a row and a column of samples, from both sides
+    for (dx, dy) in ((0, 8), (8, 0), (0, 0), (128, 128), (512, 512), (0, 512), (512, 0)):
+        x = ox + dx
+        y = oy + dy
+        shapes = [
+            [(x, y), (x + 300, y), (x, y + 300)],
+            [(x, y), (x - 300, y), (x, y + 300)],
+            [(x, y), (x + 300, y), (x, y - 300)],
+            [(x, y), (x - 300, y), (x, y - 300)],
+            [(x - 200, y), (x + 200, y), (x, y + 1)],
+            [(x, y - 200), (x, y + 200), (x + 1, y)],
+        ]
+        for verts in shapes:
+            prim = make_tri(verts, seq=len(prims))
+            if prim is not None:
+                prims.append(prim)
+    # Shared diagonal edges through sample positions
+    for k in range(4):
+        a = (ox + 8 + 16 * k, oy + 8)
+        b = (ox + 8 + 16 * (k + 7), oy + 8 + 16 * (2 * k + 5))
+        c = (ox + 500, oy + 8)
+        d = (ox + 8, oy + 500)
+        for verts in ([a, b, c], [a, d, b]):
+            prim = make_tri(verts, seq=len(prims))
+            if prim is not None:
+                prims.append(prim)
+    # A triangle covering only the tile-corner sample
+    prims.append(make_tri([(ox - 4, oy - 4), (ox + 1, oy), (ox, oy + 1)], seq=len(prims)))
+    tiles = [(tx, ty, rm.pack_draw(msaa4=1, sample_pos=pos), prims) for pos in centre]
+    await run_tiles(dut, tiles)
+
+
+@cocotb.test()
+async def test_shared_edges(dut):
+    """Fans around a pixel centre with rims on pixel centres: every sample covered once."""
+    tx, ty = 3, 2
+    ox, oy = 512 * tx, 512 * ty
+    centre = (ox + 16 * 15 + 8, oy + 16 * 14 + 8)
+    steps = [(9, 0), (7, 5), (3, 8), (0, 9), (-4, 7), (-9, 2), (-8, -3), (-5, -8), (0, -10),
+             (2, -6), (8, -7), (9, -2)]
+    rim = [(centre[0] + 32 * a, centre[1] + 32 * b) for a, b in steps]
+    prims = [make_tri([centre, rim[k], rim[(k + 1) % len(rim)]], seq=k) for k in range(len(rim))]
+    # A square split along both diagonals through sample rows
+    sq = [(ox + 8, oy + 8), (ox + 8 + 16 * 12, oy + 8), (ox + 8 + 16 * 12, oy + 8 + 16 * 12),
+          (ox + 8, oy + 8 + 16 * 12)]
+    mid = (ox + 8 + 16 * 6, oy + 8 + 16 * 6)
+    prims += [make_tri([mid, sq[k], sq[(k + 1) % 4]], seq=20 + k) for k in range(4)]
+    tiles = [(tx, ty, rm.pack_draw(msaa4=1, sample_pos=pos), prims)
+             for pos in ((0x88, 0x88, 0x88, 0x88), (0x00, 0x88, 0x48, 0x84))]
+    bench, quads = await run_tiles(dut, tiles)
+    fan = len(rim)
+    for start in range(0, len(quads), len(prims)):
+        for group in (quads[start:start + fan], quads[start + fan:start + len(prims)]):
+            seen = {}
+            for got in group:
+                for key, bits in got.items():
+                    assert seen.get(key, 0) & bits == 0, f'sample covered twice in quad {key}'
+                    seen[key] = seen.get(key, 0) | bits
+            assert seen, 'no coverage'
+        # Samples well inside the fan are all covered
+        fan_cover = {}
+        for got in quads[start:start + fan]:
+            for key, bits in got.items():
+                fan_cover[key] = fan_cover.get(key, 0) | bits
+        assert fan_cover.get((7, 7), 0) == 0xffff
+
+
+@cocotb.test()
+async def test_single_and_conservative(dut):
+    """1x draws with programmable sample 0 and conservative triangles."""
+    rng = random.Random(21)
+    tiles = []
+    for t in range(6):
+        tx, ty = rng.randrange(0, 40), rng.randrange(0, 40)
+        conservative = t % 2
+        draw = rm.pack_draw(fill=conservative, msaa4=int(t >= 4), sample_pos=rand_samples(rng))
+        prims = []
+        while len(prims) < 8:
+            spread = rng.choice([20, 100, 300, 3000])
+            verts = [rand_vert(rng, tx, ty, spread) for _ in range(3)]
+            prim = make_tri(verts, conservative=bool(conservative), seq=len(prims))
+            if prim is not None:
+                prims.append(prim)
+        tiles.append((tx, ty, draw, prims))
+    await run_tiles(dut, tiles, ready_prob=0.8)
+
+
+@cocotb.test()
+async def test_lines_points(dut):
+    """Aliased and wide lines in all eight octants, and points."""
+    rng = random.Random(31)
+    tiles = []
+    for t in range(6):
+        tx, ty = rng.randrange(1, 60), rng.randrange(1, 60)
+        draw = rm.pack_draw(msaa4=t % 2, sample_pos=rand_samples(rng) if t % 3 else (0x88,) * 4)
+        prims = []
+        for octant in range(8):
+            length = rng.choice([30, 200, 700, 5000])
+            ang = (octant + rng.random()) * math.pi / 4
+            p0 = rand_vert(rng, tx, ty, 300)
+            p1 = (p0[0] + int(length * math.cos(ang)), p0[1] + int(length * math.sin(ang)))
+            half = rng.choice([8, 8, 1, 20, 64])
+            prim = make_line(p0, p1, half, seq=len(prims))
+            if prim is not None:
+                prims.append(prim)
+        for k in range(4):
+            p0 = rand_vert(rng, tx, ty, 300)
+            prim = make_point(p0, rng.choice([1, 8, 24, 100]), seq=len(prims))
+            if prim is not None:
+                prims.append(prim)
+        # Axis-aligned lines along sample rows and columns
+        ox, oy = 512 * tx, 512 * ty
+        for p0, p1 in (((ox + 8, oy + 40), (ox + 400, oy + 40)),
+                       ((ox + 400, oy + 56), (ox + 8, oy + 56)),
+                       ((ox + 40, oy + 8), (ox + 40, oy + 400)),
+                       ((ox + 56, oy + 400), (ox + 56, oy + 8))):
+            prims.append(make_line(p0, p1, 8, seq=len(prims)))
+        tiles.append((tx, ty, draw, prims))
+    await run_tiles(dut, tiles, ready_prob=0.6)
+
+
+@cocotb.test()
+async def test_stipple(dut):
+    """Stippled lines of every direction with factors 1 to 256 and start offsets."""
+    rng = random.Random(71)
+    tiles = []
+    for t in range(8):
+        tx, ty = rng.randrange(0, 100), rng.randrange(0, 100)
+        factor = rng.choice([0, 1, 2, 4, 6, 30, 31, 32, 100, 255])
+        draw = rm.pack_draw(stipple_en=1, pattern=rng.randrange(1, 1 << 16), factor=factor,
+                            msaa4=t % 2, sample_pos=rand_samples(rng))
+        prims = []
+        for octant in range(8):
+            length = rng.choice([100, 600, 3000, 60000])
+            ang = (octant + rng.random()) * math.pi / 4
+            p0 = rand_vert(rng, tx, ty, rng.choice([300, 600, 20000]))
+            p1 = (p0[0] + int(length * math.cos(ang)), p0[1] + int(length * math.sin(ang)))
+            p1 = (max(-GUARD, min(GUARD, p1[0])), max(-GUARD, min(GUARD, p1[1])))
+            prim = make_line(p0, p1, rng.choice([8, 24]), seq=len(prims),
+                             s0=rng.choice([0, 5, 1000, 65535]))
+            if prim is not None:
+                prims.append(prim)
+        tiles.append((tx, ty, draw, prims))
+    await run_tiles(dut, tiles, ready_prob=0.8)
+
+
+@cocotb.test()
+async def test_smooth_lines(dut):
+    """Anti-aliased lines in all octants against the exact area of each pixel."""
+    rng = random.Random(81)
+    tiles = []
+    for t in range(6):
+        tx, ty = rng.randrange(0, 100), rng.randrange(0, 100)
+        width = rng.choice([16, 24, 5, 40, 100])
+        draw = rm.pack_draw(line_mode=2, line_width=width, msaa4=t % 2,
+                            stipple_en=int(t == 5), pattern=0x0f0f, factor=1)
+        prims = []
+        for octant in range(8):
+            length = rng.choice([40, 300, 900, 30000])
+            ang = (octant + rng.random()) * math.pi / 4
+            p0 = rand_vert(rng, tx, ty, 300)
+            p1 = (p0[0] + int(length * math.cos(ang)), p0[1] + int(length * math.sin(ang)))
+            prim = make_smooth(p0, p1, width, seq=len(prims))
+            if prim is not None:
+                prims.append(prim)
+        ox, oy = 512 * tx, 512 * ty
+        prims.append(make_smooth((ox + 40, oy + 100), (ox + 400, oy + 100), width))
+        prims.append(make_smooth((ox + 100, oy + 400), (ox + 100, oy + 40), width))
+        tiles.append((tx, ty, draw, prims))
+    bench, _ = await run_tiles(dut, tiles, ready_prob=0.8)
+    dut._log.info(f'largest coverage error {bench.worst_smooth:.4f} of a pixel')
+
+
+@cocotb.test()
+async def test_clip_rects(dut):
+    """Inclusive and exclusive clip rectangles, with lines crossing their borders."""
+    rng = random.Random(41)
+    tx, ty = 2, 3
+    px0, py0 = 32 * tx, 32 * ty
+    rects = [(px0 + 3, py0 + 5, px0 + 20, py0 + 17),
+             (px0 + 10, py0 + 10, px0 + 30, py0 + 31),
+             (px0 + 12, py0 + 0, px0 + 14, py0 + 32),
+             (0, 0, px0 + 8, py0 + 8),
+             (px0 + 8, py0 + 8, px0 + 24, py0 + 24),
+             (px0 + 40, py0, px0 + 50, py0 + 10),
+             (px0, py0, px0 + 32, py0 + 32),
+             (px0 + 16, py0 + 16, px0 + 17, py0 + 17)]
+    tiles = []
+    for t, (en, excl) in enumerate(((0x01, 0x00), (0x03, 0x02), (0x10, 0x10), (0x5f, 0x14),
+                                    (0x40, 0x40), (0x88, 0x80), (0xff, 0xaa))):
+        draw = rm.pack_draw(msaa4=1, clip_en=en, clip_excl=excl, sample_pos=rand_samples(rng))
+        prims = []
+        for k in range(5):
+            verts = [rand_vert(rng, tx, ty, 500) for _ in range(3)]
+            prim = make_tri(verts, seq=k)
+            if prim is not None:
+                prims.append(prim)
+        ox, oy = 512 * tx, 512 * ty
+        # Starts just inside rectangle 0 and ends just outside it
+        prims.append(make_line((ox + 16 * 3 + 1, oy + 16 * 9), (ox + 16 * 20 + 3, oy + 16 * 12), 8))
+        prims.append(make_line((ox + 16 * 6, oy + 16 * 5 + 2), (ox + 16 * 8, oy + 16 * 17 + 5), 8))
+        tiles.append((tx, ty, draw, prims))
+    await run_tiles(dut, tiles, rects=rects, ready_prob=0.9)
+
+
+@cocotb.test()
+async def test_abort(dut):
+    """Abort drops quads and passes every other token through."""
+    rng = random.Random(51)
+    tiles = []
+    for t in range(4):
+        tx, ty = t, 0
+        prims = [make_tri([rand_vert(rng, tx, ty, 2000) for _ in range(3)], seq=k)
+                 for k in range(6)]
+        prims = [p for p in prims if p is not None]
+        tiles.append((tx, ty, rm.pack_draw(), prims))
+    start_clock(dut)
+    bench = Bench(dut, ready_prob=0.5, seed=9)
+    await bench.start()
+    toks, expect = build_stream(tiles)
+    send = cocotb.start_soon(bench.send(toks))
+    await ClockCycles(dut.clk_i, 40)
+    dut.abort_i.value = 1
+    abort_cycle = bench.cycle
+    await send
+    await bench.drain(len(expect))
+    check_stream(bench, expect, bench.rects, aborted=True)
+    # The quad already in the output register still goes out, and the count of the
+    # abort cycle may be one behind the clock edge that sampled it
+    late = [t for t in bench.out if t['kind'] == TOK_QUAD and t['cycle'] >= abort_cycle]
+    assert len(late) <= 2, f'{len(late)} quads after abort'
+    assert any(t['kind'] == TOK_QUAD for t in bench.out), 'abort came before any quad'
+    await RisingEdge(dut.clk_i)
+    dut.abort_i.value = 0
+
+
+@cocotb.test()
+async def test_tile_window(dut):
+    """Cycles from tile begin to tile end against 64 + 6 per primitive + 1 per quad."""
+    rng = random.Random(61)
+    tx, ty = 4, 4
+    ox, oy = 512 * tx, 512 * ty
+    big = [(ox - 40000, oy - 40000), (ox + 90000, oy - 30000), (ox - 30000, oy + 90000)]
+    cases = []
+    # Screen-sized triangles inside an exclusive rectangle
+    excl = [(0, 0, 4000, 4000)]
+    cases.append(('exclusive, 20 large', excl, rm.pack_draw(clip_en=1, clip_excl=1),
+                  [make_tri(big, seq=k) for k in range(20)]))
+    cases.append(('full tile, 4', [], rm.pack_draw(), [make_tri(big, seq=k) for k in range(4)]))
+    small = []
+    while len(small) < 40:
+        prim = make_tri([rand_vert(rng, tx, ty, 240) for _ in range(3)], seq=len(small))
+        if prim is not None:
+            small.append(prim)
+    cases.append(('small, 40', [], rm.pack_draw(), small))
+    slivers = [make_line((ox - 100, oy + 13 * k), (ox + 700, oy + 400 - 7 * k), 1, seq=k)
+               for k in range(16)]
+    cases.append(('thin lines, 16', [], rm.pack_draw(), slivers))
+    start_clock(dut)
+    for name, rects, draw, prims in cases:
+        bench = Bench(dut, rects)
+        await bench.start()
+        toks, expect = build_stream([(tx, ty, draw, prims)])
+        await bench.send(toks)
+        await bench.drain(len(expect))
+        check_stream(bench, expect, bench.rects)
+        nquads = sum(1 for t in bench.out if t['kind'] == TOK_QUAD)
+        window = bench.end_cycles[0] - bench.begin_cycles[0]
+        bound = 64 + 6 * len(prims) + nquads
+        dut._log.info(f'{name}: {len(prims)} prims, {nquads} quads, window {window} cycles, '
+                      f'bound {bound}')
+        assert window <= bound, f'{name}: window {window} over {bound}'
+        assert bench.begin_index == [ty * 128 + tx]
+        bench.stop()
