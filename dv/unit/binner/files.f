@@ -1,0 +1,10 @@
+../../../rtl/mdr_pkg.sv
+../../../rtl/mdr_fifo.sv
+../../../rtl/mdr_ram_sp.sv
+../../../rtl/mdr_bin_alloc.sv
+../../../rtl/mdr_bin_tiles.sv
+../../../rtl/mdr_bin_cache.sv
+../../../rtl/mdr_bin_writer.sv
+../../../rtl/mdr_tile_state.sv
+../../../rtl/mdr_binner.sv
+tb_binner.sv
