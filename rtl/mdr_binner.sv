@@ -36,6 +36,7 @@ module mdr_binner
   input  logic                pool_arm_i,
   output logic                pool_stall_o,
   output logic                geom_done_o,
+  output logic [31:0]         prims_o,       // records written in the pass
 
   // Tile-state table, scheduler side
   input  logic                ts_re_i,
@@ -75,15 +76,22 @@ module mdr_binner
   } append_t;
 
   // PASS LAYOUT
-  logic [TilesW-1:0] tiles_x_q;
-  logic [AddrW-7:0]  bin_base_q;  // 64-byte units
+  logic [TilesW-1:0]   tiles_x_q;
+  logic [AddrW-7:0]    bin_base_q;  // 64-byte units
+  logic [TilesW-1:0]   tiles_x;
+  logic [TilesW-1:0]   tiles_y;
+  logic [TileIdxW:0]   pass_tiles;
+
+  assign tiles_x    = TilesW'((pass_i.target_w + CoordW'(5'd31)) >> 5);
+  assign tiles_y    = TilesW'((pass_i.target_h + CoordW'(5'd31)) >> 5);
+  assign pass_tiles = (TileIdxW + 1)'(tiles_x * tiles_y);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tiles_x_q  <= '0;
       bin_base_q <= '0;
     end else if (pass_start_i) begin
-      tiles_x_q  <= TilesW'((pass_i.target_w + CoordW'(5'd31)) >> 5);
+      tiles_x_q  <= tiles_x;
       bin_base_q <= pass_i.bin_base[AddrW-1:6];
     end
   end
@@ -94,6 +102,7 @@ module mdr_binner
   logic [RecLenW-1:0]  beat_idx_q;
   logic [AddrW-1:0]    rec_addr_q;
   logic [SeqW-1:0]     seq_q;
+  logic [31:0]         prims_q;
   logic                wait_done_q;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -159,6 +168,8 @@ module mdr_binner
     end
   end
 
+  assign prims_o = prims_q;
+
   assign rec_ready_o = live_q && (abort_i || is_drop || eop_take || (beat_take && last_beat));
 
   // WALK JOB
@@ -182,10 +193,12 @@ module mdr_binner
       beat_idx_q <= '0;
       rec_addr_q <= '0;
       seq_q      <= '0;
+      prims_q    <= '0;
     end else begin
       live_q <= 1'b1;
       if (pass_start_i) begin
-        seq_q <= '0;
+        seq_q   <= '0;
+        prims_q <= '0;
       end
       if (abort_i) begin
         stream_q   <= 1'b0;
@@ -194,6 +207,7 @@ module mdr_binner
         if (!stream_q) begin
           rec_addr_q <= rec_addr;
           seq_q      <= seq_q + 1'b1;
+          prims_q    <= prims_q + 1'b1;
         end
         if (last_beat) begin
           stream_q   <= 1'b0;
@@ -347,6 +361,8 @@ module mdr_binner
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .abort_i     (abort_i),
+    .pass_start_i(pass_start_i),
+    .pass_tiles_i(pass_tiles),
     .bin_req_i   (cts_req),
     .bin_we_i    (cts_we),
     .bin_idx_i   (cts_idx),

@@ -11,6 +11,8 @@ module mdr_tile_state
   input  logic                rst_ni,
   // verilator lint_on SYNCASYNCNET
   input  logic                abort_i,
+  input  logic                pass_start_i,
+  input  logic [TileIdxW:0]   pass_tiles_i,
 
   // Binner port, granted when the scheduler does not read
   input  logic                bin_req_i,
@@ -49,6 +51,9 @@ module mdr_tile_state
   logic                 sweep_q;
   logic                 swept_q;
   logic [IdxW-1:0]      sweep_idx_q;
+  logic [IdxW:0]        sweep_end_q;
+  logic [IdxW:0]        clean_q;      // entries below this are known to be zero
+  logic [IdxW:0]        want_tiles;
   logic                 sweep_go;
 
   logic                 ram_req;
@@ -106,24 +111,41 @@ module mdr_tile_state
   end
 
   // SWEEP
-  // Runs once after reset and once per abort. The table contents are not
-  // trusted after reset, so every entry is written before the first pass.
+  // The table contents are not trusted after reset. Rather than writing every
+  // entry then, a pass start clears the entries its target needs beyond those
+  // already known to be zero, and an abort clears every entry ever used. The
+  // scheduler zeroes each entry it renders, so nothing else can be dirty.
+  assign want_tiles = (pass_tiles_i > (TileIdxW + 1)'(Cfg.TileStates)) ?
+                      (IdxW + 1)'(Cfg.TileStates) : (IdxW + 1)'(pass_tiles_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sweep_q     <= 1'b1;
+      sweep_q     <= 1'b0;
       swept_q     <= 1'b0;
       sweep_idx_q <= '0;
+      sweep_end_q <= '0;
+      clean_q     <= '0;
     end else if (sweep_q) begin
       if (sweep_go) begin
         sweep_idx_q <= sweep_idx_q + 1'b1;
-        if (sweep_idx_q == IdxW'(Cfg.TileStates - 1)) begin
+        if ((IdxW + 1)'(sweep_idx_q) + 1'b1 == sweep_end_q) begin
           sweep_q     <= 1'b0;
           swept_q     <= abort_i;
           sweep_idx_q <= '0;
+          if (sweep_end_q > clean_q) begin
+            clean_q <= sweep_end_q;
+          end
         end
       end
     end else if (abort_i && !swept_q) begin
-      sweep_q <= 1'b1;
+      sweep_q     <= (clean_q != '0);
+      swept_q     <= (clean_q == '0);
+      sweep_idx_q <= '0;
+      sweep_end_q <= clean_q;
+    end else if (pass_start_i && (want_tiles > clean_q)) begin
+      sweep_q     <= 1'b1;
+      sweep_idx_q <= IdxW'(clean_q);
+      sweep_end_q <= want_tiles;
     end else if (!abort_i) begin
       swept_q <= 1'b0;
     end
@@ -145,7 +167,7 @@ module mdr_tile_state
 
   assign ts_rdata_o  = mdr_tile_state_t'(ram_rdata);
   assign bin_rdata_o = mdr_tile_state_t'(ram_rdata);
-  assign idle_o      = !sweep_q && !clr_valid;
+  assign idle_o      = !sweep_q && !clr_valid && !(pass_start_i && (want_tiles > clean_q));
 
   // ASSERTIONS
 `ifndef SYNTHESIS
