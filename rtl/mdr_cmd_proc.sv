@@ -45,6 +45,7 @@ module mdr_cmd_proc
   input  logic [1:0]          cull_inc_i,
   input  logic                tile_stored_i,
   input  logic [TileIdxW-1:0] tile_stored_idx_i,
+  input  logic [31:0]         prims_binned_i,
   output logic                irq_o
 );
 
@@ -211,7 +212,6 @@ module mdr_cmd_proc
   );
 
   // FENCES
-  // There is no port for the binned primitive count, so word 3 of the record is zero.
   mdr_cmd_fence #(
     .wr_req_t(wr_req_t),
     .wr_rsp_t(wr_rsp_t)
@@ -225,7 +225,7 @@ module mdr_cmd_proc
     .go_i        (!pass_active),
     .status_i    (pass_status),
     .last_tile_i (last_tile),
-    .prims_i     (32'd0),
+    .prims_i     (prims_binned_i),
     .wr_req_o    (fence_wr_req_o),
     .wr_rsp_i    (fence_wr_rsp_i),
     .done_o      (fence_done),

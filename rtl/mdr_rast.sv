@@ -210,6 +210,7 @@ module mdr_rast
   logic [1:0]      cull_inc;
   logic            tile_stored;
   logic [TileIdxW-1:0] tile_stored_idx;
+  logic [31:0]     prims_binned;
 
   mdr_cmd_proc #(
     .Cfg       (Cfg),
@@ -252,6 +253,7 @@ module mdr_rast
     .cull_inc_i       (cull_inc),
     .tile_stored_i    (tile_stored),
     .tile_stored_idx_i(tile_stored_idx),
+    .prims_binned_i   (prims_binned),
     .irq_o            (irq_o)
   );
 
@@ -410,6 +412,7 @@ module mdr_rast
     .pool_arm_i     (pool_arm),
     .pool_stall_o   (pool_stall),
     .geom_done_o    (geom_done),
+    .prims_o        (prims_binned),
     .ts_re_i        (sched_ts_re),
     .ts_idx_i       (sched_ts_idx),
     .ts_rdata_o     (sched_ts_rdata),
