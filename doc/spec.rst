@@ -210,7 +210,7 @@ A primitive is binned to tile T, covering pixels ``[32*tx, 32*tx+31] x [32*ty, 3
 Render-time bound
 -----------------
 
-Each tile's render window opens when the rasterizer accepts its tile-begin token and closes when its last color write is accepted by the tile buffer (the tile-end handshake). With p primitives binned to the tile and q quads with non-zero coverage emitted for it, the window is at most ``64 + 6*p + q`` cycles, measured with memory of 40 cycles latency and no backpressure and a shading stage that accepts a quad every cycle and returns it 16 cycles later. Stall cycles of the memory or shading stage beyond those nominal models are added to the allowance. Waits before the window opens (for a free half, for the first bin block and records) and the tile store are outside it and reported separately.
+Each tile's render window opens when the rasterizer starts the tile, which is when it passes the tile-begin token on to the interpolator behind the last quad of the tile before, and closes when its last color write is accepted by the tile buffer (the tile-end handshake). The rasterizer takes the token into its input queue earlier and prepares the tile's first primitives while the tile before drains, so that work is outside the window like the list and record prefetch. With p primitives binned to the tile and q quads with non-zero coverage emitted for it, the window is at most ``64 + 6*p + q`` cycles, measured with memory of 40 cycles latency and no backpressure and a shading stage that accepts a quad every cycle and returns it 16 cycles later. Stall cycles of the memory or shading stage beyond those nominal models are added to the allowance. Waits before the window opens (for a free half, for the first bin block and records) and the tile store are outside it and reported separately.
 
 A triangle with five to eight external attributes has a record of 8 to 10 beats. The 16-byte read port carries it in 8 to 10 cycles, so a tile of small such triangles can exceed 6 cycles a primitive.
 

@@ -40,9 +40,9 @@ module mdr_raster
   typedef logic [NumEdges-1:0][EdgeW-1:0]                  edge_vec_t;
   typedef logic [NumEdges-1:0][NumSamples-1:0][EdgeW-1:0]  sample_vec_t;
 
-  // The tile window opens on acceptance of the tile-begin token
-  assign tile_begin_o     = tok_valid_i && tok_ready_o && (tok_i.kind == TokTileBegin);
-  assign tile_begin_idx_o = tok_i.tile.index;
+  // The tile window opens when the tile starts: its begin token leaves behind the last quad of the tile before
+  assign tile_begin_o     = out_valid_o && out_ready_i && (out_o.kind == TokTileBegin);
+  assign tile_begin_idx_o = out_o.tile.index;
 
   // FRONT END
   logic                             front_valid;
@@ -249,7 +249,7 @@ module mdr_raster
   a_in_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
     tok_valid_i && !tok_ready_o |=> tok_valid_i && $stable(tok_i));
   a_begin_pulse : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tile_begin_o |-> tok_valid_i && tok_ready_o);
+    tile_begin_o |-> out_valid_o && out_ready_i);
   a_quad_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_valid_o && (out_o.kind == TokQuad) |-> (out_o.quad.cov != '0));
 `endif
