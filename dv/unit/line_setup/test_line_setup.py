@@ -1,0 +1,306 @@
+"""Line setup records against the Python model of the specification."""
+
+import os
+import random
+import struct
+import sys
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "prim_asm"))
+
+from line_model import LineSetupModel, f32, signed  # noqa: E402
+from mdr_types import EDGE, HDR, LINE_GEOM, PRIM, SETUP_REC, VERTEX, Z_PLANE, pack_state, pack_vertex  # noqa: E402
+
+WIDTH, HEIGHT = 640, 480
+
+
+def fbits(value):
+    return struct.unpack("<I", struct.pack("<f", value))[0]
+
+
+def random_vertex(rng, far=False):
+    if far and rng.randrange(2):
+        x = rng.choice([-1, 1]) * rng.randrange(16384 * 256 + 1, 16384 * 256 + 5000)
+    else:
+        x = rng.randrange(-60 * 256, (WIDTH + 60) * 256)
+    y = rng.randrange(-60 * 256, (HEIGHT + 60) * 256)
+    if rng.randrange(8) == 0:
+        x = rng.randrange(-16384 * 256, 16384 * 256 + 1)
+    attrs = [fbits(rng.choice([0.0, 1.0, 0.5, rng.uniform(-0.2, 1.2)])) for _ in range(8)]
+    return {"x": x & 0xFFFFFFFF, "y": y & 0xFFFFFFFF, "z": rng.randrange(1 << 24),
+            "edge_flag": rng.randrange(2), "rhw": fbits(rng.uniform(0.1, 2.0)), "attr": attrs}
+
+
+def model_vertex(v, attr_count):
+    attrs = v["attr"][:attr_count] + [0] * (8 - attr_count)
+    return {"x": v["x"], "y": v["y"], "z": v["z"], "edge_flag": v["edge_flag"], "rhw": v["rhw"],
+            "attr": sum(a << (32 * k) for k, a in enumerate(attrs))}
+
+
+def random_state(rng, kind):
+    return {"fill": 2 if kind == 2 else rng.randrange(2), "cull": rng.randrange(3), "front_cw": rng.randrange(2),
+            "shade_ext": rng.randrange(2), "line_mode": rng.randrange(3), "attr_count": rng.randrange(9),
+            "line_width": rng.choice([0, 1, 2, 16, 24, 40, rng.randrange(0, 300)]),
+            "point_size": rng.choice([0, 1, 16, 32, rng.randrange(0, 200)])}
+
+
+def pack_prim(kind, verts, strip_cont, draw_idx, state):
+    vword = 0
+    for k, v in enumerate(verts + [None] * (3 - len(verts))):
+        if v is not None:
+            vword |= pack_vertex(v["x"], v["y"], v["z"], v["edge_flag"], v["rhw"], v["attr"]) << (VERTEX.width * k)
+    return PRIM.pack(kind=kind, v=vword, strip_cont=strip_cont, draw_idx=draw_idx,
+                     state=pack_state(**state), eop=0)
+
+
+def make_stream(rng, count, kinds=(0, 1, 2), far_pct=5, strip_pct=40):
+    prims = []
+    prev = None
+    for n in range(count):
+        kind = rng.choice(kinds)
+        state = random_state(rng, kind)
+        # Vertices carry only the attributes of their draw
+        far = rng.randrange(100) < far_pct
+        verts = [random_vertex(rng, far) for _ in range(3)]
+        strip_cont = 0
+        if kind == 1 and prev is not None and rng.randrange(100) < strip_pct:
+            verts[0] = prev["verts"][1]
+            state = prev["state"]
+            strip_cont = 1
+        for v in verts:
+            v["attr"] = v["attr"][:state["attr_count"]] + [0] * (8 - state["attr_count"])
+        if kind == 1 and rng.randrange(20) == 0:
+            verts[1] = dict(verts[0])
+        used = {0: 1, 1: 2, 2: 3}[kind]
+        prim = {"kind": kind, "verts": verts[:used], "strip_cont": strip_cont, "draw_idx": rng.randrange(256),
+                "state": state}
+        prims.append(prim)
+        prev = prim if kind == 1 else None
+    return prims
+
+
+def decode_record(word):
+    rec = SETUP_REC.unpack(word)
+    beats = [(rec["beat"] >> (128 * k)) & ((1 << 128) - 1) for k in range(10)]
+    edges = [EDGE.unpack((rec["edges"] >> (EDGE.width * k)) & ((1 << EDGE.width) - 1)) for k in range(4)]
+    return rec, beats, edges
+
+
+def close(got, want):
+    if want == 0.0:
+        return abs(got) <= 1e-30
+    return abs(got - want) <= 2.0**-14 * abs(want) + 1e-30
+
+
+def check_token(n, word, exp):
+    rec, beats, edges = decode_record(word)
+    where = f"token {n}"
+    assert rec["present"] == exp["present"], f"{where} present {rec['present']} != {exp['present']}"
+    assert rec["prim_last"] == exp["prim_last"], f"{where} prim_last"
+    assert rec["eop"] == 0, f"{where} eop"
+    if not exp["present"]:
+        return
+    hdr = HDR.unpack(beats[0])
+    for key in ("kind", "color_flat", "nplanes", "len", "draw_idx"):
+        assert hdr[key] == exp[key], f"{where} header {key}: {hdr[key]} != {exp[key]}"
+    assert hdr["front"] == 1 and hdr["seq"] == 0, f"{where} front or seq"
+    box = [hdr["xmin"], hdr["xmax"], hdr["ymin"], hdr["ymax"]]
+    assert box == exp["box"], f"{where} box {box} != {exp['box']}"
+    assert hdr["aux"] & 0xFFFF == exp["s0"], f"{where} s0 {hdr['aux'] & 0xFFFF} != {exp['s0']}"
+    if exp["smooth"]:
+        mant, shift = (hdr["aux"] >> 16) & 0xFFFF, hdr["aux"] >> 32
+        assert 2**15 <= mant < 2**16, f"{where} inverse length mantissa {mant:#x}"
+        inv = mant * 2.0**-shift
+        assert abs(inv * exp["length2"] ** 0.5 - 1) <= 2.0**-15, f"{where} inverse length {inv}"
+    else:
+        assert hdr["aux"] >> 16 == 0, f"{where} aux"
+    geom = LINE_GEOM.unpack(beats[1])
+    for key, value in exp["geom"].items():
+        got = signed(geom[key], 20) if key in ("x0", "y0", "x1", "y1") else geom[key]
+        assert got == value, f"{where} geometry {key}: {got} != {value}"
+    z = Z_PLANE.unpack(beats[2])
+    got_z = (z["z0"], signed(z["gx"], 40), signed(z["gy"], 40))
+    assert got_z == exp["z"], f"{where} depth plane {got_z} != {exp['z']}"
+    if exp["colors"] is not None:
+        pair = beats[3] | (beats[4] << 128)
+        for k, (c0, gx, gy) in enumerate(exp["colors"]):
+            chan = (pair >> (64 * k)) & ((1 << 64) - 1)
+            got_c = (chan & 0xFF, signed(chan >> 8, 28), signed(chan >> 36, 28))
+            assert got_c == (c0, gx, gy), f"{where} color {k}: {got_c} != {(c0, gx, gy)}"
+    elif exp["persp"] is None:
+        assert all(b == 0 for b in beats[3:]), f"{where} beats after the depth plane"
+    if exp["persp"] is not None:
+        planes = sum(b << (128 * k) for k, b in enumerate(beats[3:]))
+        for p, (q0, gx, gy) in enumerate(exp["persp"]):
+            bits = (planes >> (96 * p)) & ((1 << 96) - 1)
+            got = (f32(bits), f32(bits >> 32), f32(bits >> 64))
+            assert bits & 0xFFFFFFFF == fbits(q0), f"{where} plane {p} v0 {got[0]} != {q0}"
+            assert close(got[1], gx) and close(got[2], gy), f"{where} plane {p} gradient {got[1:]} != {(gx, gy)}"
+        assert planes >> (96 * len(exp["persp"])) == 0, f"{where} bits after the planes"
+    assert rec["edge_en"] == exp["edge_en"], f"{where} edge_en"
+    for k, (a, b, c, incl) in enumerate(exp["edges"]):
+        got = (signed(edges[k]["a"], 22), signed(edges[k]["b"], 22), signed(edges[k]["c"], 48), edges[k]["incl_zero"])
+        assert got == (a, b, c, incl), f"{where} edge {k}: {got} != {(a, b, c, incl)}"
+
+
+class Bench:
+    def __init__(self, dut, seed, ready_pct=80, valid_pct=80):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.ready_pct = ready_pct
+        self.valid_pct = valid_pct
+        self.tokens = []
+        self.rejects = 0
+        self.culls = 0
+        self.accept_cycles = []
+        self.cycle = 0
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
+        dut.rst_ni.value = 0
+        dut.abort_i.value = 0
+        dut.prim_valid_i.value = 0
+        dut.prim_i.value = 0
+        dut.rec_ready_i.value = 0
+        dut.target_w_i.value = WIDTH
+        dut.target_h_i.value = HEIGHT
+        for _ in range(3):
+            await RisingEdge(dut.clk_i)
+        assert int(dut.prim_ready_o.value) == 0 and int(dut.rec_valid_o.value) == 0
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        cocotb.start_soon(self.collect())
+
+    async def collect(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk_i)
+            self.cycle += 1
+            ready = int(self.rng.randrange(100) < self.ready_pct)
+            if ready and int(dut.rec_valid_o.value):
+                self.tokens.append(int(dut.rec_o.value))
+            self.rejects += int(dut.reject_o.value)
+            self.culls += int(dut.cull_o.value)
+            dut.rec_ready_i.value = ready
+
+    async def drive(self, prims):
+        dut = self.dut
+        for prim in prims:
+            word = pack_prim(prim["kind"], prim["verts"], prim["strip_cont"], prim["draw_idx"], prim["state"])
+            while self.rng.randrange(100) >= self.valid_pct:
+                await FallingEdge(dut.clk_i)
+            dut.prim_i.value = word
+            dut.prim_valid_i.value = 1
+            while True:
+                taken = int(dut.prim_ready_o.value)
+                await RisingEdge(dut.clk_i)
+                await FallingEdge(dut.clk_i)
+                if taken:
+                    self.accept_cycles.append(self.cycle)
+                    break
+            dut.prim_valid_i.value = 0
+
+    async def wait_idle(self):
+        for _ in range(20000):
+            await FallingEdge(self.dut.clk_i)
+            if int(self.dut.idle_o.value):
+                return
+        raise AssertionError("line setup never went idle")
+
+
+def expected_tokens(prims):
+    model = LineSetupModel(WIDTH, HEIGHT)
+    tokens = []
+    for prim in prims:
+        state = prim["state"]
+        verts = [model_vertex(v, state["attr_count"]) for v in prim["verts"]]
+        tokens += model.prim({"kind": prim["kind"], "v": verts, "strip_cont": prim["strip_cont"],
+                              "draw_idx": prim["draw_idx"]}, state)
+    return tokens, model
+
+
+async def run_stream(dut, seed, prims, **kwargs):
+    bench = Bench(dut, seed, **kwargs)
+    await bench.start()
+    await bench.drive(prims)
+    await bench.wait_idle()
+    for _ in range(4):
+        await FallingEdge(dut.clk_i)
+    exp, model = expected_tokens(prims)
+    assert len(bench.tokens) == len(exp), f"{len(bench.tokens)} tokens, expected {len(exp)}"
+    for n, (word, want) in enumerate(zip(bench.tokens, exp)):
+        check_token(n, word, want)
+    assert bench.rejects == model.rejects, f"rejects {bench.rejects} != {model.rejects}"
+    assert bench.culls == model.culls, f"culls {bench.culls} != {model.culls}"
+    return bench
+
+
+@cocotb.test()
+async def test_lines_points(dut):
+    rng = random.Random(11)
+    await run_stream(dut, 11, make_stream(rng, 300, kinds=(0, 1)))
+
+
+@cocotb.test()
+async def test_outline(dut):
+    rng = random.Random(12)
+    prims = make_stream(rng, 200, kinds=(2,), far_pct=3)
+    await run_stream(dut, 12, prims)
+
+
+@cocotb.test()
+async def test_mixed_backpressure(dut):
+    rng = random.Random(13)
+    await run_stream(dut, 13, make_stream(rng, 300), ready_pct=40, valid_pct=60)
+
+
+@cocotb.test()
+async def test_line_rate(dut):
+    rng = random.Random(14)
+    prims = make_stream(rng, 120, kinds=(1,), far_pct=0, strip_pct=0)
+    for prim in prims:
+        prim["state"]["shade_ext"] = 0
+    bench = await run_stream(dut, 14, prims, ready_pct=100, valid_pct=100)
+    span = bench.accept_cycles[-1] - bench.accept_cycles[10]
+    rate = span / (len(bench.accept_cycles) - 11)
+    dut._log.info("lines: %.2f cycles per line", rate)
+    assert rate <= 4.0, f"{rate:.2f} cycles per line"
+
+
+@cocotb.test()
+async def test_abort(dut):
+    rng = random.Random(15)
+    prims = make_stream(rng, 40)
+    bench = Bench(dut, 15)
+    await bench.start()
+    task = cocotb.start_soon(bench.drive(prims))
+    for _ in range(60):
+        await FallingEdge(dut.clk_i)
+    dut.abort_i.value = 1
+    await task
+    await bench.wait_idle()
+    for _ in range(4):
+        await FallingEdge(dut.clk_i)
+    dut.abort_i.value = 0
+    lasts = [SETUP_REC.get(t, "prim_last") for t in bench.tokens]
+    assert sum(lasts) == len(prims), f"{sum(lasts)} primitives closed, {len(prims)} sent"
+
+
+@cocotb.test()
+async def test_line_rate_planes(dut):
+    rng = random.Random(16)
+    prims = make_stream(rng, 80, kinds=(1,), far_pct=0, strip_pct=0)
+    for prim in prims:
+        prim["state"]["shade_ext"] = 1
+        prim["state"]["attr_count"] = 8
+        for v in prim["verts"]:
+            v["attr"] = [fbits(rng.uniform(-2.0, 2.0)) for _ in range(8)]
+    bench = await run_stream(dut, 16, prims, ready_pct=100, valid_pct=100)
+    span = bench.accept_cycles[-1] - bench.accept_cycles[10]
+    rate = span / (len(bench.accept_cycles) - 11)
+    dut._log.info("lines with nine planes: %.2f cycles per line", rate)
+    assert rate <= 4.0, f"{rate:.2f} cycles per line"

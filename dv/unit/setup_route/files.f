@@ -1,0 +1,4 @@
+../../../rtl/mdr_pkg.sv
+../../../rtl/mdr_fifo.sv
+../../../rtl/mdr_setup_route.sv
+tb_setup_route.sv

@@ -1,0 +1,506 @@
+// Vertex reads and decode in index order, with a small cache of decoded vertices keyed by index.
+module mdr_vertex_fetch
+  import mdr_pkg::*;
+#(
+  parameter mdr_cfg_t    Cfg      = MdrDefaultCfg,
+  parameter type         rd_req_t = mdr_rd_req_t,
+  parameter type         rd_rsp_t = mdr_rd_rsp_t,
+  parameter int unsigned BufBeats = 16,  // vertex beat buffer
+  parameter int unsigned OrderDepth = 16
+) (
+  input  logic             clk_i,
+  /* verilator lint_off SYNCASYNCNET */
+  // The assertions sample the reset in their disable condition
+  input  logic             rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+  input  logic             abort_i,
+
+  // Index elements
+  input  logic             in_valid_i,
+  output logic             in_ready_o,
+  input  logic [31:0]      in_index_i,
+  input  logic             in_restart_i,
+  input  logic             in_empty_i,
+  input  logic             in_first_i,
+  input  logic             in_last_i,
+  input  logic [AddrW-1:0] in_vertex_base_i,
+  input  logic [11:0]      in_stride_i,
+  input  logic [3:0]       in_attr_count_i,
+  input  logic             in_indexed_i,
+
+  // Vertex read client
+  output rd_req_t          rd_req_o,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Bus errors are reported by the arbiter, and bursts are counted in beats
+  input  rd_rsp_t          rd_rsp_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Vertex elements in index order
+  output logic             out_valid_o,
+  input  logic             out_ready_i,
+  output mdr_vertex_t      out_vertex_o,
+  output logic             out_restart_o,
+  output logic             out_empty_o,
+  output logic             out_last_o,
+
+  output logic             idle_o
+);
+
+  localparam int unsigned Entries   = (Cfg.VertexCache > 1) ? Cfg.VertexCache : 2;
+  localparam int unsigned EntryW    = $clog2(Entries);
+  localparam int unsigned BufCountW = $clog2(BufBeats + 1);
+  localparam int unsigned VertexW   = $bits(mdr_vertex_t);
+  localparam int unsigned MaxBeats  = 4;   // 48 bytes at any word offset
+  localparam int unsigned WordsMax  = 4 + MaxAttrs;
+
+  typedef struct packed {
+    logic              hit;
+    logic              restart;
+    logic              empty;
+    logic              last;
+    logic [EntryW-1:0] entry;
+    logic [2:0]        beats;
+    logic [1:0]        word_offset;
+    logic [3:0]        attr_count;
+  } order_t;
+
+  typedef struct packed {
+    mdr_vertex_t vertex;
+    logic        restart;
+    logic        empty;
+    logic        last;
+  } vertex_elem_t;
+
+  // ADDRESS STAGE
+  logic             a_valid_q;
+  logic [31:0]      a_index_q;
+  logic             a_restart_q;
+  logic             a_empty_q;
+  logic             a_first_q;
+  logic             a_last_q;
+  logic [AddrW-1:0] a_vertex_base_q;
+  logic [11:0]      a_stride_q;
+  logic [3:0]       a_attr_count_q;
+  logic             a_indexed_q;
+  logic             a_ready;
+
+  assign in_ready_o = (!a_valid_q || a_ready) && !abort_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_valid_q <= 1'b0;
+    end else if (abort_i) begin
+      a_valid_q <= 1'b0;
+    end else if (in_ready_o) begin
+      a_valid_q <= in_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i && in_ready_o) begin
+      a_index_q       <= in_index_i;
+      a_restart_q     <= in_restart_i;
+      a_empty_q       <= in_empty_i;
+      a_first_q       <= in_first_i;
+      a_last_q        <= in_last_i;
+      a_vertex_base_q <= in_vertex_base_i;
+      a_stride_q      <= in_stride_i;
+      a_attr_count_q  <= in_attr_count_i;
+      a_indexed_q     <= in_indexed_i;
+    end
+  end
+
+  logic [AddrW-1:0] a_addr;
+
+  assign a_addr = a_vertex_base_q + AddrW'(a_index_q * {20'd0, a_stride_q});
+
+  // REQUEST STAGE
+  logic             b_valid_q;
+  logic [31:0]      b_index_q;
+  logic             b_restart_q;
+  logic             b_empty_q;
+  logic             b_first_q;
+  logic             b_last_q;
+  logic [AddrW-1:0] b_addr_q;
+  logic [3:0]       b_attr_count_q;
+  logic             b_indexed_q;
+  logic             b_second_q;   // first burst sent, second burst of a page split pending
+  logic             b_done;
+
+  assign a_ready = !b_valid_q || b_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+    end else if (abort_i) begin
+      b_valid_q <= 1'b0;
+    end else if (a_ready) begin
+      b_valid_q <= a_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (a_valid_q && a_ready) begin
+      b_index_q      <= a_index_q;
+      b_restart_q    <= a_restart_q;
+      b_empty_q      <= a_empty_q;
+      b_first_q      <= a_first_q;
+      b_last_q       <= a_last_q;
+      b_addr_q       <= a_addr;
+      b_attr_count_q <= a_attr_count_q;
+      b_indexed_q    <= a_indexed_q;
+    end
+  end
+
+  // Burst split
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the beat and page of the last byte matter
+  logic [AddrW-1:0] b_end;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [2:0]       b_beats;
+  logic [2:0]       b_page_beats;
+  logic             b_split;
+
+  assign b_end        = b_addr_q + {26'd0, b_attr_count_q, 2'b00} + AddrW'(15);
+  assign b_beats      = 3'(b_end[AddrW-1:4] - b_addr_q[AddrW-1:4]) + 3'd1;
+  assign b_split      = (b_end[AddrW-1:12] != b_addr_q[AddrW-1:12]);
+  assign b_page_beats = 3'(9'd256 - {1'b0, b_addr_q[11:4]});
+
+  // CACHE TAGS
+  logic [Entries-1:0]             tag_valid_q;
+  logic [Entries-1:0][31:0]       tag_index_q;
+  logic [EntryW-1:0]              alloc_q;
+  logic [Entries-1:0]             tag_match;
+  logic                           b_hit;
+  logic [EntryW-1:0]              hit_entry;
+
+  always_comb begin
+    hit_entry = '0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      tag_match[e] = tag_valid_q[e] && (tag_index_q[e] == b_index_q);
+      if (tag_match[e]) begin
+        hit_entry = EntryW'(e);
+      end
+    end
+  end
+
+  assign b_hit = b_indexed_q && !b_first_q && !b_restart_q && !b_empty_q && (|tag_match);
+
+  // Requests
+  logic                 order_in_ready;
+  logic                 order_push;
+  order_t               order_in;
+  logic                 ar_valid_q;
+  logic [AddrW-1:0]     ar_addr_q;
+  logic [3:0]           ar_len_q;
+  logic                 ar_slot_free;
+  logic [BufCountW:0]   outstanding_q;
+  logic [BufCountW-1:0] buf_count;
+  logic [BufCountW:0]   credit;
+  logic                 b_fetch;
+  logic                 issue_first;
+  logic                 issue_second;
+  logic                 issue;
+  logic                 beat_in;
+
+  assign credit       = (BufCountW + 1)'(BufBeats) - {1'b0, buf_count} - outstanding_q;
+  assign ar_slot_free = !ar_valid_q || rd_rsp_i.ar_ready;
+  assign b_fetch      = b_valid_q && !b_restart_q && !b_empty_q && !b_hit;
+
+  assign issue_first  = b_fetch && !b_second_q && ar_slot_free && order_in_ready && !abort_i &&
+                        (credit >= (BufCountW + 1)'(b_beats));
+  assign issue_second = b_valid_q && b_second_q && ar_slot_free && !abort_i;
+  assign issue        = issue_first || issue_second;
+
+  // Beats of the burst being issued
+  logic [2:0] burst_beats;
+
+  assign burst_beats = issue_second ? (b_beats - b_page_beats) :
+                       b_split      ? b_page_beats : b_beats;
+
+  assign b_done = b_fetch ? ((issue_first && !b_split) || issue_second)
+                          : (b_valid_q && order_in_ready && !abort_i);
+
+  assign order_push           = b_done;
+  assign order_in.hit         = b_hit;
+  assign order_in.restart     = b_restart_q;
+  assign order_in.empty       = b_empty_q;
+  assign order_in.last        = b_last_q;
+  assign order_in.entry       = b_hit ? hit_entry : alloc_q;
+  assign order_in.beats       = b_beats;
+  assign order_in.word_offset = b_addr_q[3:2];
+  assign order_in.attr_count  = b_attr_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_second_q    <= 1'b0;
+      ar_valid_q    <= 1'b0;
+      outstanding_q <= '0;
+      tag_valid_q   <= '0;
+      alloc_q       <= '0;
+    end else begin
+      if (abort_i) begin
+        b_second_q <= 1'b0;
+      end else if (issue_first && b_split) begin
+        b_second_q <= 1'b1;
+      end else if (issue_second) begin
+        b_second_q <= 1'b0;
+      end
+
+      if (issue) begin
+        ar_valid_q <= 1'b1;
+      end else if (rd_rsp_i.ar_ready) begin
+        ar_valid_q <= 1'b0;
+      end
+
+      outstanding_q <= outstanding_q + (issue ? (BufCountW + 1)'(burst_beats) : '0)
+                                     - (beat_in ? (BufCountW + 1)'(1) : '0);
+
+      // A new draw may use another vertex base, so its first element clears the tags
+      if (b_valid_q && b_first_q && b_done) begin
+        tag_valid_q <= '0;
+      end
+      if (b_done && b_fetch) begin
+        alloc_q <= (alloc_q == EntryW'(Entries - 1)) ? '0 : alloc_q + 1'b1;
+        tag_valid_q[alloc_q] <= b_indexed_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_done && b_fetch) begin
+      tag_index_q[alloc_q] <= b_index_q;
+    end
+    if (issue_first) begin
+      ar_addr_q <= {b_addr_q[AddrW-1:4], 4'h0};
+      ar_len_q  <= 4'(burst_beats - 3'd1);
+    end else if (issue_second) begin
+      ar_addr_q <= {b_end[AddrW-1:12], 12'h000};
+      ar_len_q  <= 4'(burst_beats - 3'd1);
+    end
+  end
+
+  assign rd_req_o.ar_valid = ar_valid_q;
+  assign rd_req_o.ar_addr  = ar_addr_q;
+  assign rd_req_o.ar_len   = ar_len_q;
+
+  // ORDER QUEUE AND BEAT BUFFER
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Occupancy is tracked by the ready outputs
+  logic [$clog2(OrderDepth + 1)-1:0] order_count;
+  logic [1:0]                        out_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic             order_valid;
+  logic             order_pop;
+  order_t           order_head;
+  logic             buf_in_ready;
+  logic             buf_valid;
+  logic             buf_pop;
+  logic [DataW-1:0] buf_data;
+
+  assign beat_in = rd_rsp_i.r_valid;
+
+  mdr_fifo #(
+    .data_t(order_t),
+    .Depth (OrderDepth)
+  ) u_order (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (abort_i),
+    .in_valid_i (order_push),
+    .in_ready_o (order_in_ready),
+    .in_data_i  (order_in),
+    .out_valid_o(order_valid),
+    .out_ready_i(order_pop),
+    .out_data_o (order_head),
+    .count_o    (order_count)
+  );
+
+  // Credit was reserved at the request, so a returning beat always finds room
+  mdr_beat_buf #(
+    .Width(DataW),
+    .Depth(BufBeats)
+  ) u_beats (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (abort_i),
+    .in_valid_i (beat_in && !abort_i),
+    .in_ready_o (buf_in_ready),
+    .in_data_i  (rd_rsp_i.r_data),
+    .out_valid_o(buf_valid),
+    .out_ready_i(buf_pop),
+    .out_data_o (buf_data),
+    .count_o    (buf_count)
+  );
+
+  // ASSEMBLY
+  logic [MaxBeats-2:0][DataW-1:0] gather_q;
+  logic [1:0]                     gather_count_q;
+  logic                           pend_q;       // cache read in flight
+  logic                           pend_last_q;
+  logic                           out_in_ready;
+  logic                           out_push;
+  vertex_elem_t                   out_in;
+  logic                           out_fifo_valid;
+  vertex_elem_t                   out_head;
+  logic                           head_miss;
+  logic                           gather_final;
+  logic                           ram_req;
+  logic                           ram_we;
+  logic [VertexW-1:0]             ram_rdata;
+  mdr_vertex_t                    decoded;
+
+  assign head_miss    = order_valid && !order_head.hit && !order_head.restart && !order_head.empty;
+  assign gather_final = head_miss && buf_valid && !pend_q && out_in_ready &&
+                        ({1'b0, gather_count_q} + 3'd1 == order_head.beats);
+
+  // Words of the vertex from the gathered beats and the final beat
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The last word of the fourth beat is past any vertex
+  logic [MaxBeats-1:0][DataW-1:0]  span;
+  logic [MaxBeats*DataW-1:0]       span_bits;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [WordsMax-1:0][31:0]       words;
+
+  always_comb begin
+    for (int unsigned k = 0; k < MaxBeats; k++) begin
+      if (k < MaxBeats - 1 && 2'(k) < gather_count_q) begin
+        span[k] = gather_q[k];
+      end else if (2'(k) == gather_count_q) begin
+        span[k] = buf_data;
+      end else begin
+        span[k] = '0;
+      end
+    end
+    span_bits = span;
+    words     = span_bits[{2'b00, order_head.word_offset, 5'd0} +: WordsMax * 32];
+  end
+
+  always_comb begin
+    decoded.x         = words[0];
+    decoded.y         = words[1];
+    decoded.z         = words[2][ZW-1:0];
+    decoded.edge_flag = words[2][31];
+    decoded.rhw       = words[3];
+    for (int unsigned k = 0; k < MaxAttrs; k++) begin
+      decoded.attr[k] = (4'(k) < order_head.attr_count) ? words[4+k] : 32'h0;
+    end
+  end
+
+  always_comb begin
+    order_pop = 1'b0;
+    buf_pop   = 1'b0;
+    out_push  = 1'b0;
+    ram_req   = 1'b0;
+    ram_we    = 1'b0;
+    out_in    = '0;
+    if (pend_q) begin
+      out_push       = 1'b1;
+      out_in.vertex  = mdr_vertex_t'(ram_rdata);
+      out_in.last    = pend_last_q;
+    end else if (order_valid && !abort_i) begin
+      if (order_head.restart || order_head.empty) begin
+        out_push       = out_in_ready;
+        order_pop      = out_in_ready;
+        out_in.restart = order_head.restart;
+        out_in.empty   = order_head.empty;
+        out_in.last    = order_head.last;
+      end else if (order_head.hit) begin
+        ram_req   = out_in_ready;
+        order_pop = out_in_ready;
+      end else if (gather_final) begin
+        buf_pop       = 1'b1;
+        order_pop     = 1'b1;
+        out_push      = 1'b1;
+        ram_req       = 1'b1;
+        ram_we        = 1'b1;
+        out_in.vertex = decoded;
+        out_in.last   = order_head.last;
+      end else if ({1'b0, gather_count_q} + 3'd1 < order_head.beats) begin
+        buf_pop = buf_valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gather_count_q <= '0;
+      pend_q         <= 1'b0;
+    end else if (abort_i) begin
+      gather_count_q <= '0;
+      pend_q         <= 1'b0;
+    end else begin
+      pend_q <= ram_req && !ram_we;
+      if (gather_final) begin
+        gather_count_q <= '0;
+      end else if (buf_pop) begin
+        gather_count_q <= gather_count_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (buf_pop && !gather_final) begin
+      gather_q[gather_count_q] <= buf_data;
+    end
+    if (ram_req && !ram_we) begin
+      pend_last_q <= order_head.last;
+    end
+  end
+
+  mdr_ram_sp #(
+    .Words(Entries),
+    .Width(VertexW)
+  ) u_cache (
+    .clk_i  (clk_i),
+    .req_i  (ram_req),
+    .we_i   (ram_we),
+    .addr_i (order_head.entry),
+    .wdata_i(decoded),
+    .wmask_i({VertexW{1'b1}}),
+    .rdata_o(ram_rdata)
+  );
+
+  // OUTPUT
+  mdr_fifo #(
+    .data_t(vertex_elem_t),
+    .Depth (2)
+  ) u_out (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (abort_i),
+    .in_valid_i (out_push && !abort_i),
+    .in_ready_o (out_in_ready),
+    .in_data_i  (out_in),
+    .out_valid_o(out_fifo_valid),
+    .out_ready_i(out_ready_i),
+    .out_data_o (out_head),
+    .count_o    (out_count)
+  );
+
+  assign out_valid_o   = out_fifo_valid && !abort_i;
+  assign out_vertex_o  = out_head.vertex;
+  assign out_restart_o = out_head.restart;
+  assign out_empty_o   = out_head.empty;
+  assign out_last_o    = out_head.last;
+
+  assign idle_o = !a_valid_q && !b_valid_q && !ar_valid_q && (outstanding_q == '0) &&
+                  !order_valid && !buf_valid && !pend_q && !out_fifo_valid;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_ar_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_req_o.ar_valid && !rd_rsp_i.ar_ready |=> rd_req_o.ar_valid && $stable(rd_req_o));
+  a_no_4k_cross : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_req_o.ar_valid |-> ({1'b0, rd_req_o.ar_addr[11:4]} + {5'd0, rd_req_o.ar_len}) < 9'd256);
+  a_beat_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_rsp_i.r_valid && !abort_i |-> buf_in_ready);
+  a_beat_expected : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_rsp_i.r_valid |-> outstanding_q != '0);
+  a_pend_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pend_q && !abort_i |-> out_in_ready);
+  a_out_hold : assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
+    out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_head));
+`endif
+
+endmodule
