@@ -5,7 +5,10 @@ module mdr_fifo #(
   localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
   input  logic              clk_i,
+  // verilator lint_off SYNCASYNCNET
+  // The assertions also sample the reset in their disable condition.
   input  logic              rst_ni,
+  // verilator lint_on SYNCASYNCNET
   input  logic              flush_i,
   input  logic              in_valid_i,
   output logic              in_ready_o,
@@ -24,8 +27,10 @@ module mdr_fifo #(
   logic [CountW-1:0] count_q;
   logic              push;
   logic              pop;
+  logic              live_q;
 
-  assign in_ready_o  = (count_q != CountW'(Depth));
+  // Input ready stays low in reset and in the first cycle after it
+  assign in_ready_o  = live_q && (count_q != CountW'(Depth));
   assign out_valid_o = (count_q != '0);
   assign out_data_o  = mem_q[rd_ptr_q];
   assign count_o     = count_q;
@@ -45,11 +50,14 @@ module mdr_fifo #(
       rd_ptr_q <= '0;
       wr_ptr_q <= '0;
       count_q  <= '0;
+      live_q   <= 1'b0;
     end else if (flush_i) begin
+      live_q   <= 1'b1;
       rd_ptr_q <= '0;
       wr_ptr_q <= '0;
       count_q  <= '0;
     end else begin
+      live_q <= 1'b1;
       if (push) begin
         wr_ptr_q <= next_ptr(wr_ptr_q);
       end
@@ -74,7 +82,7 @@ module mdr_fifo #(
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_no_overflow : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    count_q <= CountW'(Depth));
+    (CountW + 1)'(count_q) <= (CountW + 1)'(Depth));
   a_in_stable : assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     in_valid_i && !in_ready_o |=> in_valid_i);
   a_out_known : assert property (@(posedge clk_i) disable iff (!rst_ni)

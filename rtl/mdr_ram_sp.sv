@@ -84,7 +84,9 @@ module mdr_ram_sp #(
 `endif
 
 `ifndef SYNTHESIS
-  a_addr_range : assert property (@(posedge clk_i) req_i |-> (addr_i < AddrW'(Words)) || (Words == (1 << AddrW)));
+  if (Words < (1 << AddrW)) begin : g_addr_check
+    a_addr_range : assert property (@(posedge clk_i) req_i |-> (addr_i < AddrW'(Words)));
+  end
 `endif
 
 endmodule
