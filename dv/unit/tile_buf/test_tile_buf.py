@@ -1,0 +1,767 @@
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+LATENCY = 40
+SEED_OFFSET = int(os.environ.get("MDR_SEED", "0"))  # fixed unless set for a sweep
+MEM_SIZE = 1 << 20
+QUAD_BYTES = 64
+FULL_BE = (1 << QUAD_BYTES) - 1
+MASK512 = (1 << 512) - 1
+
+
+def val(signal):
+    value = signal.value
+    return int(value) if value.is_resolvable else 0
+
+
+def quad_addr(half, qx, qy):
+    return (half << 8) | (qx << 4) | qy
+
+
+def be_mask(be):
+    mask = 0
+    for i in range(QUAD_BYTES):
+        if (be >> i) & 1:
+            mask |= 0xFF << (8 * i)
+    return mask
+
+
+def replicate(word):
+    value = 0
+    for k in range(16):
+        value |= word << (32 * k)
+    return value
+
+
+def resolve(quad, pixel):
+    out = 0
+    for c in range(4):
+        total = 2
+        for s in range(4):
+            total += (quad >> (32 * (4 * pixel + s) + 8 * c)) & 0xFF
+        out |= (total >> 2) << (8 * c)
+    return out
+
+
+class Pass:
+    def __init__(self, base=0x10000, stride=0x200, width=80, height=72, clear_color=0x80402010,
+                 clear_depth=0xABCDEF, clear_stencil=0x5A, color_load=0, store_en=1):
+        self.base = base
+        self.stride = stride
+        self.width = width
+        self.height = height
+        self.clear_color = clear_color
+        self.clear_depth = clear_depth
+        self.clear_stencil = clear_stencil
+        self.color_load = color_load
+        self.store_en = store_en
+
+
+class PlaneModel:
+    """Quads of both halves; None stands for a cleared quad."""
+
+    def __init__(self, clear_word):
+        self.clear_word = clear_word
+        self.quads = [[None] * 256 for _ in range(2)]
+
+    def clear(self, half):
+        self.quads[half] = [None] * 256
+
+    def read(self, half, qx, qy):
+        value = self.quads[half][qx * 16 + qy]
+        return replicate(self.clear_word()) if value is None else value
+
+    def write(self, half, qx, qy, data, be):
+        old = self.read(half, qx, qy)
+        mask = be_mask(be)
+        self.quads[half][qx * 16 + qy] = (old & ~mask & MASK512) | (data & mask)
+
+
+class PlanePort:
+    """Drives one plane's read and write streams and checks read data two cycles later."""
+
+    def __init__(self, bench, prefix, model):
+        self.bench = bench
+        self.dut = bench.dut
+        self.prefix = prefix
+        self.model = model
+        self.reads = []       # (cycle, addr)
+        self.writes = []      # (cycle, addr, data, be)
+        self.expect = []
+        self.read_fire = False
+        self.write_fire = False
+        self.stalls = 0
+        self.reads_done = 0
+        self.writes_done = 0
+
+    def sig(self, name):
+        return getattr(self.dut, f"{self.prefix}_{name}")
+
+    def drive(self, cycle):
+        rd = self.reads[0] if self.reads and self.reads[0][0] <= cycle else None
+        wr = self.writes[0] if self.writes and self.writes[0][0] <= cycle else None
+        self.sig("rd_valid_i").value = 1 if rd else 0
+        self.sig("rd_addr_i").value = rd[1] if rd else 0
+        self.sig("wr_valid_i").value = 1 if wr else 0
+        self.sig("wr_addr_i").value = wr[1] if wr else 0
+        self.sig("wr_data_i").value = wr[2] if wr else 0
+        self.sig("wr_be_i").value = wr[3] if wr else 0
+        self.rd = rd
+        self.wr = wr
+
+    def sample(self, cycle):
+        if val(self.sig("rd_data_valid_o")):
+            assert self.expect, f"{self.prefix}: read data without a read"
+            due, addr, want = self.expect.pop(0)
+            assert due == cycle, f"{self.prefix}: read data at {cycle}, expected at {due}"
+            got = val(self.sig("rd_data_o"))
+            assert got == want, (f"{self.prefix}: read of quad {addr:03x} at {cycle - 2}: "
+                                 f"got {got:0128x} want {want:0128x}")
+        # A write accepted in the same cycle as a read is visible to that read
+        if self.wr:
+            if val(self.sig("wr_ready_o")):
+                half, qx, qy = self.wr[1] >> 8, (self.wr[1] >> 4) & 15, self.wr[1] & 15
+                self.model.write(half, qx, qy, self.wr[2], self.wr[3])
+                self.writes.pop(0)
+                self.writes_done += 1
+            else:
+                self.stalls += 1
+        if self.rd:
+            if val(self.sig("rd_ready_o")):
+                addr = self.rd[1]
+                want = self.model.read(addr >> 8, (addr >> 4) & 15, addr & 15)
+                self.expect.append((cycle + 2, addr, want))
+                self.reads.pop(0)
+                self.reads_done += 1
+            else:
+                self.stalls += 1
+
+    def busy(self):
+        return bool(self.reads or self.writes or self.expect)
+
+
+class Memory:
+    """Load reads and store writes with a fixed latency and random ready."""
+
+    def __init__(self, bench, rng, ready_prob=1.0):
+        self.bench = bench
+        self.dut = bench.dut
+        self.rng = rng
+        self.ready_prob = ready_prob
+        self.data = bytearray(rng.getrandbits(8) for _ in range(MEM_SIZE))
+        self.r_beats = []     # (cycle, data, last)
+        self.r_next = 0
+        self.aw_queue = []
+        self.w_beat = 0
+        self.b_due = []
+        self.bursts_in_w = 0
+        self.w_gaps = 0
+        self.writes = []
+        self.reads = []
+        self.outstanding_b = 0
+
+    def check_burst(self, addr, length):
+        assert addr % 16 == 0, f"unaligned burst {addr:x}"
+        assert 1 <= length <= 16
+        assert (addr & 0xFFF) + 16 * length <= 0x1000, f"burst {addr:x}+{length} crosses 4 KB"
+
+    def drive(self, cycle):
+        self.ar_ready = self.rng.random() < self.ready_prob
+        self.aw_ready = self.rng.random() < self.ready_prob
+        self.w_ready = self.rng.random() < self.ready_prob
+        self.dut.ar_ready_i.value = int(self.ar_ready)
+        self.dut.aw_ready_i.value = int(self.aw_ready)
+        self.dut.w_ready_i.value = int(self.w_ready)
+        beat = self.r_beats[0] if self.r_beats and self.r_beats[0][0] <= cycle else None
+        self.dut.r_valid_i.value = 1 if beat else 0
+        self.dut.r_data_i.value = beat[1] if beat else 0
+        self.dut.r_last_i.value = beat[2] if beat else 0
+        if beat:
+            self.r_beats.pop(0)
+        due = self.b_due and self.b_due[0] <= cycle
+        self.dut.b_valid_i.value = 1 if due else 0
+        if due:
+            self.b_due.pop(0)
+            self.outstanding_b -= 1
+
+    def sample(self, cycle):
+        if val(self.dut.ar_valid_o) and self.ar_ready:
+            addr = val(self.dut.ar_addr_o)
+            length = val(self.dut.ar_len_o) + 1
+            self.check_burst(addr, length)
+            self.reads.append((addr, length))
+            start = max(cycle + LATENCY, self.r_next)
+            for i in range(length):
+                a = addr + 16 * i
+                self.r_beats.append((start + i, int.from_bytes(self.data[a:a + 16], "little"),
+                                     int(i == length - 1)))
+            self.r_next = start + length
+        if val(self.dut.aw_valid_o) and self.aw_ready:
+            addr = val(self.dut.aw_addr_o)
+            length = val(self.dut.aw_len_o) + 1
+            self.check_burst(addr, length)
+            self.aw_queue.append([addr, length, 0])
+            self.writes.append((addr, length))
+            self.outstanding_b += 1
+        w_valid = val(self.dut.w_valid_o)
+        if self.aw_queue and self.aw_queue[0][2] > 0 and not w_valid and self.w_ready:
+            self.w_gaps += 1
+        if w_valid and self.w_ready:
+            assert self.aw_queue, "write beat without a burst"
+            burst = self.aw_queue[0]
+            a = burst[0] + 16 * burst[2]
+            data = val(self.dut.w_data_o)
+            strb = val(self.dut.w_strb_o)
+            for i in range(16):
+                if (strb >> i) & 1:
+                    self.data[a + i] = (data >> (8 * i)) & 0xFF
+            burst[2] += 1
+            last = val(self.dut.w_last_o)
+            assert last == int(burst[2] == burst[1]), "w_last does not match the burst length"
+            if last:
+                self.aw_queue.pop(0)
+                due = max([cycle + LATENCY] + [d + 1 for d in self.b_due[-1:]])
+                self.b_due.append(due)
+
+    def pixel(self, addr):
+        return int.from_bytes(self.data[addr:addr + 4], "little")
+
+
+class Bench:
+    def __init__(self, dut, seed, ready_prob=1.0):
+        self.dut = dut
+        self.rng = random.Random(seed + SEED_OFFSET)
+        self.cycle = 0
+        self.pas = Pass()
+        self.depth = PlaneModel(lambda: (self.pas.clear_stencil << 24) | self.pas.clear_depth)
+        self.color = PlaneModel(lambda: self.pas.clear_color)
+        self.zb = PlanePort(self, "zb", self.depth)
+        self.cb = PlanePort(self, "cb", self.color)
+        self.mem = Memory(self, self.rng, ready_prob)
+        self.begins = []
+        self.ends = []
+        self.stored = []
+        self.half_tile = [None, None]
+        self.abort = 0
+        self.stored_at = {}
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk_i, 10, unit="ns").start())
+        dut = self.dut
+        dut.rst_ni.value = 0
+        dut.abort_i.value = 0
+        for name in ("begin_valid_i", "tile_end_valid_i", "zb_rd_valid_i", "zb_wr_valid_i",
+                     "cb_rd_valid_i", "cb_wr_valid_i", "r_valid_i", "b_valid_i"):
+            getattr(dut, name).value = 0
+        self.drive_pass()
+        for _ in range(3):
+            await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        await FallingEdge(dut.clk_i)
+
+    def set_pass(self, pas):
+        self.pas = pas
+
+    def drive_pass(self):
+        pas = self.pas
+        dut = self.dut
+        dut.abort_i.value = self.abort
+        dut.target_base_i.value = pas.base
+        dut.target_stride_i.value = pas.stride
+        dut.target_w_i.value = pas.width
+        dut.target_h_i.value = pas.height
+        dut.clear_color_i.value = pas.clear_color
+        dut.clear_depth_i.value = pas.clear_depth
+        dut.clear_stencil_i.value = pas.clear_stencil
+        dut.color_load_i.value = pas.color_load
+        dut.store_en_i.value = pas.store_en
+
+    async def step(self):
+        await FallingEdge(self.dut.clk_i)
+        dut = self.dut
+        self.drive_pass()
+        self.zb.drive(self.cycle)
+        self.cb.drive(self.cycle)
+        self.mem.drive(self.cycle)
+        begin = self.begins[0] if self.begins else None
+        dut.begin_valid_i.value = 1 if begin else 0
+        if begin:
+            index, tx, ty, half, load = begin
+            dut.begin_index_i.value = index
+            dut.begin_tx_i.value = tx
+            dut.begin_ty_i.value = ty
+            dut.begin_half_i.value = half
+            dut.begin_load_i.value = load
+        end = self.ends[0] if self.ends else None
+        dut.tile_end_valid_i.value = 1 if end else 0
+        if end:
+            dut.tile_end_index_i.value = end[0]
+            dut.tile_end_half_i.value = end[1]
+        await ReadOnly()
+        self.zb.sample(self.cycle)
+        self.cb.sample(self.cycle)
+        self.mem.sample(self.cycle)
+        if begin and val(dut.begin_ready_o):
+            self.begins.pop(0)
+            index, tx, ty, half, load = begin
+            self.half_tile[half] = (index, tx, ty)
+            self.depth.clear(half)
+            self.color.clear(half)
+            if load:
+                self.model_load(half, tx, ty)
+        if end and val(dut.tile_end_ready_o):
+            self.ends.pop(0)
+        if val(dut.tile_stored_o):
+            self.stored.append(val(dut.tile_stored_idx_o))
+            self.stored_at[val(dut.tile_stored_idx_o)] = self.cycle
+        self.cycle += 1
+
+    def model_load(self, half, tx, ty):
+        pas = self.pas
+        for qx in range(16):
+            for qy in range(16):
+                value = 0
+                for p in range(4):
+                    x = 32 * tx + 2 * qx + (p & 1)
+                    y = 32 * ty + 2 * qy + (p >> 1)
+                    if x < pas.width and y < pas.height:
+                        word = self.mem.pixel(pas.base + y * pas.stride + 4 * x)
+                    else:
+                        word = pas.clear_color
+                    for s in range(4):
+                        value |= word << (32 * (4 * p + s))
+                self.color.quads[half][qx * 16 + qy] = value
+
+    async def run_until(self, cond, limit=20000):
+        for _ in range(limit):
+            if cond():
+                return
+            await self.step()
+        raise AssertionError(f"timeout at cycle {self.cycle}: {self.debug_state()}")
+
+    def debug_state(self):
+        try:
+            top = self.dut.u_dut
+            return (f"halves {top.state_q.value} load {top.u_load.state_q.value} "
+                    f"issued {top.u_load.issued_q.value} out {top.u_load.beats_out_q.value} "
+                    f"store {top.u_store.state_q.value} loaded {top.loaded_q.value} "
+                    f"chase {top.chase_q.value}")
+        except AttributeError:
+            return "internal state not visible"
+
+    async def begin_tile(self, index, tx, ty, half, load=0):
+        self.begins.append((index, tx, ty, half, load))
+        await self.run_until(lambda: not self.begins)
+        await self.run_until(lambda: val(self.dut.half_ready_o) >> half & 1)
+
+    def expected_tile(self, half, tx, ty):
+        """Resolved pixels of a half as (address, value) for the in-bounds part of the tile."""
+        pas = self.pas
+        out = []
+        for qx in range(16):
+            for qy in range(16):
+                quad = self.color.read(half, qx, qy)
+                for p in range(4):
+                    x = 32 * tx + 2 * qx + (p & 1)
+                    y = 32 * ty + 2 * qy + (p >> 1)
+                    if x < pas.width and y < pas.height:
+                        out.append((pas.base + y * pas.stride + 4 * x, resolve(quad, p)))
+        return out
+
+    def snapshot_outside(self, tx, ty):
+        """Bytes of the target rows around the tile that the store must leave alone."""
+        pas = self.pas
+        keep = {}
+        for y in range(32 * ty, min(32 * ty + 32, pas.height) + 1):
+            row = pas.base + y * pas.stride
+            for x in (32 * tx - 1, min(32 * tx + 32, pas.width)):
+                if x >= 0:
+                    keep[row + 4 * x] = self.mem.pixel(row + 4 * x)
+        return keep
+
+    def check_tile(self, expected, keep):
+        bad = [(a, v, self.mem.pixel(a)) for a, v in expected if self.mem.pixel(a) != v]
+        if bad:
+            pas = self.pas
+            where = [((a - pas.base) % pas.stride // 4, (a - pas.base) // pas.stride) for a, _, _ in bad]
+            self.dut._log.error(f"wrong pixels at {where[:80]}")
+        assert not bad, f"{len(bad)} wrong pixels, first {bad[0][0]:x}: want {bad[0][1]:08x} got {bad[0][2]:08x}"
+        for a, v in keep.items():
+            if a not in {e[0] for e in expected}:
+                assert self.mem.pixel(a) == v, f"store wrote outside the tile at {a:x}"
+
+
+# QUAD STREAMS
+def line_quads(x0, y0, x1, y1):
+    """Quads along a line in quad space, in order from the first end to the second."""
+    out = []
+    dx, dy = abs(x1 - x0), abs(y1 - y0)
+    sx = 1 if x1 >= x0 else -1
+    sy = 1 if y1 >= y0 else -1
+    err = dx - dy
+    x, y = x0, y0
+    while True:
+        out.append((x, y))
+        if x == x1 and y == y1:
+            return out
+        e2 = 2 * err
+        if e2 > -dy:
+            err -= dy
+            x += sx
+        if e2 < dx:
+            err += dx
+            y += sy
+
+
+def triangle_quads(rng):
+    """Quads of a random convex shape, row by row, rows in either order and either direction."""
+    pts = [(rng.uniform(0, 16), rng.uniform(0, 16)) for _ in range(3)]
+    rows = []
+    for qy in range(16):
+        row = []
+        for qx in range(16):
+            cx, cy = qx + 0.5, qy + 0.5
+            inside = True
+            area = 0
+            for i in range(3):
+                (ax, ay), (bx, by) = pts[i], pts[(i + 1) % 3]
+                area += ax * by - bx * ay
+            for i in range(3):
+                (ax, ay), (bx, by) = pts[i], pts[(i + 1) % 3]
+                e = (bx - ax) * (cy - ay) - (by - ay) * (cx - ax)
+                if (e < -0.7) if area > 0 else (e > 0.7):
+                    inside = False
+            if inside:
+                row.append((qx, qy))
+        if row:
+            rows.append(row)
+    if rng.random() < 0.5:
+        rows.reverse()
+    serpentine = rng.random() < 0.5
+    left = rng.random() < 0.5
+    out = []
+    for i, row in enumerate(rows):
+        forward = left ^ (serpentine and i % 2 == 1)
+        out.extend(row if forward else row[::-1])
+    return out or [(rng.randrange(16), rng.randrange(16))]
+
+
+def random_stream(rng):
+    """A quad stream and whether it is a convex primitive's."""
+    kind = rng.random()
+    if kind < 0.5:
+        return triangle_quads(rng), True
+    if kind < 0.9:
+        angle = rng.randrange(8)
+        x0, y0 = rng.randrange(16), rng.randrange(16)
+        steps = rng.randrange(4, 16)
+        ddx, ddy = [(1, 0), (1, 1), (0, 1), (-1, 1), (-1, 0), (-1, -1), (0, -1), (1, -1)][angle]
+        x1 = min(15, max(0, x0 + ddx * steps))
+        y1 = min(15, max(0, y0 + ddy * steps + rng.choice([0, 0, 1, -1])))
+        y1 = min(15, max(0, y1))
+        return line_quads(x0, y0, x1, y1), True
+    return [(rng.randrange(16), rng.randrange(16)) for _ in range(rng.randrange(1, 6))], False
+
+
+def random_be(rng):
+    pick = rng.random()
+    if pick < 0.4:
+        return FULL_BE
+    if pick < 0.7:
+        be = 0
+        for s in range(16):
+            if rng.random() < 0.5:
+                be |= 0xF << (4 * s)
+        return be
+    return rng.getrandbits(QUAD_BYTES)
+
+
+def schedule_rmw(bench, port, half, quads, start, delay, rng):
+    """Reads a quad a cycle from start and writes each quad delay cycles after its read."""
+    for i, (qx, qy) in enumerate(quads):
+        addr = quad_addr(half, qx, qy)
+        port.reads.append((start + i, addr))
+        port.writes.append((start + i + delay, addr, rng.getrandbits(512), random_be(rng)))
+
+
+async def render_streams(bench, half, count, rng, check_stalls=True, gap=0):
+    """Back-to-back primitives on both planes of a half, revisiting quads."""
+    stalls = []
+    for _ in range(count):
+        quads, convex = random_stream(rng)
+        delay = rng.randrange(2, 12)
+        start = bench.cycle + 1
+        before = (bench.zb.stalls, bench.cb.stalls)
+        schedule_rmw(bench, bench.zb, half, quads, start, delay, rng)
+        schedule_rmw(bench, bench.cb, half, quads, start + 3, delay + 2, rng)
+        await bench.run_until(lambda: not bench.zb.reads and not bench.cb.reads)
+        stalls.append((bench.zb.stalls - before[0], bench.cb.stalls - before[1], len(quads),
+                       convex, quads, delay))
+        for _ in range(gap):
+            await bench.step()
+    await bench.run_until(lambda: not bench.zb.busy() and not bench.cb.busy())
+    return stalls
+
+
+async def end_and_store(bench, index, half):
+    bench.ends.append((index, half))
+    await bench.run_until(lambda: not bench.ends)
+
+
+async def setup(dut, seed, ready_prob=1.0, **pass_args):
+    bench = Bench(dut, seed, ready_prob)
+    bench.pas = Pass(**pass_args)
+    await bench.start()
+    bench.set_pass(bench.pas)
+    for _ in range(2):
+        await bench.step()
+    return bench
+
+
+# TESTS
+@cocotb.test()
+async def test_reset_state(dut):
+    """Both halves free and every ready low in reset, idle after."""
+    bench = Bench(dut, 1)
+    cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
+    dut.rst_ni.value = 0
+    await FallingEdge(dut.clk_i)
+    await ReadOnly()
+    for name in ("begin_ready_o", "tile_end_ready_o", "zb_rd_ready_o", "zb_wr_ready_o",
+                 "cb_rd_ready_o", "cb_wr_ready_o", "ar_valid_o", "aw_valid_o", "w_valid_o"):
+        assert val(getattr(dut, name)) == 0, f"{name} high in reset"
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    for name in ("begin_valid_i", "tile_end_valid_i", "zb_rd_valid_i", "zb_wr_valid_i",
+                 "cb_rd_valid_i", "cb_wr_valid_i", "r_valid_i", "b_valid_i", "abort_i"):
+        getattr(dut, name).value = 0
+    bench.drive_pass()
+    await FallingEdge(dut.clk_i)
+    await FallingEdge(dut.clk_i)
+    await ReadOnly()
+    assert val(dut.half_free_o) == 3
+    assert val(dut.idle_o) == 1 and val(dut.store_idle_o) == 1
+
+
+@cocotb.test()
+async def test_fast_clear_values(dut):
+    """A cleared half reads the clear values on both planes, and a partial write merges them."""
+    bench = await setup(dut, 2)
+    await bench.begin_tile(0, 0, 0, 0)
+    rng = bench.rng
+    for qx in range(16):
+        for qy in range(16):
+            bench.zb.reads.append((bench.cycle + 1, quad_addr(0, qx, qy)))
+            bench.cb.reads.append((bench.cycle + 1, quad_addr(0, qx, qy)))
+    await bench.run_until(lambda: not bench.zb.busy() and not bench.cb.busy())
+    # partial writes onto cleared quads, then read back
+    for _ in range(40):
+        qx, qy = rng.randrange(16), rng.randrange(16)
+        addr = quad_addr(0, qx, qy)
+        bench.cb.writes.append((bench.cycle, addr, rng.getrandbits(512), rng.getrandbits(64)))
+        bench.zb.writes.append((bench.cycle, addr, rng.getrandbits(512), rng.getrandbits(64)))
+    await bench.run_until(lambda: not bench.zb.busy() and not bench.cb.busy())
+    for qx in range(16):
+        for qy in range(16):
+            bench.zb.reads.append((bench.cycle + 1, quad_addr(0, qx, qy)))
+            bench.cb.reads.append((bench.cycle + 1, quad_addr(0, qx, qy)))
+    await bench.run_until(lambda: not bench.zb.busy() and not bench.cb.busy())
+    # a second begin of the half clears again
+    await end_and_store(bench, 0, 0)
+    await bench.run_until(lambda: val(dut.half_free_o) & 1)
+    await bench.begin_tile(2, 0, 0, 0)
+    for qx in range(16):
+        bench.cb.reads.append((bench.cycle + 1, quad_addr(0, qx, 3)))
+    await bench.run_until(lambda: not bench.cb.busy())
+
+
+@cocotb.test()
+async def test_read_after_write(dut):
+    """Reads at every distance after a write to the same quad, with bank conflicts."""
+    bench = await setup(dut, 3)
+    await bench.begin_tile(0, 0, 0, 1)
+    rng = bench.rng
+    for _ in range(300):
+        qx, qy = rng.randrange(16), rng.randrange(16)
+        addr = quad_addr(1, qx, qy)
+        base = bench.cycle + 2
+        port = bench.cb if rng.random() < 0.5 else bench.zb
+        port.writes.append((base, addr, rng.getrandbits(512), random_be(rng)))
+        dist = rng.randrange(0, 5)
+        port.reads.append((base + dist, addr))
+        # a read of another quad in the same bank next to the write
+        other = quad_addr(1, (qx + 4 * rng.randrange(1, 4)) % 16, qy)
+        port.reads.append((base + dist, other))
+        if rng.random() < 0.5:
+            port.writes.append((base + 1, addr, rng.getrandbits(512), random_be(rng)))
+        await bench.run_until(lambda: not port.busy())
+
+
+@cocotb.test()
+async def test_rmw_streams_no_stall(dut):
+    """Random read-modify-write streams in all directions at a read and a write a cycle."""
+    bench = await setup(dut, 4)
+    await bench.begin_tile(5, 1, 1, 0)
+    stalls = await render_streams(bench, 0, 120, bench.rng)
+    convex = [s for s in stalls if s[3]]
+    for s in convex:
+        if s[0] + s[1]:
+            dut._log.info(f"stalls {s[0]}/{s[1]} delay {s[5]} quads {s[4]}")
+    total = sum(s[0] + s[1] for s in convex)
+    quads = sum(s[2] for s in convex)
+    dut._log.info(f"{len(convex)} primitives, {quads} quads, {total} stall cycles")
+    assert total == 0, f"{total} stall cycles on convex quad streams"
+    await end_and_store(bench, 5, 0)
+    await bench.run_until(lambda: val(dut.half_free_o) & 1)
+    assert bench.stored == [5]
+
+
+@cocotb.test()
+async def test_store_edge_tiles(dut):
+    """Every tile of an 80x72 target: resolve values, strobes, short bursts and bounds."""
+    bench = await setup(dut, 5)
+    rng = bench.rng
+    half = 0
+    index = 0
+    for ty in range(3):
+        for tx in range(3):
+            await bench.run_until(lambda: val(dut.half_free_o) >> half & 1)
+            await bench.begin_tile(index, tx, ty, half)
+            await render_streams(bench, half, 8, rng)
+            expected = bench.expected_tile(half, tx, ty)
+            keep = bench.snapshot_outside(tx, ty)
+            await end_and_store(bench, index, half)
+            await bench.run_until(lambda: index in bench.stored)
+            bench.check_tile(expected, keep)
+            half ^= 1
+            index += 1
+    assert bench.mem.w_gaps == 0, f"{bench.mem.w_gaps} gaps inside write bursts"
+
+
+@cocotb.test()
+async def test_store_while_render(dut):
+    """The store of one half overlaps rendering in the other, under memory backpressure."""
+    bench = await setup(dut, 6, ready_prob=0.7, width=96, height=96)
+    rng = bench.rng
+    pending = []
+    for index in range(6):
+        half = index & 1
+        tx, ty = index % 3, index // 3
+        await bench.run_until(lambda: val(dut.half_free_o) >> half & 1)
+        for old_index, old_half, exp, keep in list(pending):
+            if old_index in bench.stored:
+                bench.check_tile(exp, keep)
+                pending.remove((old_index, old_half, exp, keep))
+        await bench.begin_tile(index, tx, ty, half)
+        store_busy_at_start = not val(dut.store_idle_o)
+        await render_streams(bench, half, 6, rng, gap=1)
+        if index > 0:
+            assert store_busy_at_start or bench.stored, "no overlap of store and render"
+        # neighbours are stored meanwhile, so only the values are checked here
+        pending.append((index, half, bench.expected_tile(half, tx, ty), {}))
+        await end_and_store(bench, index, half)
+    await bench.run_until(lambda: len(bench.stored) == 6)
+    for old_index, old_half, exp, keep in pending:
+        bench.check_tile(exp, keep)
+    assert bench.stored == list(range(6))
+    await bench.run_until(lambda: val(dut.idle_o))
+
+
+@cocotb.test()
+async def test_load_pass(dut):
+    """Color load of every tile of an 80x72 target, rows across a 4 KB page included."""
+    bench = await setup(dut, 7, ready_prob=0.8, base=0x10FC0, stride=0x1C0, color_load=1)
+    rng = bench.rng
+    index = 0
+    for ty in range(3):
+        for tx in range(3):
+            half = index & 1
+            await bench.run_until(lambda: val(dut.half_free_o) >> half & 1)
+            await bench.begin_tile(index, tx, ty, half, load=1)
+            # the loaded plane reads back the target, clear color outside
+            for qx in range(16):
+                for qy in range(16):
+                    bench.cb.reads.append((bench.cycle + 1, quad_addr(half, qx, qy)))
+                    bench.zb.reads.append((bench.cycle + 1, quad_addr(half, qx, qy)))
+            await bench.run_until(lambda: not bench.cb.busy() and not bench.zb.busy())
+            await render_streams(bench, half, 3, rng)
+            expected = bench.expected_tile(half, tx, ty)
+            keep = bench.snapshot_outside(tx, ty)
+            await end_and_store(bench, index, half)
+            await bench.run_until(lambda: index in bench.stored)
+            bench.check_tile(expected, keep)
+            index += 1
+    crossing = [r for r in bench.mem.reads if (r[0] & 0xFFF) == 0xFC0]
+    assert crossing or any((r[0] & 0xFFF) == 0x000 for r in bench.mem.reads)
+
+
+@cocotb.test()
+async def test_no_store_and_abort(dut):
+    """store_en clear and abort free a half without writes, and a load drains on abort."""
+    bench = await setup(dut, 8, base=0x10FC0, store_en=0)
+    await bench.begin_tile(0, 0, 0, 0)
+    await render_streams(bench, 0, 3, bench.rng)
+    await end_and_store(bench, 0, 0)
+    await bench.run_until(lambda: val(dut.half_free_o) & 1)
+    assert not bench.mem.writes and not bench.stored
+    # abort in the middle of a load
+    bench.pas.store_en = 1
+    bench.pas.color_load = 1
+    bench.set_pass(bench.pas)
+    bench.begins.append((3, 0, 1, 1, 1))
+    await bench.run_until(lambda: len(bench.mem.reads) >= 3)
+    bench.abort = 1
+    await bench.run_until(lambda: val(dut.half_ready_o) & 2, limit=2000)
+    await end_and_store(bench, 1, 1)
+    await bench.run_until(lambda: val(dut.idle_o), limit=2000)
+    assert not bench.mem.writes and not bench.stored
+    assert val(dut.half_free_o) == 3
+    assert len(bench.mem.reads) < 64, "the load went on after the abort"
+    bench.abort = 0
+    await bench.step()
+
+
+@cocotb.test()
+async def test_load_follows_store(dut):
+    """In a color-load pass the next tile of a half loads while the half is still being stored."""
+    bench = await setup(dut, 9, ready_prob=0.9, base=0x20FC0, stride=0x2C0, width=160, height=72,
+                        color_load=1)
+    rng = bench.rng
+    tiles = [(index, index % 5, index // 5) for index in range(15)]
+    pending = []
+    overlaps = 0
+    for index, tx, ty in tiles:
+        half = index & 1
+        await bench.run_until(lambda: val(dut.half_free_o) >> half & 1)
+        # the previous tile of this half is still being stored
+        storing = index >= 2 and (index - 2) not in bench.stored_at
+        bench.begins.append((index, tx, ty, half, 1))
+        await bench.run_until(lambda: not bench.begins)
+        accepted = bench.cycle
+        await bench.run_until(lambda: val(dut.half_ready_o) >> half & 1)
+        if storing:
+            # The load runs beside the store: the half is ready shortly after the
+            # store ends, unless the begin came too late for a whole load.
+            after_store = bench.cycle - bench.stored_at[index - 2]
+            after_begin = bench.cycle - accepted
+            dut._log.info(f"tile {index}: ready {after_store} cycles after the store, "
+                          f"{after_begin} after the begin")
+            assert after_store < 120 or after_begin < 360, f"tile {index}: load did not overlap"
+        overlaps += storing
+        await render_streams(bench, half, 3, rng)
+        pending.append((index, bench.expected_tile(half, tx, ty)))
+        await end_and_store(bench, index, half)
+    await bench.run_until(lambda: len(bench.stored) == len(tiles))
+    for index, expected in pending:
+        bad = [a for a, v in expected if bench.mem.pixel(a) != v]
+        if bad:
+            dut._log.error(f"tile {index}: {len(bad)} wrong pixels")
+    for index, expected in pending:
+        bench.check_tile(expected, {})
+    assert bench.stored == [t[0] for t in tiles]
+    assert overlaps > 0, "no load overlapped a store"
+    await bench.run_until(lambda: val(dut.idle_o))

@@ -1,0 +1,379 @@
+// One tile-buffer plane: quad banks of both halves, fast-clear bits and the write buffer.
+module mdr_tile_plane
+  import mdr_pkg::*;
+#(
+  parameter int unsigned QueueDepth = 2,
+  localparam int unsigned NumBanks = 4,
+  localparam int unsigned BankWords = 64,
+  localparam int unsigned WordW = 6,
+  localparam int unsigned ByteW = QuadBits / 8
+) (
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
+  input  logic [31:0]                         clear_value_i,
+  input  logic [1:0][15:0]                    clear_rows_i,   // quad rows to clear, per half
+
+  // Render port
+  input  mdr_tb_rd_req_t                      rd_req_i,
+  output mdr_tb_rd_rsp_t                      rd_rsp_o,
+  input  mdr_tb_wr_req_t                      wr_req_i,
+  output mdr_tb_wr_rsp_t                      wr_rsp_o,
+  output logic [1:0]                          pending_o,
+
+  // Store reads, data one cycle after the request
+  input  logic                                st_half_i,
+  input  logic [NumBanks-1:0]                 st_en_i,
+  input  logic [NumBanks-1:0][WordW-1:0]      st_word_i,
+  output logic [NumBanks-1:0][QuadBits-1:0]   st_rdata_o,
+
+  // Load writes
+  input  logic                                ld_half_i,
+  input  logic [NumBanks-1:0]                 ld_en_i,
+  input  logic [NumBanks-1:0][WordW-1:0]      ld_word_i,
+  input  logic [NumBanks-1:0][QuadBits-1:0]   ld_wdata_i,
+  input  logic [NumBanks-1:0][ByteW-1:0]      ld_be_i,
+
+  output logic                                idle_o
+);
+
+  localparam int unsigned CountW = $clog2(QueueDepth + 1);
+
+  typedef logic [QuadBits-1:0] quad_t;
+  typedef logic [ByteW-1:0]    be_t;
+
+
+  function automatic quad_t merge_bytes(input quad_t base, input quad_t data, input be_t be);
+    quad_t result;
+    for (int i = 0; i < ByteW; i++) begin
+      result[8*i+:8] = be[i] ? data[8*i+:8] : base[8*i+:8];
+    end
+    return result;
+  endfunction
+
+  function automatic quad_t expand_be(input be_t be);
+    quad_t mask;
+    for (int i = 0; i < ByteW; i++) begin
+      mask[8*i+:8] = {8{be[i]}};
+    end
+    return mask;
+  endfunction
+
+  quad_t clear_quad;
+  logic  port_en_q;
+
+  assign clear_quad = {(QuadBits / 32){clear_value_i}};
+
+  // PORT ENABLE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_en_q <= 1'b0;
+    end else begin
+      port_en_q <= 1'b1;
+    end
+  end
+
+  // FAST-CLEAR BITS
+  logic [1:0][NumBanks-1:0][BankWords-1:0] valid_q;
+  logic [1:0][NumBanks-1:0][BankWords-1:0] valid_d;
+
+  // WRITE BUFFER
+  // One queue per bank. A queue holds writes of both halves in order, so the
+  // head retires whenever its own bank in its own half is not otherwise used.
+  mdr_quad_addr_t [NumBanks-1:0][QueueDepth-1:0] q_addr_q;
+  quad_t          [NumBanks-1:0][QueueDepth-1:0] q_data_q;
+  be_t            [NumBanks-1:0][QueueDepth-1:0] q_be_q;
+  logic           [NumBanks-1:0][CountW-1:0]     q_count_q;
+  logic           [NumBanks-1:0]                 q_push;
+  logic           [NumBanks-1:0]                 q_pop;
+
+  logic [1:0] wr_bank;
+  logic       wr_fire;
+
+  assign wr_bank        = quad_bank(wr_req_i.addr.qx[1:0], wr_req_i.addr.qy[0]);
+  logic [NumBanks-1:0] bypass;
+
+  // A full queue still takes a write in a cycle in which its head retires
+  assign wr_rsp_o.ready = port_en_q &&
+                          ((q_count_q[wr_bank] < CountW'(QueueDepth)) || q_pop[wr_bank]);
+  assign wr_fire        = wr_req_i.valid && wr_rsp_o.ready;
+
+  // RENDER READ, STAGE 0
+  // The word inside a bank is the quad row and the upper column bits
+  logic [1:0]       rd_bank;
+  logic [WordW-1:0] rd_word;
+  logic             rd_fire;
+
+  assign rd_bank        = quad_bank(rd_req_i.addr.qx[1:0], rd_req_i.addr.qy[0]);
+  assign rd_word        = {rd_req_i.addr.qy, rd_req_i.addr.qx[3:2]};
+  assign rd_rsp_o.ready = port_en_q;
+  assign rd_fire        = rd_req_i.valid && port_en_q;
+
+  // BANK ARBITRATION
+  // Load and store own their half while they run, so the render side never
+  // meets them, and the store gives way to a load write in the same bank.
+  // Within the render side a read wins over a buffered write.
+  logic  [1:0][NumBanks-1:0]            ram_req;
+  logic  [1:0][NumBanks-1:0]            ram_we;
+  logic  [1:0][NumBanks-1:0][WordW-1:0] ram_word;
+  quad_t [1:0][NumBanks-1:0]            ram_wdata;
+  quad_t [1:0][NumBanks-1:0]            ram_wmask;
+  quad_t [1:0][NumBanks-1:0]            ram_rdata;
+  logic  [1:0][NumBanks-1:0]            ram_busy;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        ram_busy[h][b] = (ld_en_i[b] && (ld_half_i == h[0])) ||
+                         (st_en_i[b] && (st_half_i == h[0])) ||
+                         (rd_fire && (rd_bank == b[1:0]) && (rd_req_i.addr.half == h[0]));
+      end
+    end
+  end
+
+  // An arriving write goes straight to an idle bank when its queue is empty
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      q_pop[b]  = (q_count_q[b] != '0) && !ram_busy[q_addr_q[b][0].half][b];
+      bypass[b] = wr_req_i.valid && port_en_q && (wr_bank == b[1:0]) && (q_count_q[b] == '0) &&
+                  !ram_busy[wr_req_i.addr.half][b];
+    end
+  end
+
+  always_comb begin
+    valid_d = valid_q;
+    for (int h = 0; h < 2; h++) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        for (int w = 0; w < BankWords; w++) begin
+          if (clear_rows_i[h][w>>2]) begin
+            valid_d[h][b][w] = 1'b0;
+          end
+        end
+      end
+    end
+    for (int h = 0; h < 2; h++) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        logic           ld_hit;
+        logic           st_hit;
+        logic           rd_hit;
+        logic           rt_hit;
+        logic           bp_hit;
+        logic           wr_valid;
+        logic [WordW-1:0] wr_word;
+        quad_t          wr_data;
+        be_t            wr_be;
+
+        ld_hit = ld_en_i[b] && (ld_half_i == h[0]);
+        st_hit = st_en_i[b] && (st_half_i == h[0]);
+        rd_hit = rd_fire && (rd_bank == b[1:0]) && (rd_req_i.addr.half == h[0]);
+        rt_hit = q_pop[b] && (q_addr_q[b][0].half == h[0]);
+        bp_hit = bypass[b] && (wr_req_i.addr.half == h[0]);
+
+        ram_req[h][b]  = 1'b0;
+        ram_we[h][b]   = 1'b0;
+        ram_word[h][b] = '0;
+        wr_valid       = 1'b0;
+        wr_word        = {q_addr_q[b][0].qy, q_addr_q[b][0].qx[3:2]};
+        wr_data        = q_data_q[b][0];
+        wr_be          = q_be_q[b][0];
+
+        if (ld_hit) begin
+          wr_valid = 1'b1;
+          wr_word  = ld_word_i[b];
+          wr_data  = ld_wdata_i[b];
+          wr_be    = ld_be_i[b];
+        end else if (st_hit) begin
+          ram_req[h][b]  = 1'b1;
+          ram_word[h][b] = st_word_i[b];
+        end else if (rd_hit) begin
+          ram_req[h][b]  = 1'b1;
+          ram_word[h][b] = rd_word;
+        end else if (rt_hit) begin
+          wr_valid = 1'b1;
+        end else if (bp_hit) begin
+          wr_valid = 1'b1;
+          wr_word  = {wr_req_i.addr.qy, wr_req_i.addr.qx[3:2]};
+          wr_data  = wr_req_i.data;
+          wr_be    = wr_req_i.be;
+        end
+
+        // A write to a cleared quad carries the clear value in its other bytes
+        if (valid_q[h][b][wr_word]) begin
+          ram_wdata[h][b] = wr_data;
+          ram_wmask[h][b] = expand_be(wr_be);
+        end else begin
+          ram_wdata[h][b] = merge_bytes(clear_quad, wr_data, wr_be);
+          ram_wmask[h][b] = '1;
+        end
+
+        if (wr_valid) begin
+          ram_req[h][b]          = 1'b1;
+          ram_we[h][b]           = 1'b1;
+          ram_word[h][b]         = wr_word;
+          valid_d[h][b][wr_word] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= valid_d;
+    end
+  end
+
+  // BANKS
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+      mdr_ram_sp #(
+        .Words(BankWords),
+        .Width(QuadBits)
+      ) u_ram (
+        .clk_i  (clk_i),
+        .req_i  (ram_req[h][b]),
+        .we_i   (ram_we[h][b]),
+        .addr_i (ram_word[h][b]),
+        .wdata_i(ram_wdata[h][b]),
+        .wmask_i(ram_wmask[h][b]),
+        .rdata_o(ram_rdata[h][b])
+      );
+    end
+  end
+
+  // QUEUE UPDATE
+  always_comb begin
+    q_push = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      q_push[b] = wr_fire && (wr_bank == b[1:0]) && !bypass[b];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      q_count_q <= '0;
+    end else begin
+      for (int b = 0; b < NumBanks; b++) begin
+        q_count_q[b] <= q_count_q[b] + CountW'(q_push[b]) - CountW'(q_pop[b]);
+      end
+    end
+  end
+
+  logic [NumBanks-1:0][CountW-1:0] q_push_slot;
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      q_push_slot[b] = q_count_q[b] - CountW'(q_pop[b]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int b = 0; b < NumBanks; b++) begin
+      if (q_pop[b]) begin
+        for (int s = 0; s < QueueDepth - 1; s++) begin
+          q_addr_q[b][s] <= q_addr_q[b][s+1];
+          q_data_q[b][s] <= q_data_q[b][s+1];
+          q_be_q[b][s]   <= q_be_q[b][s+1];
+        end
+      end
+      if (q_push[b]) begin
+        q_addr_q[b][q_push_slot[b]] <= wr_req_i.addr;
+        q_data_q[b][q_push_slot[b]] <= wr_req_i.data;
+        q_be_q[b][q_push_slot[b]]   <= wr_req_i.be;
+      end
+    end
+  end
+
+  always_comb begin
+    pending_o = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int s = 0; s < QueueDepth; s++) begin
+        if (CountW'(s) < q_count_q[b]) begin
+          pending_o[q_addr_q[b][s].half] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // RENDER READ, STAGE 1
+  // The bank holds every write retired before the read. The queue of the bank
+  // holds every later one, because a read blocks retirement in its own bank.
+  logic           rd_busy_q;
+  mdr_quad_addr_t rd_addr_q;
+  logic           rd_base_valid_q;
+  logic           rd_out_valid_q;
+  quad_t          rd_out_data_q;
+  quad_t          rd_merged;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_busy_q      <= 1'b0;
+      rd_out_valid_q <= 1'b0;
+    end else begin
+      rd_busy_q      <= rd_fire;
+      rd_out_valid_q <= rd_busy_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_fire) begin
+      rd_addr_q       <= rd_req_i.addr;
+      rd_base_valid_q <= valid_q[rd_req_i.addr.half][rd_bank][rd_word];
+    end
+    if (rd_busy_q) begin
+      rd_out_data_q <= rd_merged;
+    end
+  end
+
+  always_comb begin
+    logic [1:0] bank;
+    bank      = quad_bank(rd_addr_q.qx[1:0], rd_addr_q.qy[0]);
+    rd_merged = rd_base_valid_q ? ram_rdata[rd_addr_q.half][bank] : clear_quad;
+    for (int s = 0; s < QueueDepth; s++) begin
+      if ((CountW'(s) < q_count_q[bank]) && (q_addr_q[bank][s] == rd_addr_q)) begin
+        rd_merged = merge_bytes(rd_merged, q_data_q[bank][s], q_be_q[bank][s]);
+      end
+    end
+  end
+
+  assign rd_rsp_o.data_valid = rd_out_valid_q;
+  assign rd_rsp_o.data       = rd_out_data_q;
+
+  // STORE READ, STAGE 1
+  logic [NumBanks-1:0] st_base_valid_q;
+  logic                st_half_q;
+
+  always_ff @(posedge clk_i) begin
+    st_half_q <= st_half_i;
+    for (int b = 0; b < NumBanks; b++) begin
+      st_base_valid_q[b] <= valid_q[st_half_i][b][st_word_i[b]];
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      st_rdata_o[b] = st_base_valid_q[b] ? ram_rdata[st_half_q][b] : clear_quad;
+    end
+  end
+
+  assign idle_o = (q_count_q == '0) && !rd_busy_q && !rd_out_valid_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_engines_apart : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (ld_half_i == st_half_i) |-> ((ld_en_i & st_en_i) == '0));
+  a_read_not_in_load : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rd_fire && (ld_en_i != '0)) |-> (rd_req_i.addr.half != ld_half_i));
+  a_read_not_in_store : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rd_fire && (st_en_i != '0)) |-> (rd_req_i.addr.half != st_half_i));
+  a_write_not_in_load : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (wr_fire && (ld_en_i != '0)) |-> (wr_req_i.addr.half != ld_half_i));
+  a_write_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (wr_req_i.valid && !wr_rsp_o.ready) |=> wr_req_i.valid && $stable(wr_req_i.addr));
+  for (genvar b = 0; b < NumBanks; b++) begin : g_assert_bank
+    a_queue_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      q_count_q[b] <= CountW'(QueueDepth));
+  end
+`endif
+
+endmodule
