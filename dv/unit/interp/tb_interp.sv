@@ -1,0 +1,38 @@
+// Interpolator with flat ports for the testbench.
+module tb_interp
+  import mdr_pkg::*;
+(
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
+  input  logic                                tok_valid_i,
+  output logic                                tok_ready_o,
+  input  logic [$bits(mdr_raster_tok_t)-1:0]  tok_i,
+  input  logic                                plane_valid_i,
+  output logic                                plane_ready_o,
+  input  logic [$bits(mdr_plane_beat_t)-1:0]  plane_i,
+  output logic                                out_valid_o,
+  input  logic                                out_ready_i,
+  output logic [$bits(mdr_frag_tok_t)-1:0]    out_o,
+  output logic                                idle_o
+);
+
+  mdr_frag_tok_t out;
+
+  assign out_o = out;
+
+  mdr_interp u_interp (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .tok_valid_i  (tok_valid_i),
+    .tok_ready_o  (tok_ready_o),
+    .tok_i        (tok_i),
+    .plane_valid_i(plane_valid_i),
+    .plane_ready_o(plane_ready_o),
+    .plane_i      (plane_i),
+    .out_valid_o  (out_valid_o),
+    .out_ready_i  (out_ready_i),
+    .out_o        (out),
+    .idle_o       (idle_o)
+  );
+
+endmodule

@@ -1,0 +1,91 @@
+// Stencil and depth test of one quad against its stored samples.
+module mdr_depth_test
+  import mdr_pkg::*;
+(
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the depth and stencil fields are read
+  input  mdr_draw_state_t         draw_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic [15:0][ZW-1:0]     z_i,
+  input  logic [15:0]             cov_i,
+  input  logic [QuadBits-1:0]     old_i,
+  output logic [QuadBits-1:0]     new_o,
+  output logic [QuadBits/8-1:0]   be_o,
+  output logic [15:0]             pass_o
+);
+
+  localparam int unsigned SampleW = 32;
+
+  function automatic logic compare(input logic [2:0] func, input logic [ZW-1:0] a,
+                                   input logic [ZW-1:0] b);
+    unique case (func)
+      CmpNever:    return 1'b0;
+      CmpLess:     return a < b;
+      CmpEqual:    return a == b;
+      CmpLequal:   return a <= b;
+      CmpGreater:  return a > b;
+      CmpNotequal: return a != b;
+      CmpGequal:   return a >= b;
+      default:     return 1'b1;
+    endcase
+  endfunction
+
+  function automatic logic [7:0] stencil_op(input logic [2:0] op, input logic [7:0] value,
+                                            input logic [7:0] ref_value);
+    unique case (op)
+      StKeep:     return value;
+      StZero:     return 8'd0;
+      StReplace:  return ref_value;
+      StIncrSat:  return (value == 8'hff) ? value : value + 8'd1;
+      StDecrSat:  return (value == 8'h00) ? value : value - 8'd1;
+      StInvert:   return ~value;
+      StIncrWrap: return value + 8'd1;
+      default:    return value - 8'd1;
+    endcase
+  endfunction
+
+  // PER SAMPLE
+  for (genvar k = 0; k < SamplesPerQuad; k++) begin : g_sample
+    logic [ZW-1:0]      zd;
+    logic [7:0]         sd;
+    logic               stencil_pass;
+    logic               depth_pass;
+    logic [2:0]         op;
+    logic [7:0]         stencil_new;
+    logic [ZW-1:0]      depth_new;
+    logic [SampleW-1:0] word_new;
+
+    assign zd = old_i[SampleW*k +: ZW];
+    assign sd = old_i[SampleW*k + ZW +: 8];
+
+    assign stencil_pass = !draw_i.stencil_en ||
+                          compare(draw_i.stencil_func,
+                                  ZW'(draw_i.stencil_ref & draw_i.stencil_read_mask),
+                                  ZW'(sd & draw_i.stencil_read_mask));
+    assign depth_pass   = !draw_i.depth_en || compare(draw_i.depth_func, z_i[k], zd);
+
+    always_comb begin
+      if (!stencil_pass) begin
+        op = draw_i.stencil_sfail;
+      end else if (!depth_pass) begin
+        op = draw_i.stencil_zfail;
+      end else begin
+        op = draw_i.stencil_zpass;
+      end
+    end
+
+    assign stencil_new = draw_i.stencil_en ?
+        (sd & ~draw_i.stencil_write_mask) |
+        (stencil_op(op, sd, draw_i.stencil_ref) & draw_i.stencil_write_mask) : sd;
+    assign depth_new   = (draw_i.depth_en && draw_i.depth_write && stencil_pass && depth_pass) ?
+                         z_i[k] : zd;
+
+    // Uncovered samples keep their stored word
+    assign word_new = cov_i[k] ? {stencil_new, depth_new} : old_i[SampleW*k +: SampleW];
+
+    assign new_o[SampleW*k +: SampleW] = word_new;
+    assign be_o[4*k +: 4]              = (word_new != old_i[SampleW*k +: SampleW]) ? 4'hf : 4'h0;
+    assign pass_o[k]                   = cov_i[k] && stencil_pass && depth_pass;
+  end
+
+endmodule
