@@ -34,7 +34,6 @@ module mdr_color_dispatch
   localparam int unsigned TagDepth   = Cfg.ShadeInFlight;
   localparam int unsigned TagCntW    = $clog2(TagDepth + 1);
   localparam int unsigned BypCntW    = $clog2(BypassDepth + 1);
-  localparam int unsigned LateMarkBit = 3;
 
   // Queued quads keep only what the back end reads: draw-state words 4 to 7
   // (depth, stencil, blend, logic op, mask), late_z, the record kind and the
@@ -88,7 +87,7 @@ module mdr_color_dispatch
   logic accept;
 
   assign is_quad = tok_i.kind == TokQuad;
-  assign late    = tok_i.hdr[LateMarkBit];
+  assign late    = tok_i.late;
   assign drop    = is_quad && ((tok_i.frag.quad.cov == '0) || (abort_i && !late));
   assign ext     = is_quad && !drop && tok_i.draw.shade_ext && !abort_i;
   assign sh_free = !sh_valid_q || sh_out_ready_i;
@@ -232,7 +231,7 @@ module mdr_color_dispatch
     pend_o.draw[DrawKeepLsb +: DrawKeepW]    = pend_out.draw;
     pend_o.draw[LateZBit]                    = pend_out.late_z;
     pend_o.hdr[1:0]                          = pend_out.rec_kind;
-    pend_o.hdr[LateMarkBit]                  = pend_out.late;
+    pend_o.late                              = pend_out.late;
     pend_o.frag.z                            = pend_out.z;
     pend_o.frag.quad                         = pend_out.quad;
   end
@@ -244,7 +243,7 @@ module mdr_color_dispatch
     byp_o.draw[DrawKeepLsb +: DrawKeepW]     = byp_out.draw;
     byp_o.draw[LateZBit]                     = byp_out.late_z;
     byp_o.hdr[1:0]                           = byp_out.rec_kind;
-    byp_o.hdr[LateMarkBit]                   = byp_out.late;
+    byp_o.late                               = byp_out.late;
     byp_o.frag.color                         = byp_out.color;
     byp_o.frag.z                             = byp_out.z;
     byp_o.frag.quad                          = byp_out.quad;

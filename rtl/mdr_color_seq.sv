@@ -36,7 +36,6 @@ module mdr_color_seq
   output logic          idle_o
 );
 
-  localparam int unsigned LateMarkBit = 3;
   localparam int unsigned DirCntW     = $clog2(DirectDepth + 1);
   localparam int unsigned OrdCntW     = $clog2(OrderDepth + 1);
 
@@ -138,14 +137,14 @@ module mdr_color_seq
   logic [OrdCntW-1:0] order_count;
 
   assign s_quad   = s_q.kind == TokQuad;
-  assign s_late   = s_quad && s_q.hdr[LateMarkBit];
+  assign s_late   = s_quad && s_q.late;
   assign live_cov = s_q.frag.quad.cov & ~s_kill_q;
   assign s_drop   = s_quad && !s_late && (abort_i || (live_cov == '0));
 
   always_comb begin
     late_o                    = s_q;
     late_o.frag.attr          = '0;
-    late_o.frag.attr[0][0]    = 32'(s_kill_q);
+    late_o.frag.kill          = s_kill_q;
     late_o.frag.quad.cov      = s_q.draw.late_z ? live_cov : s_q.frag.quad.cov;
   end
 
@@ -221,7 +220,7 @@ module mdr_color_seq
     if (order_late) begin
       merge_tok                = late_in_i;
       merge_tok.frag.attr      = '0;
-      merge_tok.frag.quad.cov  = late_in_i.frag.quad.cov & ~late_in_i.frag.attr[0][0][15:0];
+      merge_tok.frag.quad.cov  = late_in_i.frag.quad.cov & ~late_in_i.frag.kill;
     end else begin
       merge_tok.kind       = dir_out.kind;
       merge_tok.tile       = dir_out.tile;

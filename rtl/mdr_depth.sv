@@ -45,7 +45,6 @@ module mdr_depth
   localparam int unsigned OutCntW    = $clog2(OutDepth + 1);
   localparam int unsigned WrPtrW     = $clog2(WrDepth);
   localparam int unsigned WrCntW     = $clog2(WrDepth + 1);
-  localparam int unsigned LateMarkBit = 3;  // hdr rsvd_z: quad deferred to the late path
 
   typedef logic [QuadIdxW-1:0] quad_idx_t;
 
@@ -149,11 +148,11 @@ module mdr_depth
     a_next[Early].addr = early_addr;
     a_next[Early].test = early_has_cov && !early_to_late && !abort_i &&
                          (tok_i.draw.depth_en || tok_i.draw.stencil_en);
-    a_next[Early].tok.hdr[LateMarkBit] = early_to_late;
+    a_next[Early].tok.late = early_to_late;
     // The late lane carries only the kill mask of the attributes
     a_next[Late].tok   = late_i;
     a_next[Late].tok.frag.attr = '0;
-    a_next[Late].tok.frag.attr[0][0][15:0] = late_i.frag.attr[0][0][15:0];
+    a_next[Late].tok.frag.kill = late_i.frag.kill;
     a_next[Late].addr  = late_addr;
     a_next[Late].test  = (late_i.frag.quad.cov != '0) && !abort_i &&
                          (late_i.draw.depth_en || late_i.draw.stencil_en);

@@ -29,7 +29,6 @@ module mdr_interp
 );
 
   localparam bit          PerspPresent = 1'b1;  // mdr_interp_persp hooked up
-  localparam int unsigned PerspLatency = 21;    // pos_i to attr_o of mdr_interp_persp
   localparam int unsigned DelaySteps   = PerspLatency - 1;
   localparam int unsigned PerspPlanes  = MaxAttrs + 1;
   localparam int unsigned PosW         = 21;
@@ -582,6 +581,8 @@ module mdr_interp
       rout_q.frag.z     <= dl_out.z;
       rout_q.frag.quad  <= dl_out.quad;
       rout_q.frag.attr  <= persp_out_valid ? persp_attr : '0;
+      rout_q.frag.kill  <= '0;
+      rout_q.late       <= 1'b0;
     end
   end
 

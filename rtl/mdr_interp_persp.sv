@@ -22,7 +22,7 @@ module mdr_interp_persp
 );
 
   // Result of in_valid_i in cycle t appears in cycle t + Latency
-  localparam int unsigned Latency    = 21;
+  localparam int unsigned Latency    = PerspLatency;
   localparam int unsigned RecipDelay = 10;
   localparam int unsigned QDelay     = RecipDelay + 1;
   localparam int unsigned ClampStage = Latency - 2;

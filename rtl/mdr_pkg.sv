@@ -32,6 +32,7 @@ package mdr_pkg;
   };
 
   // Reduced sizes for proofs and layout at reduced size
+  // verilator lint_off UNUSEDPARAM
   localparam mdr_cfg_t MdrSmallCfg = '{
     TargetMax:     256,
     TileSize:      32,
@@ -45,6 +46,7 @@ package mdr_pkg;
     BinCacheLines: 4,
     VertexCache:   4
   };
+  // verilator lint_on UNUSEDPARAM
 
   // FIXED WIDTHS
   localparam int unsigned DataW       = 128;  // AXI4 manager data
@@ -61,7 +63,6 @@ package mdr_pkg;
   localparam int unsigned ZW          = 24;
   localparam int unsigned ZGradW      = 40;   // signed, 16 fraction bits
   localparam int unsigned CGradW      = 28;   // signed, 16 fraction bits
-  localparam int unsigned PlaneFracW  = 16;
   localparam int unsigned DrawIdxW    = 8;
   localparam int unsigned SeqW        = 16;
   localparam int unsigned MaxAttrs    = 8;
@@ -70,6 +71,7 @@ package mdr_pkg;
   localparam int unsigned SamplesPerQuad = 16;
   localparam int unsigned QuadBits    = 512;  // 16 samples of 32 bits
   localparam int unsigned GuardBand   = 16384;
+  localparam int unsigned PerspLatency = 21;  // attribute evaluator, position in to attributes out
 
   // AXI4-LITE SUBORDINATE
   typedef struct packed {
@@ -559,6 +561,7 @@ package mdr_pkg;
 
   // Fragment quad after interpolation
   typedef struct packed {
+    logic [15:0]                    kill;   // shading kill mask on the late path
     logic [3:0][MaxAttrs-1:0][31:0] attr;   // binary32 per pixel
     logic [3:0][31:0]               color;  // Gouraud RGBA8 per pixel
     logic [15:0][ZW-1:0]            z;      // per sample
@@ -570,6 +573,7 @@ package mdr_pkg;
     mdr_tile_info_t   tile;
     mdr_draw_state_t  draw;
     logic [DataW-1:0] hdr;
+    logic             late;   // depth and stencil deferred until after shading
     mdr_frag_t        frag;
   } mdr_frag_tok_t;
 

@@ -46,8 +46,8 @@ class Layout:
 
 TILE = Layout(("index", 14), ("tx", 7), ("ty", 7), ("half", 1), ("last", 1))
 QUAD = Layout(("smooth", 32), ("cov", 16), ("qx", 4), ("qy", 4))
-FRAG = Layout(("attr", 1024), ("color", 128), ("z", 384), ("quad", QUAD.width))
-FRAG_TOK = Layout(("kind", 3), ("tile", TILE.width), ("draw", 256), ("hdr", 128),
+FRAG = Layout(("kill", 16), ("attr", 1024), ("color", 128), ("z", 384), ("quad", QUAD.width))
+FRAG_TOK = Layout(("kind", 3), ("tile", TILE.width), ("draw", 256), ("hdr", 128), ("late", 1),
                   ("frag", FRAG.width))
 RASTER_TOK = Layout(("kind", 3), ("tile", TILE.width), ("draw", 256), ("hdr", 128),
                     ("geom", 128), ("quad", QUAD.width))
