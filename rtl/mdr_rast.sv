@@ -9,7 +9,10 @@ module mdr_rast
 
   // AXI4-Lite subordinate
   input  logic [LiteAddrW-1:0]  s_axil_awaddr,
+  // verilator lint_off UNUSEDSIGNAL
+  // Protection attributes are ignored: every register is open to every master.
   input  logic [2:0]            s_axil_awprot,
+  // verilator lint_on UNUSEDSIGNAL
   input  logic                  s_axil_awvalid,
   output logic                  s_axil_awready,
   input  logic [31:0]           s_axil_wdata,
@@ -20,7 +23,9 @@ module mdr_rast
   output logic                  s_axil_bvalid,
   input  logic                  s_axil_bready,
   input  logic [LiteAddrW-1:0]  s_axil_araddr,
+  // verilator lint_off UNUSEDSIGNAL
   input  logic [2:0]            s_axil_arprot,
+  // verilator lint_on UNUSEDSIGNAL
   input  logic                  s_axil_arvalid,
   output logic                  s_axil_arready,
   output logic [31:0]           s_axil_rdata,
@@ -478,8 +483,11 @@ module mdr_rast
   logic            rtok_valid;
   logic            rtok_ready;
   mdr_raster_tok_t rtok;
+  // verilator lint_off UNUSEDSIGNAL
+  // Tile window events are read by the testbench only
   logic            tile_win_open;
   logic [TileIdxW-1:0] tile_win_open_idx;
+  // verilator lint_on UNUSEDSIGNAL
   logic            rast_idle;
 
   mdr_raster #(
@@ -661,8 +669,10 @@ module mdr_rast
 
   // TILE WINDOW EVENTS
   // Observed by the testbench for the per-tile render bound
+  // verilator lint_off UNUSEDSIGNAL
   logic                tile_win_close;
   logic [TileIdxW-1:0] tile_win_close_idx;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign tile_win_close     = tile_end_valid && tile_end_ready;
   assign tile_win_close_idx = tile_end.index;

@@ -7,7 +7,10 @@ module mdr_reset_sync #(
   output logic rst_no
 );
 
+  // verilator lint_off SYNCASYNCNET
+  // The synchronized reset is also sampled by assertions in their disable condition.
   logic [Stages-1:0] sync_q;
+  // verilator lint_on SYNCASYNCNET
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
