@@ -148,6 +148,9 @@ class Model:
         self.scratch = []         # byte ranges that are not compared
         self.cmd_errors = []
         self.in_pass, self.pass_info = False, None
+        self.begin_count = 0
+        self.abort_plan = {}      # BEGIN_PASS ordinal since reset -> pass status of a planned abort
+        self.ring_faults = set()  # ring offsets whose fetch gets a read error
 
     # MEMORY
 
@@ -163,6 +166,10 @@ class Model:
         self.rptr = rptr
         in_pass, pass_info = self.in_pass, self.pass_info
         while self.rptr != wptr and not self.ring_halt:
+            if self.rptr in self.ring_faults:
+                self._halt(in_pass, 5)
+                in_pass = False
+                break
             w0 = self.rd32(ring_base + self.rptr)
             op, beats = w0 & 0xFF, w0 >> 8 & 0xFF
             words = [self.rd32(ring_base + (self.rptr + 4 * k) % ring_size) for k in range(4 * max(beats, 1))]
@@ -171,24 +178,34 @@ class Model:
                 or (op == OP_BEGIN_PASS and in_pass)
             if bad:
                 self.cmd_errors.append(self.rptr)
-                self.ring_halt = True
-                if in_pass:
-                    self.last_status = 1
-                    self.pass_count += 1
+                self._halt(in_pass, 1)
+                in_pass = False
                 break
             if op == OP_DRAW and len(pass_info["slots"]) >= 256 and pass_info["slots"][-1] != self.state.words():
                 self.cmd_errors.append(self.rptr)
-                self.ring_halt = True
-                self.last_status = 1
-                self.pass_count += 1
+                self._halt(True, 1)
+                in_pass = False
                 break
             if op == OP_SET_STATE:
                 self.state = DrawState.from_words(words[1:9])
             elif op == OP_BEGIN_PASS:
                 in_pass = True
                 pass_info = self._begin(PassLayout.from_words(words[1:26]))
+                pass_info["abort"] = self.abort_plan.get(self.begin_count)
+                self.begin_count += 1
             elif op == OP_DRAW:
                 self._draw(pass_info, words)
+            elif op == OP_END_PASS and in_pass and pass_info["abort"]:
+                # an aborted pass renders into a copy, and settle_abort() later keeps the tiles the block stored
+                in_pass = False
+                kept = (bytearray(self.mem), self.last_tile, self.last_binned)
+                self._render(pass_info)
+                pass_info["full_mem"] = self.mem
+                self.mem, self.last_tile, pass_info["binned"] = kept[0], kept[1], self.last_binned
+                self.last_binned = kept[2]
+                self.passes.append(pass_info)
+                self.pass_count += 1
+                self.last_status = pass_info["abort"]
             elif op == OP_END_PASS and in_pass:
                 in_pass = False
                 self._render(pass_info)
@@ -206,6 +223,35 @@ class Model:
             self.rptr = (self.rptr + 16 * beats) % ring_size
         self.in_pass, self.pass_info = in_pass, pass_info
         return self
+
+    def _halt(self, in_pass, status):
+        self.ring_halt = True
+        if in_pass:
+            self.last_status = status
+            self.pass_count += 1
+
+    def resume(self, ring_base, ring_size, rptr, wptr):
+        """Host write of RING_RPTR after a halt."""
+        self.ring_halt = False
+        self.in_pass = False
+        return self.run(ring_base, ring_size, rptr, wptr)
+
+    def settle_abort(self, info, stored, last_tile, binned):
+        """Takes the tiles the block stored before an abort from the full render of the pass."""
+        layout = info["layout"]
+        for t in stored:
+            tx, ty = t % info["tiles_x"], t // info["tiles_x"]
+            for y in range(TILE * ty, min(TILE * ty + TILE, layout.height)):
+                a = layout.target_base + y * layout.stride + 4 * TILE * tx
+                n = 4 * min(TILE, layout.width - TILE * tx)
+                self.mem[a:a + n] = info["full_mem"][a:a + n]
+        if stored:
+            self.last_tile = last_tile
+        self.last_binned = binned
+
+    def patch_fence(self, addr, last_tile, binned):
+        self.wr32(addr + 8, last_tile)
+        self.wr32(addr + 12, binned)
 
     def _fence(self, addr, value):
         addr &= ~15
@@ -550,7 +596,7 @@ class Model:
         tiles_x, tiles_y = info["tiles_x"], info["tiles_y"]
         info["tile_pq"] = [[len(info["bins"][t]), 0] for t in range(tiles_x * tiles_y)]
         info["tolerance"] = {}
-        self.last_binned = sum(1 for r in info["records"] if r.tiles)
+        self.last_binned = len(info["records"])
         for t in range(tiles_x * tiles_y):
             tx, ty = t % tiles_x, t // tiles_x
             bins = info["bins"][t]
