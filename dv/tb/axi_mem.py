@@ -39,6 +39,8 @@ class AxiMemory:
         self.errors = []
         self.stall_cycles = 0
         self.write_hooks = []
+        self.read_faults = []         # dict(addr, id, whole, left): SLVERR on reads covering addr
+        self.faults_hit = []          # (cycle, id, burst address, address)
         self.log = dict(ar=[], aw=[])
         self.cycle = 0
         self.reset_state()
@@ -112,7 +114,7 @@ class AxiMemory:
                 self.log["ar"].append((now, f[0], f[1], f[2]))
                 due = now + self.latency + (self.rng.randint(0, self.extra_latency) if self.extra_latency else 0)
                 self.reads.append(dict(id=f[0], addr=f[1], beats=f[2] + 1, due=due, nominal=now + self.latency,
-                                       sent=0, seq=len(self.log["ar"])))
+                                       sent=0, seq=len(self.log["ar"]), bad=self._fault_beats(now, f[0], f[1], f[2] + 1)))
                 if len(self.reads) > 16:
                     self.errors.append(f"more than 16 reads outstanding at cycle {now}")
                 self.held["ar"] = None
@@ -168,7 +170,7 @@ class AxiMemory:
             addr = b["addr"] + 16 * b["sent"]
             self._drive("rdata", int.from_bytes(self.mem[addr:addr + 16], "little") if addr + 16 <= len(self.mem) else 0)
             self._drive("rid", b["id"])
-            self._drive("rresp", 0 if addr + 16 <= len(self.mem) else 3)
+            self._drive("rresp", 2 if b["sent"] in b["bad"] else 0 if addr + 16 <= len(self.mem) else 3)
             self._drive("rlast", int(b["sent"] == b["beats"] - 1))
             self._drive("rvalid", 1)
         else:
@@ -199,6 +201,16 @@ class AxiMemory:
         self._drive("wready", self.w_ready)
         if stall:
             self.stall_cycles += 1
+
+    def _fault_beats(self, now, aid, addr, beats):
+        for fault in self.read_faults:
+            if fault["left"] and fault.get("id") in (None, aid) and addr <= fault["addr"] < addr + 16 * beats:
+                fault["left"] -= 1
+                self.faults_hit.append((now, aid, addr, fault["addr"]))
+                if fault.get("whole", True):
+                    return set(range(beats))
+                return {(fault["addr"] - addr) // 16}
+        return set()
 
     @staticmethod
     def _heads(queue):

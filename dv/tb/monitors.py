@@ -31,6 +31,12 @@ class TileBoundMonitor:
     def expect(self, tile_pq):
         self.passes.append(tile_pq)
 
+    def resync(self):
+        """Starts the next pass's windows on the next expected pass, after a pass that may have opened none."""
+        self.pass_index = len(self.passes) - 1
+        self.prev_open_idx = 1 << 30
+        self.open = {}
+
     def _stalls(self):
         return self.memory.stall_cycles + self.shader.stall_cycles
 

@@ -16,12 +16,21 @@ class QuadScoreboard:
         self.checked = 0
         self.last = None
         self.seen = {}
+        self.partial = set()
 
-    def expect(self, quads):
+    def expect(self, quads, partial=False):
         table = {}
         for q in quads:
             table[(q["seq"], q["x"], q["y"])] = q
         self.passes.append(table)
+        if partial:
+            self.partial.add(id(table))
+
+    def drop_partial(self):
+        """Forgets the quads an aborted pass never sent."""
+        self.passes = [t for t in self.passes if id(t) not in self.partial]
+        self.partial = set()
+        self.last = None
 
     def _error(self, msg):
         if len(self.errors) < self.max_errors:

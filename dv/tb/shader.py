@@ -25,6 +25,8 @@ class ShadingStage:
         self.stall_cycles = 0
         self.accepted = 0
         self.returned = 0
+        self.ret_waits = 0          # cycles a returned quad waited for sh_ret_ready
+        self.max_outstanding = 0
         self.cycle = 0
         self.accept_cycles = []
         self.reset_state()
@@ -67,10 +69,13 @@ class ShadingStage:
         stall = False
 
         # returned quad taken
-        if self.presenting and sig_int(d.sh_ret_ready):
-            self.queue.popleft()
-            self.returned += 1
-            self.presenting = False
+        if self.presenting:
+            if sig_int(d.sh_ret_ready):
+                self.queue.popleft()
+                self.returned += 1
+                self.presenting = False
+            else:
+                self.ret_waits += 1
 
         # new quad
         if sig_int(d.sh_out_valid):
@@ -85,6 +90,7 @@ class ShadingStage:
                                          quad["draw"])
                 lat = self.rng.randint(self.min_latency, self.max_latency)
                 self.queue.append(dict(due=now + lat, nominal=now + NOMINAL_LATENCY, color=color, kill=kill))
+                self.max_outstanding = max(self.max_outstanding, len(self.queue))
             else:
                 stall = True
 
