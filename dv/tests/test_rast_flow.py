@@ -185,7 +185,11 @@ async def test_reset_mid_traffic(dut):
     env.wptr = 0
     env.started = False
     env.quads.passes = []
+    env.quads.last = None
+    env.quads.seen = {}
     env.bound.passes = []
+    env.bound.results = []
+    env.bound.reset_state()
     await env.run_frame(sc)
     await env.finish()
 
