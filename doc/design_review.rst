@@ -16,89 +16,89 @@ The architecture was reviewed before design work by reviewers who had no part in
      - Records packed from a 4 KB-aligned pool: a 6-beat record at 0xFC0 runs to 0x101F, so its write and read bursts cross a 4 KB page. Tile rows of a 400-byte stride cross too.
      - high
      - No record straddles a 4 KB page. The arbiter's clients never issue a burst across 4 KB, asserted on AR and AW at the top. Target base and stride are multiples of 64 bytes.
-     - TESTS_DR1
+     - ``test_rast_sys.test_sys_page_crossing`` (298 records, 100x72 target, stride 448), the memory model's checker in every top-level test, and the top-level assertions on AR and AW
    * - DR-2
      - Per-draw sample count held at pass level: a 1x symbology draw after a 4x terrain draw would need a new pass and would test against cleared depth.
      - high
      - Sample count and positions are draw state. The tile buffer always holds four samples and a 1x draw writes its result to all four.
-     - TESTS_DR2
+     - ``test_rast_flow.test_msaa_mix_depth_stencil``
    * - DR-3
      - The tile window opened at half ownership: in a dense 4x frame tile 1 is owned at cycle 1 but reaches the rasterizer after tile 0's 256 quads and misses its bound.
      - medium
      - The window opens when the rasterizer accepts tile begin. Nominal shading latency is 16 cycles and the internal drain at most 40.
-     - TESTS_DR3
+     - the tile-bound monitor on every tile of every top-level test, dense in ``test_rast_tri.test_screen_sized``
    * - DR-4
      - A late-depth draw then an early-depth draw over the same quads: the early access stalls for the whole shading round trip at every switch.
      - medium
-     - An early access to a quad with a late access outstanding is demoted to late instead of stalling.
-     - TESTS_DR4
+     - Planned as demotion of the early access to late. In the design the early access waits for the outstanding late access instead (see R2-5), because demotion made ``sh_out`` depend on the shading latency. The wait happens only where late and early draws meet on one quad.
+     - ``test_rast_sys.test_sys_late_early_latency`` and the unit test ``test_depth_color.test_late_early_shared``. See also R2-5: the early access now waits for the outstanding late access instead of being demoted
    * - DR-5
      - The binner could not take a triangle every 4 cycles with one-word entry bursts and a 2-cycle tile-state read-modify-write.
      - high
      - Merged record bursts, a cache of open tail blocks written as whole blocks, 16 writes outstanding, constant planes stored as constants. The rate is stated for 3-beat single-tile records and the port-bound rate for larger ones.
-     - TESTS_DR5
+     - ``test_rast_sys.test_sys_setup_rate_strip`` and ``test_rast_flow.test_setup_rate`` (figures in the README), ``test_binner.test_rate_single_tile``
    * - DR-6
      - Pool extension under shadowing: shadowed registers take effect at the next pass, so a stalled binner never resumes, and a pool set by two writes can be latched torn.
      - high
      - The pass layout comes whole in ``BEGIN_PASS``. The extension is its own unshadowed register pair armed by one write taken only while stalled. An abort in the same cycle wins.
-     - TESTS_DR6
+     - ``test_rast_sys.test_sys_pool_extend``, ``test_sys_pool_abort``, ``test_sys_pool_abort_and_arm``, ``test_binner.test_pool_extension``, ``test_cmd_proc.test_pool_arm``
    * - DR-7
      - Abort with a late-depth quad in the shading stage: its return is discarded and its in-flight count stays at 1, so the next pass stalls forever on that quad.
      - high
      - On abort tokens keep flowing with coverage cleared, every tile that began ends, and every quad sent comes back.
-     - TESTS_DR7
+     - ``test_rast_sys.test_sys_time_limit`` (external shading with late depth, then a pass over the same quads), ``test_depth_color.test_abort``
    * - DR-8
      - Abort in the geometry phase leaves the ring read pointer inside the pass, so the command processor resumes mid-pass without its layout.
      - high
      - After a host abort, bus error or time limit the command processor skips to the command after the aborted pass's ``END_PASS``, and the next fence reports the abort.
-     - TESTS_DR8
+     - ``test_rast_sys.test_sys_bus_error_vertex``, ``test_sys_bus_error_record``, ``test_sys_pool_abort``, ``test_sys_time_limit``, ``test_cmd_proc.test_host_abort``, ``test_bus_error_abort``, ``test_time_limit``
    * - DR-9
      - The first tile of a pass cannot have its list prefetched: a block read, then a record read, then the drain is about 137 cycles against 71 for one small primitive.
      - high
      - Tile begin is sent only when the half is ready and the first block and records are on chip. The wait before it is reported separately.
-     - TESTS_DR9
+     - the tile-bound monitor on tile 0 of every top-level test
    * - DR-10
      - A color-load pass with store and load in series takes about 550 cycles a tile turnover, and sparse tiles cannot meet their bound.
      - high
      - The load writes each quad right after the resolve reads it. Record and list reads have priority over loads. Empty tiles of a load pass are neither loaded nor stored. The load lies outside the window.
-     - TESTS_DR10
+     - ``test_rast_sys.test_sys_page_crossing`` (298 records, 100x72 target, stride 448), the memory model's checker in every top-level test, and the top-level assertions on AR and AW0
    * - DR-11
      - A 1-pixel line across a tile touches 7 blocks and covers 14 quads. Fine testing at 4 quads a cycle costs 28 cycles against 20.
      - high
      - The coarse stage tests at least four blocks a cycle and lines visit only blocks along their major axis. The fine stage computes a whole block's quad mask in one cycle and emits only covered quads.
-     - TESTS_DR11
+     - ``test_rast_sys.test_sys_page_crossing`` (298 records, 100x72 target, stride 448), the memory model's checker in every top-level test, and the top-level assertions on AR and AW1
    * - DR-12
      - Records holding A, B and C for three edges need at least 475 bits before attributes, so four attributes need 8 beats.
      - high
      - Records hold the snapped vertices and the rasterizer re-derives the edges. Depth-tested constant-color triangles take 3 beats and the layout is fixed in the specification.
-     - TESTS_DR12
+     - ``test_rast_sys.test_sys_page_crossing`` (298 records, 100x72 target, stride 448), the memory model's checker in every top-level test, and the top-level assertions on AR and AW2
    * - R2-1
      - A bin block evicted from the binner's cache and reopened later is written back whole, so stale words overwrite its earlier entries.
      - high
      - The cache keeps a valid bit per word and an eviction writes only the words appended since the block was opened, with byte strobes.
-     - TESTS_R21
+     - ``test_binner.test_evictions`` (692 blocks written again after eviction), ``test_binner.test_full_block_reopen``
    * - R2-2
      - Blocks with no covered quad still cost a cycle each: a tile inside an exclusive clip rectangle with 20 screen-sized triangles needs 320 cycles against 184.
      - high
-     - RESULT_R22
-     - TESTS_R22
+     - The coarse stage also rejects blocks outside the enabled clip rectangles, and the fine stage drops blocks with no covered quad before the quad queue, so such blocks cost no cycle.
+     - ``test_rast_sys.test_sys_excl_clip_bound`` (98 of 184 cycles), ``test_raster.test_tile_window``
    * - R2-3
      - A draw state carried over from the previous pass keeps its old slot, which a later draw of the new pass overwrites before rendering.
      - high
      - The first draw of every pass writes its snapshot to slot 0.
-     - TESTS_R23
+     - ``test_cmd_proc.test_carried_state``, ``test_rast_sys.test_sys_state_across_passes``
    * - R2-4
      - After a ring read error or bad opcode the skip to ``END_PASS`` cannot find it reliably, so a fence is never written or the next frame is lost.
      - high
      - After a command or ring error the command processor stops parsing, sets ``RING_HALT`` with the read pointer at the failing command, and resumes when the host writes the read pointer.
-     - TESTS_R24
+     - ``test_rast_sys.test_sys_bad_opcode``, ``test_sys_ring_read_error``, ``test_cmd_proc.test_command_errors``, ``test_ring_error``
    * - R2-5
      - Depth after a shader kill in an early draw depended on whether the draw was demoted to late, so one ring gave two images depending on shading latency.
      - medium
-     - A demoted quad keeps its draw's mode. In an early draw the kill mask removes only color, and depth and stencil are updated as if nothing were killed.
-     - TESTS_R25
+     - An early access to a quad with a late access outstanding waits until that access has been issued, instead of being demoted. Demotion would send the quad to the shading stage with its coverage before the depth test, so ``sh_out`` would depend on the shading latency. In an early draw the kill mask removes only color, and depth and stencil are updated as if nothing were killed. The wait costs up to one shading round trip where early and late draws meet on a quad.
+     - ``test_rast_sys.test_sys_late_early_latency`` (two shading latencies, identical images), ``test_depth_color.test_late_early_shared``
    * - R2-6
      - Early and late depth accesses deadlock when a late draw fills the tag FIFO and an early quad blocks the depth pipeline's output.
      - high
      - Late accesses have priority and an early access enters the depth pipeline only with output space reserved.
-     - TESTS_R26
+     - ``test_rast_sys.test_sys_shading_window_full`` (shading latency 400, no hang), ``test_depth_color.test_full_tag_fifo``
