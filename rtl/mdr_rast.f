@@ -50,6 +50,7 @@ mdr_sched_list.sv
 mdr_sched_rec.sv
 mdr_sched_walk.sv
 mdr_setup_route.sv
+mdr_skid.sv
 mdr_tile_buf.sv
 mdr_tile_load.sv
 mdr_tile_plane.sv

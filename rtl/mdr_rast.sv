@@ -433,6 +433,12 @@ module mdr_rast
   logic [1:0]      tb_half_ready;
   logic [1:0]      tb_half_free;
   logic            store_idle;
+  logic            stok_valid_s;
+  logic            stok_ready_s;
+  mdr_sched_tok_t  stok_s;
+  logic            plane_valid_s;
+  logic            plane_ready_s;
+  mdr_plane_beat_t plane_s;
   logic            stok_valid;
   logic            stok_ready;
   mdr_sched_tok_t  stok;
@@ -470,16 +476,46 @@ module mdr_rast
     .tb_half_ready_i (tb_half_ready),
     .tb_half_free_i  (tb_half_free),
     .store_idle_i    (store_idle),
-    .tok_valid_o     (stok_valid),
-    .tok_ready_i     (stok_ready),
-    .tok_o           (stok),
-    .plane_valid_o   (plane_valid),
-    .plane_ready_i   (plane_ready),
-    .plane_o         (plane),
+    .tok_valid_o     (stok_valid_s),
+    .tok_ready_i     (stok_ready_s),
+    .tok_o           (stok_s),
+    .plane_valid_o   (plane_valid_s),
+    .plane_ready_i   (plane_ready_s),
+    .plane_o         (plane_s),
     .idle_o          (sched_idle)
   );
 
+  // Register slices between the render units keep every ready path inside one unit
+  mdr_skid #(
+    .data_t(mdr_sched_tok_t)
+  ) u_skid_sched (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .in_valid_i (stok_valid_s),
+    .in_ready_o (stok_ready_s),
+    .in_data_i  (stok_s),
+    .out_valid_o(stok_valid),
+    .out_ready_i(stok_ready),
+    .out_data_o (stok)
+  );
+
+  mdr_skid #(
+    .data_t(mdr_plane_beat_t)
+  ) u_skid_plane (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .in_valid_i (plane_valid_s),
+    .in_ready_o (plane_ready_s),
+    .in_data_i  (plane_s),
+    .out_valid_o(plane_valid),
+    .out_ready_i(plane_ready),
+    .out_data_o (plane)
+  );
+
   // RASTERIZER
+  logic            rtok_valid_s;
+  logic            rtok_ready_s;
+  mdr_raster_tok_t rtok_s;
   logic            rtok_valid;
   logic            rtok_ready;
   mdr_raster_tok_t rtok;
@@ -500,15 +536,31 @@ module mdr_rast
     .tok_valid_i     (stok_valid),
     .tok_ready_o     (stok_ready),
     .tok_i           (stok),
-    .out_valid_o     (rtok_valid),
-    .out_ready_i     (rtok_ready),
-    .out_o           (rtok),
+    .out_valid_o     (rtok_valid_s),
+    .out_ready_i     (rtok_ready_s),
+    .out_o           (rtok_s),
     .tile_begin_o    (tile_win_open),
     .tile_begin_idx_o(tile_win_open_idx),
     .idle_o          (rast_idle)
   );
 
+  mdr_skid #(
+    .data_t(mdr_raster_tok_t)
+  ) u_skid_raster (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .in_valid_i (rtok_valid_s),
+    .in_ready_o (rtok_ready_s),
+    .in_data_i  (rtok_s),
+    .out_valid_o(rtok_valid),
+    .out_ready_i(rtok_ready),
+    .out_data_o (rtok)
+  );
+
   // INTERPOLATOR
+  logic          itok_valid_s;
+  logic          itok_ready_s;
+  mdr_frag_tok_t itok_s;
   logic          itok_valid;
   logic          itok_ready;
   mdr_frag_tok_t itok;
@@ -525,13 +577,29 @@ module mdr_rast
     .plane_valid_i(plane_valid),
     .plane_ready_o(plane_ready),
     .plane_i      (plane),
-    .out_valid_o  (itok_valid),
-    .out_ready_i  (itok_ready),
-    .out_o        (itok),
+    .out_valid_o  (itok_valid_s),
+    .out_ready_i  (itok_ready_s),
+    .out_o        (itok_s),
     .idle_o       (interp_idle)
   );
 
+  mdr_skid #(
+    .data_t(mdr_frag_tok_t)
+  ) u_skid_interp (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .in_valid_i (itok_valid_s),
+    .in_ready_o (itok_ready_s),
+    .in_data_i  (itok_s),
+    .out_valid_o(itok_valid),
+    .out_ready_i(itok_ready),
+    .out_data_o (itok)
+  );
+
   // DEPTH AND STENCIL
+  logic           dtok_valid_s;
+  logic           dtok_ready_s;
+  mdr_frag_tok_t  dtok_s;
   logic           dtok_valid;
   logic           dtok_ready;
   mdr_frag_tok_t  dtok;
@@ -557,9 +625,9 @@ module mdr_rast
     .tok_valid_i     (itok_valid),
     .tok_ready_o     (itok_ready),
     .tok_i           (itok),
-    .out_valid_o     (dtok_valid),
-    .out_ready_i     (dtok_ready),
-    .out_o           (dtok),
+    .out_valid_o     (dtok_valid_s),
+    .out_ready_i     (dtok_ready_s),
+    .out_o           (dtok_s),
     .late_valid_i    (late_req_valid),
     .late_ready_o    (late_req_ready),
     .late_i          (late_req),
@@ -571,6 +639,19 @@ module mdr_rast
     .tb_wr_req_o     (zb_wr_req),
     .tb_wr_rsp_i     (zb_wr_rsp),
     .idle_o          (depth_idle)
+  );
+
+  mdr_skid #(
+    .data_t(mdr_frag_tok_t)
+  ) u_skid_depth (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .in_valid_i (dtok_valid_s),
+    .in_ready_o (dtok_ready_s),
+    .in_data_i  (dtok_s),
+    .out_valid_o(dtok_valid),
+    .out_ready_i(dtok_ready),
+    .out_data_o (dtok)
   );
 
   // COLOR BACK END
@@ -679,7 +760,8 @@ module mdr_rast
 
   assign units_idle = arb_idle && pa_idle && route_idle && ts_idle && ls_idle && bin_idle &&
                       sched_idle && rast_idle && interp_idle && depth_idle && color_idle &&
-                      tb_idle;
+                      tb_idle && !stok_valid && !plane_valid && !rtok_valid && !itok_valid &&
+                      !dtok_valid;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
