@@ -99,7 +99,7 @@ All registers are 32 bits wide at word addresses. Byte strobes are honoured on R
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
-     - bit 0 fence, bit 1 command error, bit 2 bus error, bit 3 pool exhausted, bit 4 time limit, bit 5 pass end
+     - bit 0 fence, bit 1 command error, bit 2 bus error (also a ring read error), bit 3 pool exhausted, bit 4 time limit, bit 5 pass end (also of an aborted pass)
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
@@ -127,7 +127,7 @@ All registers are 32 bits wide at word addresses. Byte strobes are honoured on R
    * - 0x02C
      - ``ERR_ADDR``
      - RO
-     - address of the first bus error, or ring offset of the first command error, since the last clear
+     - bus address of the first bus error, or ring offset of the command that failed for a command error, ring read error or time limit, since the error bits were last cleared
    * - 0x030
      - ``ERR_INFO``
      - RO
