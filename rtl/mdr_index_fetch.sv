@@ -37,6 +37,7 @@ module mdr_index_fetch
   output logic            out_empty_o,    // no vertex: empty draw or end-of-pass marker
   output logic            out_first_o,
   output logic            out_last_o,
+  output logic [31:0]     out_count_o,    // elements left in the draw, the draw count on the first
   output logic [AddrW-1:0] out_vertex_base_o,
   output logic [11:0]     out_stride_o,
   output logic [3:0]      out_attr_count_o,
@@ -174,6 +175,7 @@ module mdr_index_fetch
   assign out_empty_o   = empty_q;
   assign out_first_o   = first_q;
   assign out_last_o    = empty_q || (remaining_q == 32'd1);
+  assign out_count_o   = remaining_q;
   assign out_vertex_base_o = vertex_base_q;
   assign out_stride_o      = stride_q;
   assign out_attr_count_o  = attr_count_q;

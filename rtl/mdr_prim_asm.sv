@@ -96,6 +96,7 @@ module mdr_prim_asm
   logic             ix_empty;
   logic             ix_first;
   logic             ix_last;
+  logic [31:0]      ix_count;
   logic [AddrW-1:0] ix_vertex_base;
   logic [11:0]      ix_stride;
   logic [3:0]       ix_attr_count;
@@ -121,6 +122,7 @@ module mdr_prim_asm
     .out_empty_o      (ix_empty),
     .out_first_o      (ix_first),
     .out_last_o       (ix_last),
+    .out_count_o      (ix_count),
     .out_vertex_base_o(ix_vertex_base),
     .out_stride_o     (ix_stride),
     .out_attr_count_o (ix_attr_count),
@@ -152,6 +154,7 @@ module mdr_prim_asm
     .in_empty_i      (ix_empty),
     .in_first_i      (ix_first),
     .in_last_i       (ix_last),
+    .in_count_i      (ix_count),
     .in_vertex_base_i(ix_vertex_base),
     .in_stride_i     (ix_stride),
     .in_attr_count_i (ix_attr_count),

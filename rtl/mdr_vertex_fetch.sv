@@ -2,11 +2,12 @@
 module mdr_vertex_fetch
   import mdr_pkg::*;
 #(
-  parameter mdr_cfg_t    Cfg      = MdrDefaultCfg,
-  parameter type         rd_req_t = mdr_rd_req_t,
-  parameter type         rd_rsp_t = mdr_rd_rsp_t,
-  parameter int unsigned BufBeats = 16,  // vertex beat buffer
-  parameter int unsigned OrderDepth = 16
+  parameter mdr_cfg_t    Cfg        = MdrDefaultCfg,
+  parameter type         rd_req_t   = mdr_rd_req_t,
+  parameter type         rd_rsp_t   = mdr_rd_rsp_t,
+  parameter int unsigned BufBeats   = 64,  // vertex beat buffer, covers the read latency at a beat a cycle
+  parameter int unsigned OrderDepth = 16,
+  parameter int unsigned MaxBurst   = 16   // beats per burst of a vertex run
 ) (
   input  logic             clk_i,
   /* verilator lint_off SYNCASYNCNET */
@@ -23,6 +24,7 @@ module mdr_vertex_fetch
   input  logic             in_empty_i,
   input  logic             in_first_i,
   input  logic             in_last_i,
+  input  logic [31:0]      in_count_i,
   input  logic [AddrW-1:0] in_vertex_base_i,
   input  logic [11:0]      in_stride_i,
   input  logic [3:0]       in_attr_count_i,
@@ -52,9 +54,14 @@ module mdr_vertex_fetch
   localparam int unsigned VertexW   = $bits(mdr_vertex_t);
   localparam int unsigned MaxBeats  = 4;   // 48 bytes at any word offset
   localparam int unsigned WordsMax  = 4 + MaxAttrs;
+  localparam int unsigned BeatIdxW  = AddrW - 4;
+  localparam int unsigned SpanW     = 44;  // bytes of a run, count times stride
+  localparam int unsigned RunLeftW  = SpanW - 4;
+  localparam int unsigned BurstW    = $clog2(MaxBurst + 1);
 
   typedef struct packed {
     logic              hit;
+    logic              shared;       // first beat is the final beat of the vertex before
     logic              restart;
     logic              empty;
     logic              last;
@@ -78,6 +85,7 @@ module mdr_vertex_fetch
   logic             a_empty_q;
   logic             a_first_q;
   logic             a_last_q;
+  logic [31:0]      a_count_q;
   logic [AddrW-1:0] a_vertex_base_q;
   logic [11:0]      a_stride_q;
   logic [3:0]       a_attr_count_q;
@@ -103,6 +111,7 @@ module mdr_vertex_fetch
       a_empty_q       <= in_empty_i;
       a_first_q       <= in_first_i;
       a_last_q        <= in_last_i;
+      a_count_q       <= in_count_i;
       a_vertex_base_q <= in_vertex_base_i;
       a_stride_q      <= in_stride_i;
       a_attr_count_q  <= in_attr_count_i;
@@ -114,6 +123,19 @@ module mdr_vertex_fetch
 
   assign a_addr = a_vertex_base_q + AddrW'(a_index_q * {20'd0, a_stride_q});
 
+  // Plain draws whose vertices follow each other with less than a beat
+  // between them are read as one run of long bursts. Then at most one beat is
+  // shared by two neighbouring vertices and no beat of the run goes unused.
+  logic [12:0] a_gap;
+  logic        a_stream;
+  logic        a_run_start;
+  logic        run_busy;
+
+  assign a_gap       = {1'b0, a_stride_q} - {7'd0, a_attr_count_q, 2'b00} - 13'd16;
+  assign a_stream    = !a_indexed_q && !a_restart_q && !a_empty_q &&
+                       (a_attr_count_q <= 4'(MaxAttrs)) && (a_gap[12:4] == '0);
+  assign a_run_start = a_valid_q && a_first_q && a_stream;
+
   // REQUEST STAGE
   logic             b_valid_q;
   logic [31:0]      b_index_q;
@@ -124,10 +146,12 @@ module mdr_vertex_fetch
   logic [AddrW-1:0] b_addr_q;
   logic [3:0]       b_attr_count_q;
   logic             b_indexed_q;
+  logic             b_stream_q;
   logic             b_second_q;   // first burst sent, second burst of a page split pending
   logic             b_done;
 
-  assign a_ready = !b_valid_q || b_done;
+  // A run starts only once the run before it has issued all its bursts
+  assign a_ready = (!b_valid_q || b_done) && !(a_run_start && run_busy);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -149,6 +173,7 @@ module mdr_vertex_fetch
       b_addr_q       <= a_addr;
       b_attr_count_q <= a_attr_count_q;
       b_indexed_q    <= a_indexed_q;
+      b_stream_q     <= a_stream;
     end
   end
 
@@ -200,29 +225,39 @@ module mdr_vertex_fetch
   logic                 b_fetch;
   logic                 issue_first;
   logic                 issue_second;
+  logic                 issue_run;
   logic                 issue;
   logic                 beat_in;
+  logic [BurstW-1:0]    run_burst;
+  logic [BeatIdxW-1:0]  run_beat_q;   // next beat of the run to request
+  logic [BeatIdxW-1:0]  prev_end_q;   // last beat of the vertex before, inside a run
+  logic                 b_shared;
 
   assign credit       = (BufCountW + 1)'(BufBeats) - {1'b0, buf_count} - outstanding_q;
   assign ar_slot_free = !ar_valid_q || rd_rsp_i.ar_ready;
-  assign b_fetch      = b_valid_q && !b_restart_q && !b_empty_q && !b_hit;
+  assign b_fetch      = b_valid_q && !b_restart_q && !b_empty_q && !b_hit && !b_stream_q;
+  assign b_shared     = b_stream_q && !b_first_q && (b_addr_q[AddrW-1:4] == prev_end_q);
 
+  // Single-vertex bursts wait for the run before them, to keep the beats in order
   assign issue_first  = b_fetch && !b_second_q && ar_slot_free && order_in_ready && !abort_i &&
-                        (credit >= (BufCountW + 1)'(b_beats));
+                        !run_busy && (credit >= (BufCountW + 1)'(b_beats));
   assign issue_second = b_valid_q && b_second_q && ar_slot_free && !abort_i;
-  assign issue        = issue_first || issue_second;
+  assign issue        = issue_first || issue_second || issue_run;
 
   // Beats of the burst being issued
-  logic [2:0] burst_beats;
+  logic [2:0]           burst_beats;
+  logic [BufCountW:0]   issue_beats;
 
   assign burst_beats = issue_second ? (b_beats - b_page_beats) :
                        b_split      ? b_page_beats : b_beats;
+  assign issue_beats = issue_run ? (BufCountW + 1)'(run_burst) : (BufCountW + 1)'(burst_beats);
 
   assign b_done = b_fetch ? ((issue_first && !b_split) || issue_second)
                           : (b_valid_q && order_in_ready && !abort_i);
 
   assign order_push           = b_done;
   assign order_in.hit         = b_hit;
+  assign order_in.shared      = b_shared;
   assign order_in.restart     = b_restart_q;
   assign order_in.empty       = b_empty_q;
   assign order_in.last        = b_last_q;
@@ -253,7 +288,7 @@ module mdr_vertex_fetch
         ar_valid_q <= 1'b0;
       end
 
-      outstanding_q <= outstanding_q + (issue ? (BufCountW + 1)'(burst_beats) : '0)
+      outstanding_q <= outstanding_q + (issue ? issue_beats : '0)
                                      - (beat_in ? (BufCountW + 1)'(1) : '0);
 
       // A new draw may use another vertex base, so its first element clears the tags
@@ -271,7 +306,13 @@ module mdr_vertex_fetch
     if (b_done && b_fetch) begin
       tag_index_q[alloc_q] <= b_index_q;
     end
-    if (issue_first) begin
+    if (b_done && b_stream_q) begin
+      prev_end_q <= b_end[AddrW-1:4];
+    end
+    if (issue_run) begin
+      ar_addr_q <= {run_beat_q, 4'h0};
+      ar_len_q  <= 4'(run_burst - 1'b1);
+    end else if (issue_first) begin
       ar_addr_q <= {b_addr_q[AddrW-1:4], 4'h0};
       ar_len_q  <= 4'(burst_beats - 3'd1);
     end else if (issue_second) begin
@@ -283,6 +324,87 @@ module mdr_vertex_fetch
   assign rd_req_o.ar_valid = ar_valid_q;
   assign rd_req_o.ar_addr  = ar_addr_q;
   assign rd_req_o.ar_len   = ar_len_q;
+
+  // RUN BURSTS
+  // The run is sized from the draw count while its first vertex enters the
+  // request stage, then issued in bursts that end at MaxBurst beats or a page.
+  typedef enum logic [1:0] {
+    RunIdle,
+    RunSize,
+    RunIssue
+  } run_state_e;
+
+  run_state_e          run_state_q;
+  logic [SpanW-1:0]    run_span_q;     // count times stride
+  logic [3:0]          run_lo_q;       // byte offset of the first vertex in its beat
+  logic [3:0]          run_pad_q;      // vertex size plus 15 less the stride
+  logic [RunLeftW-1:0] run_left_q;     // beats still to request
+  logic [8:0]          run_page_left;
+  logic                run_load;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the beat count of the run end matters
+  logic [SpanW-1:0]    run_end;        // offset of the last byte plus 16, from the first beat
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign run_load      = a_run_start && a_ready && !abort_i;
+  assign run_busy      = (run_state_q != RunIdle);
+  assign run_page_left = 9'd256 - {1'b0, run_beat_q[7:0]};
+  assign run_end       = run_span_q + SpanW'(run_lo_q) + SpanW'(run_pad_q);
+
+  always_comb begin
+    run_burst = BurstW'(MaxBurst);
+    if (run_left_q < RunLeftW'(MaxBurst)) begin
+      run_burst = BurstW'(run_left_q);
+    end
+    if (run_page_left < 9'(run_burst)) begin
+      run_burst = BurstW'(run_page_left);
+    end
+  end
+
+  assign issue_run = (run_state_q == RunIssue) && ar_slot_free && !abort_i &&
+                     (credit >= (BufCountW + 1)'(run_burst));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_state_q <= RunIdle;
+    end else if (abort_i) begin
+      run_state_q <= RunIdle;
+    end else begin
+      unique case (run_state_q)
+        RunIdle: begin
+          if (run_load) begin
+            run_state_q <= RunSize;
+          end
+        end
+        RunSize: begin
+          run_state_q <= RunIssue;
+        end
+        RunIssue: begin
+          if (issue_run && (run_left_q == RunLeftW'(run_burst))) begin
+            run_state_q <= RunIdle;
+          end
+        end
+        default: begin
+          run_state_q <= RunIdle;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (run_load) begin
+      run_beat_q <= a_addr[AddrW-1:4];
+      run_lo_q   <= a_addr[3:0];
+      run_span_q <= SpanW'(a_count_q * {20'd0, a_stride_q});
+      run_pad_q  <= 4'd15 - a_gap[3:0];
+    end
+    if (run_state_q == RunSize) begin
+      run_left_q <= run_end[SpanW-1:4];
+    end else if (issue_run) begin
+      run_beat_q <= run_beat_q + BeatIdxW'(run_burst);
+      run_left_q <= run_left_q - RunLeftW'(run_burst);
+    end
+  end
 
   // ORDER QUEUE AND BEAT BUFFER
   /* verilator lint_off UNUSEDSIGNAL */
@@ -334,8 +456,9 @@ module mdr_vertex_fetch
   );
 
   // ASSEMBLY
-  logic [MaxBeats-2:0][DataW-1:0] gather_q;
+  logic [MaxBeats-2:0][DataW-1:0] gather_q;     // entry 0 keeps the final beat of the vertex before
   logic [1:0]                     gather_count_q;
+  logic [2:0]                     gather_held;
   logic                           pend_q;       // cache read in flight
   logic                           pend_last_q;
   logic                           out_in_ready;
@@ -351,8 +474,9 @@ module mdr_vertex_fetch
   mdr_vertex_t                    decoded;
 
   assign head_miss    = order_valid && !order_head.hit && !order_head.restart && !order_head.empty;
+  assign gather_held  = {1'b0, gather_count_q} + {2'b00, order_head.shared};
   assign gather_final = head_miss && buf_valid && !pend_q && out_in_ready &&
-                        ({1'b0, gather_count_q} + 3'd1 == order_head.beats);
+                        (gather_held + 3'd1 == order_head.beats);
 
   // Words of the vertex from the gathered beats and the final beat
   /* verilator lint_off UNUSEDSIGNAL */
@@ -364,9 +488,9 @@ module mdr_vertex_fetch
 
   always_comb begin
     for (int unsigned k = 0; k < MaxBeats; k++) begin
-      if (k < MaxBeats - 1 && 2'(k) < gather_count_q) begin
+      if (k < MaxBeats - 1 && 3'(k) < gather_held) begin
         span[k] = gather_q[k];
-      end else if (2'(k) == gather_count_q) begin
+      end else if (3'(k) == gather_held) begin
         span[k] = buf_data;
       end else begin
         span[k] = '0;
@@ -416,7 +540,7 @@ module mdr_vertex_fetch
         ram_we        = 1'b1;
         out_in.vertex = decoded;
         out_in.last   = order_head.last;
-      end else if ({1'b0, gather_count_q} + 3'd1 < order_head.beats) begin
+      end else if (gather_held + 3'd1 < order_head.beats) begin
         buf_pop = buf_valid;
       end
     end
@@ -440,8 +564,10 @@ module mdr_vertex_fetch
   end
 
   always_ff @(posedge clk_i) begin
-    if (buf_pop && !gather_final) begin
-      gather_q[gather_count_q] <= buf_data;
+    if (gather_final) begin
+      gather_q[0] <= buf_data;
+    end else if (buf_pop) begin
+      gather_q[gather_held[1:0]] <= buf_data;
     end
     if (ram_req && !ram_we) begin
       pend_last_q <= order_head.last;
@@ -484,7 +610,7 @@ module mdr_vertex_fetch
   assign out_empty_o   = out_head.empty;
   assign out_last_o    = out_head.last;
 
-  assign idle_o = !a_valid_q && !b_valid_q && !ar_valid_q && (outstanding_q == '0) &&
+  assign idle_o = !a_valid_q && !b_valid_q && !ar_valid_q && !run_busy && (outstanding_q == '0) &&
                   !order_valid && !buf_valid && !pend_q && !out_fifo_valid;
 
   // ASSERTIONS
@@ -501,6 +627,14 @@ module mdr_vertex_fetch
     pend_q && !abort_i |-> out_in_ready);
   a_out_hold : assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
     out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_head));
+  a_one_issuer : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_run |-> !issue_first && !issue_second && !b_second_q);
+  a_run_burst : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_run |-> (run_burst != '0) && (run_left_q != '0));
+  a_run_loads_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    run_load |-> !run_busy);
+  a_shared_span : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    order_valid && order_head.shared |-> !order_head.hit && (order_head.beats >= 3'd2));
 `endif
 
 endmodule
