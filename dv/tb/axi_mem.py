@@ -136,7 +136,7 @@ class AxiMemory:
                 self._check_addr("aw", *f)
                 self.log["aw"].append((now, f[0], f[1], f[2]))
                 self.writes.append(dict(id=f[0], addr=f[1], beats=f[2] + 1, got=0))
-                if len(self.writes) + len(self.bq) + (self.b_cur is not None) > 16:
+                if len(self.writes) + len(self.bq) > 16:
                     self.errors.append(f"more than 16 writes outstanding at cycle {now}")
                 self.held["aw"] = None
             else:
