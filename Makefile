@@ -17,7 +17,7 @@ TOP_TESTS := \
   test_rast_flow \
   test_rast_sys
 
-.PHONY: all lint elab test test-model test-units test-top coverage formal synth clean
+.PHONY: all lint elab test test-model test-units test-top coverage formal mutants synth clean
 
 all: lint elab test
 
@@ -61,6 +61,10 @@ coverage:
 # FORMAL
 formal:
 	bash formal/run.sh $(BUILD)/formal
+
+# MUTANTS
+mutants:
+	python3 dv/mutants/mutants.py run $(BUILD)/mutants
 
 # SYNTHESIS
 synth:

@@ -1,0 +1,196 @@
+"""Draws, applies and runs the one-line RTL mutants of dv/mutants/table.tsv.
+
+draw N SEED   add N rows drawn with shuf from lines not yet in the table, half of them control lines
+run BUILD     apply each row to a copy of the tree and run its test; a row is killed when the test fails
+"""
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "table.tsv"
+FIELDS = ["id", "file", "line", "kind", "old", "new", "test"]
+
+# Unit of each RTL file prefix, and the unit test that exercises it
+UNIT_OF = [
+    ("mdr_cmd_", "cmd_proc"), ("mdr_draw_table", "cmd_proc"), ("mdr_mem_arb", "mem_arb"),
+    ("mdr_prim_asm", "prim_asm"), ("mdr_index_fetch", "prim_asm"), ("mdr_vertex_fetch", "prim_asm"),
+    ("mdr_beat_buf", "prim_asm"), ("mdr_setup_route", "setup_route"), ("mdr_line_", "line_setup"),
+    ("mdr_recip", "recip"), ("mdr_tri_", "tri_setup"), ("mdr_interp_persp", "interp_persp"),
+    ("mdr_bin", "binner"), ("mdr_tile_state", "binner"), ("mdr_tile_sched", "tile_sched"),
+    ("mdr_sched_", "tile_sched"), ("mdr_tile_", "tile_buf"), ("mdr_raster", "raster"),
+    ("mdr_interp", "interp"), ("mdr_depth", "depth_color"), ("mdr_color", "depth_color"),
+]
+
+# Fault operators, tried in order on a drawn line; the first that applies is used
+OPERATORS = [
+    (r"==", "!="), (r"!=", "=="), (r"&&", "||"), (r"\|\|", "&&"), (r"<=(?!\s*[^;]*;\s*$)", "<"),
+    (r"(?<![<>=!])<(?![<=])", "<="), (r"(?<![<>=!-])>=", ">"), (r"\+ 1'b1", "- 1'b1"),
+    (r"1'b1", "1'b0"), (r"1'b0", "1'b1"), (r"(?<![&|])&(?![&])", "|"), (r"\s-\s", " + "),
+    (r"\s\+\s", " - "), (r"!(?=[a-z_(])", ""), (r"~(?=[a-z_(])", ""),
+]
+
+CONTROL = re.compile(r"\b(valid|ready|state|_q\b|count|ptr|busy|idle|abort|last|full|empty|grant|gnt|"
+                     r"stall|done|pending|credit|if\s*\()")
+
+
+def unit_of(name):
+    for prefix, unit in UNIT_OF:
+        if name.startswith(prefix):
+            return unit
+    return None
+
+
+def candidates():
+    rows = []
+    for path in sorted((ROOT / "rtl").glob("mdr_*.sv")):
+        unit = unit_of(path.name)
+        if unit is None:
+            continue
+        in_assert = False
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            stripped = text.strip()
+            if stripped.startswith("`ifndef SYNTHESIS"):
+                in_assert = True
+            if stripped.startswith("`endif"):
+                in_assert = False
+            if in_assert or stripped.startswith("//") or not stripped:
+                continue
+            if not re.search(r"(assign|<=|=|if\s*\()", stripped) or stripped.startswith(("input", "output")):
+                continue
+            if any(re.search(pattern, text) for pattern, _ in OPERATORS):
+                kind = "control" if CONTROL.search(text) else "data"
+                rows.append((path.name, number, kind, text, unit))
+    return rows
+
+
+def mutate(text):
+    for pattern, replacement in OPERATORS:
+        if re.search(pattern, text):
+            return re.sub(pattern, replacement, text, count=1)
+    return None
+
+
+def shuffled(items, seed):
+    out = subprocess.run(["bash", "-c", f"shuf --random-source=<(yes {seed})"], input="\n".join(items) + "\n",
+                         capture_output=True, text=True, check=True)
+    return [line for line in out.stdout.splitlines() if line]
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with TABLE.open() as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def draw(count, seed):
+    rows = read_table()
+    taken = {(row["file"], int(row["line"])) for row in rows}
+    pool = [c for c in candidates() if (c[0], c[1]) not in taken]
+    keys = {f"{c[0]}:{c[1]}": c for c in pool}
+    order = shuffled(sorted(keys), seed)
+    want = {"control": count // 2, "data": count - count // 2}
+    next_id = 1 + max((int(row["id"]) for row in rows), default=0)
+    for key in order:
+        name, number, kind, text, unit = keys[key]
+        if want[kind] == 0:
+            continue
+        new = mutate(text)
+        if new is None or new == text:
+            continue
+        rows.append({"id": str(next_id), "file": name, "line": str(number), "kind": kind,
+                     "old": text.strip(), "new": new.strip(), "test": unit})
+        next_id += 1
+        want[kind] -= 1
+        if not any(want.values()):
+            break
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def run_one(row, build):
+    work = build / f"m{row['id']}"
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    for part in ("rtl", "dv", "tools", "Makefile", "doc"):
+        source = ROOT / part
+        if source.is_dir():
+            shutil.copytree(source, work / part, ignore=shutil.ignore_patterns("__pycache__"))
+        else:
+            shutil.copy(source, work / part)
+    target = work / "rtl" / row["file"]
+    if not target.exists():
+        return row, "gone"
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return row, "gone"
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    result = subprocess.run(["make", "--no-print-directory", f"unit-{row['test']}", f"BUILD={work / 'build'}"],
+                            cwd=work, capture_output=True, text=True, timeout=900)
+    log = result.stdout + result.stderr
+    (build / f"m{row['id']}.log").write_text(log)
+    sim_logs = "".join(path.read_text(errors="replace") for path in (work / "build" / "test").rglob("*.log"))
+    results = list((work / "build" / "test").rglob("results_*.xml"))
+    text = "".join(path.read_text() for path in results)
+    if "cocotb.regression" not in sim_logs:
+        verdict = "build error"
+    elif re.search(r"<failure|<error", text):
+        verdict = "killed"
+    elif results:
+        verdict = "survived"
+    else:
+        verdict = "no result"
+    shutil.rmtree(work / "rtl")
+    return row, verdict
+
+
+def run(build):
+    build = Path(build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    rows = read_table()
+    jobs = int(os.environ.get("MUTANT_JOBS", os.cpu_count() or 2))
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        outcomes = list(pool.map(lambda row: run_one(row, build), rows))
+    killed = 0
+    survivors = []
+    for row, verdict in outcomes:
+        print(f"{row['id']:>3} {row['kind']:<7} {row['file']}:{row['line']} {verdict}")
+        if verdict == "killed":
+            killed += 1
+        elif verdict in ("survived", "no result"):
+            survivors.append(row["id"])
+    waived = waivers()
+    unexpected = [mutant for mutant in survivors if mutant not in waived]
+    print(f"killed {killed} of {len(outcomes)}; survivors {' '.join(survivors) or 'none'}; "
+          f"waived {' '.join(sorted(waived)) or 'none'}")
+    print(f"{killed} passed, {len(unexpected)} failed")
+    sys.exit(1 if unexpected else 0)
+
+
+def waivers():
+    path = ROOT / "dv" / "mutants" / "waivers.tsv"
+    if not path.exists():
+        return set()
+    with path.open() as handle:
+        return {row["id"] for row in csv.DictReader(handle, delimiter="\t")}
+
+
+if __name__ == "__main__":
+    if sys.argv[1] == "draw":
+        draw(int(sys.argv[2]), int(sys.argv[3]))
+    elif sys.argv[1] == "run":
+        run(sys.argv[2])
+    else:
+        sys.exit(__doc__)
