@@ -1,27 +1,22 @@
-import logging
+import json
 import os
 import sys
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, Event, RisingEdge, with_timeout
-from cocotbext.axi import AxiLiteBus, AxiLiteMaster
+from cocotb.handle import Immediate
+from cocotb.triggers import ClockCycles
+from pyuvm import ConfigDB, uvm_env, uvm_test
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
-from axi_mem import AxiMemory, sig_int  # noqa: E402
+from agents import (BoundMonitor, EnvConfig, FrameSequence, HostAgent, MemoryAgent, QuadChecker,  # noqa: E402
+                    ShadingAgent, input_spans)
+from axi_mem import sig_int  # noqa: E402
 from mdr_model import Model  # noqa: E402
-from monitors import TileBoundMonitor  # noqa: E402
-from ring import BIN_BASE, RING_BASE, RING_SIZE, VERTEX_BASE  # noqa: E402
-from scoreboard import QuadScoreboard, compare_memory  # noqa: E402
-from shader import ShadingStage  # noqa: E402
-
-# REGISTERS
-REG_ID, REG_VERSION, REG_CTRL, REG_STATUS = 0x000, 0x004, 0x008, 0x00C
-REG_IRQ_STATUS, REG_IRQ_ENABLE = 0x010, 0x014
-REG_RING_BASE, REG_RING_SIZE, REG_RING_RPTR, REG_RING_WPTR = 0x018, 0x01C, 0x020, 0x024
-REG_TIME_LIMIT, REG_ERR_ADDR, REG_ERR_INFO = 0x028, 0x02C, 0x030
-REG_CNT_REJECT, REG_CNT_CULL, REG_LAST_TILE, REG_PASS_COUNT = 0x040, 0x044, 0x048, 0x04C
+from regs import REG_CNT_CULL, REG_CNT_REJECT, REG_IRQ_STATUS, REG_LAST_TILE, REG_PASS_COUNT, REG_STATUS  # noqa: E402
+from ring import Scene  # noqa: E402
+from scoreboard import compare_memory  # noqa: E402
 
 CLOCK_NS = 10
 
@@ -30,43 +25,78 @@ class TestFailure(AssertionError):
     pass
 
 
-class Env:
-    """Clock, reset, the port models and the checkers around one mdr_rast instance."""
+class Env(uvm_env):
+    """Clock, reset, the port agents and the checkers around one mdr_rast instance."""
 
-    def __init__(self, dut, scene, shade_seed=1, kill_rate=0, seed=0, name=""):
-        self.dut = dut
-        self.log = dut._log
-        self.clk, self.rst = dut.clk_i, dut.rst_ni
-        self.scene = scene
-        self.shade_seed, self.kill_rate = shade_seed, kill_rate
+    def build_phase(self):
+        cfg = ConfigDB().get(self, "", "cfg")
+        self.dut = cocotb.top
+        self.log = self.dut._log
+        self.clk, self.rst = self.dut.clk_i, self.dut.rst_ni
+        self.scene = cfg.scene
+        self.shade_seed, self.kill_rate = cfg.shade_seed, cfg.kill_rate
         Clock(self.clk, CLOCK_NS, unit="ns").start()
-        self.rst.value = 0
-        self.lite = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), self.clk, self.rst,
-                                  reset_active_level=False)
-        logging.getLogger(f"{dut._log.name}.s_axil").setLevel(logging.WARNING)
-        self.memory = AxiMemory(dut, self.clk, self.rst, bytearray(scene.mem), seed=seed + 1, autostart=False)
-        self.shader = ShadingStage(dut, self.clk, self.rst, seed=shade_seed, kill_rate=kill_rate, rng_seed=seed + 2,
-                                   autostart=False)
-        self.quads = QuadScoreboard(self.log)
-        self.shader.checker = self.quads.check
-        self.bound = TileBoundMonitor(dut, self.clk, self.rst, self.memory, self.shader, self.log, autostart=False)
-        cocotb.start_soon(self._ports())
-        self.bound.test_name = name
+
+        # Reset is asserted at once, not at the next ReadWrite. The first clock edge can otherwise come
+        # first, and the AXI4-Lite master then samples the block's ready outputs while they are still X.
+        self.rst.value = Immediate(0)
+
+        # AGENTS
+        self.host = HostAgent("host", self)
+        self.memory_agent = MemoryAgent("memory_agent", self)
+        self.shading = ShadingAgent("shading", self)
+        self.bound_monitor = BoundMonitor("bound_monitor", self)
+        self.scoreboard = QuadChecker("scoreboard", self)
+
         self.errors = []
         self.model = None
-        self.wptr = 0
-        self.started = False
         self.fence_seen = {}
-        self.memory.write_hooks.append(self._on_write)
         self.frames = []
 
-    async def _ports(self):
-        # one coroutine steps every port model, which halves the cost of a simulated cycle
-        steps = [self.memory.step, self.shader.step] + ([self.bound.step] if self.bound.available else [])
-        while True:
-            await RisingEdge(self.clk)
-            for step in steps:
-                step()
+    def connect_phase(self):
+        self.shading.ap.connect(self.scoreboard.analysis_export)
+        self.bound_monitor.connect_models(self.memory, self.shader)
+        self.host.driver.memory = self.memory
+        self.host.driver.predictor = self.predict
+        self.memory.write_hooks.append(self._on_write)
+
+    # MODELS OF THE AGENTS
+
+    @property
+    def lite(self):
+        return self.host.driver.lite
+
+    @property
+    def memory(self):
+        return self.memory_agent.memory
+
+    @property
+    def shader(self):
+        return self.shading.shader
+
+    @property
+    def bound(self):
+        return self.bound_monitor.bound
+
+    @property
+    def quads(self):
+        return self.scoreboard.board
+
+    @property
+    def wptr(self):
+        return self.host.driver.wptr
+
+    @wptr.setter
+    def wptr(self, value):
+        self.host.driver.wptr = value
+
+    @property
+    def started(self):
+        return self.host.driver.started
+
+    @started.setter
+    def started(self, value):
+        self.host.driver.started = value
 
     # RESET
 
@@ -85,38 +115,29 @@ class Env:
 
     # FRAMES
 
-    def load_inputs(self, scene, whole=False):
-        """Copies the ring, vertices and indices of a scene into both memories."""
-        spans = [(0, len(scene.mem))] if whole else [(RING_BASE, RING_BASE + RING_SIZE), (VERTEX_BASE, BIN_BASE)]
-        for lo, hi in spans:
-            self.memory.mem[lo:hi] = scene.mem[lo:hi]
+    def predict(self, frame):
+        """Runs the model on the frame's commands and hands its quads and tile counts to the checkers."""
+        scene = frame.scene
+        for lo, hi in input_spans(scene, frame.first):
             self.model.mem[lo:hi] = scene.mem[lo:hi]
-
-    async def start_frame(self, scene):
-        """Runs the model on the commands added since the last frame and rings the doorbell."""
-        first = not self.started
-        self.load_inputs(scene, whole=first)
-        new_wptr = scene.finish()
-        self.memory.mem[scene.ring_base:scene.ring_base + scene.ring_size] = \
-            scene.mem[scene.ring_base:scene.ring_base + scene.ring_size]
         self.model.mem[scene.ring_base:scene.ring_base + scene.ring_size] = \
             scene.mem[scene.ring_base:scene.ring_base + scene.ring_size]
         npass = len(self.model.passes)
-        self.model.run(scene.ring_base, scene.ring_size, self.wptr, new_wptr)
-        for info in self.model.passes[npass:]:
+        self.model.run(scene.ring_base, scene.ring_size, frame.rptr, frame.wptr)
+        frame.passes = self.model.passes[npass:]
+        self._expect(frame.passes)
+        self.fence_seen = {}
+
+    def _expect(self, passes):
+        for info in passes:
             self.quads.expect(info["quads"])
             self.bound.expect(info["tile_pq"])
-        if first:
-            await self.lite.write_dword(REG_RING_BASE, scene.ring_base)
-            await self.lite.write_dword(REG_RING_SIZE, scene.ring_size)
-            await self.lite.write_dword(REG_RING_RPTR, self.wptr)
-            await self.lite.write_dword(REG_IRQ_ENABLE, 0x3F)
-            await self.lite.write_dword(REG_CTRL, 1)
-            self.started = True
-        self.fence_seen = {}
-        await self.lite.write_dword(REG_RING_WPTR, new_wptr)
-        self.wptr = new_wptr
-        return self.model.passes[npass:]
+
+    async def start_frame(self, scene):
+        """Hands the commands added since the last frame to the block through the host sequencer."""
+        sequence = FrameSequence("frame", scene)
+        await sequence.start(self.host.sequencer)
+        return sequence.passes
 
     async def wait_fence(self, addr, value, max_cycles):
         for _ in range(max_cycles // 16):
@@ -127,6 +148,7 @@ class Env:
         return False
 
     async def run_frame(self, scene, max_cycles=200_000, check=True):
+        """Starts the frame on the host sequencer, waits for its last fence and checks the frame."""
         passes = await self.start_frame(scene)
         start = self.memory.cycle
         addr, value = scene.fences[-1]
@@ -185,15 +207,12 @@ class Env:
         if rate:
             self.log.info(f"SETUP RATE: {records} records written over {rate[1]} cycles, {rate[0]:.2f} cycles a record")
 
-    async def finish(self):
-        await ClockCycles(self.clk, 4)
+    def check_phase(self):
         self.report_figures()
         if os.environ.get("MDR_DUMP"):
-            import json
             with open(os.environ["MDR_DUMP"], "w") as f:
                 json.dump(dict(ar=self.memory.log["ar"], aw=self.memory.log["aw"], sh=self.shader.accept_cycles,
                                windows=self.bound.results), f)
-        self.quads.finish()
         errors = list(self.errors)
         errors += [f"AXI: {e}" for e in self.memory.errors[:10]]
         errors += [f"sh_out: {e}" for e in self.quads.errors[:10]]
@@ -232,12 +251,41 @@ class Env:
         return (max(aw) - min(aw)) / (records - 1), max(aw) - min(aw)
 
 
-async def run_scene(dut, scene, name, seed=0, kill_rate=0, knobs=None, max_cycles=200_000):
-    """Resets the block, runs every command of the scene as one frame and checks the result."""
-    env = Env(dut, scene, kill_rate=kill_rate, seed=seed, name=name)
-    if knobs:
-        knobs(env)
-    await env.reset()
-    await env.run_frame(scene, max_cycles=max_cycles)
-    await env.finish()
-    return env
+# BASE TEST
+
+class RastTest(uvm_test):
+    """Resets the block and runs the test's scene as one frame, checked in the env's check phase.
+
+    A test overrides make_scene() for its scene, configure() for the knobs of the port models and
+    scenario() for a flow other than a single frame.
+    """
+
+    env_type = Env
+    kill_rate = 0
+    seed = 0
+    max_cycles = 200_000
+
+    def build_phase(self):
+        self.scene = self.make_scene()
+        cfg = EnvConfig(self.scene, kill_rate=self.kill_rate, seed=self.seed, name=type(self).__name__)
+        ConfigDB().set(self, "env*", "cfg", cfg)
+        self.env = self.env_type.create("env", self)
+
+    def end_of_elaboration_phase(self):
+        self.configure(self.env)
+
+    def make_scene(self):
+        return Scene()
+
+    def configure(self, env):
+        pass
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.env.reset()
+        await self.scenario(self.env)
+        await ClockCycles(self.env.clk, 4)
+        self.drop_objection()
+
+    async def scenario(self, env):
+        await env.run_frame(self.scene, max_cycles=self.max_cycles)

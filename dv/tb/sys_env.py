@@ -3,12 +3,10 @@ import struct
 from cocotb.triggers import ClockCycles
 
 from axi_mem import sig_int
-from env import (REG_CNT_CULL, REG_CNT_REJECT, REG_CTRL, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_LAST_TILE,
-                 REG_PASS_COUNT, REG_RING_BASE, REG_RING_RPTR, REG_RING_SIZE, REG_RING_WPTR, REG_STATUS, Env)
+from env import Env, RastTest
 from mdr_model import TILE, unorm8
+from regs import REG_CNT_CULL, REG_CNT_REJECT, REG_IRQ_STATUS, REG_LAST_TILE, REG_PASS_COUNT, REG_RING_RPTR, REG_STATUS
 from scoreboard import compare_memory
-
-REG_POOL_EXT_BASE, REG_POOL_EXT_END, REG_POOL_EXT_ARM = 0x034, 0x038, 0x03C
 
 # STATUS AND IRQ BITS
 ST_IDLE, ST_PASS_ACTIVE, ST_POOL_STALL, ST_RING_HALT = 0x1, 0x2, 0x4, 0x8
@@ -35,11 +33,17 @@ def fill_background(mem, layout, seed):
 class SysEnv(Env):
     """Env with the host-side steps of aborts, halts and pool extension."""
 
-    def __init__(self, dut, scene, **kw):
-        super().__init__(dut, scene, **kw)
-        self.doorbell = 0
+    def build_phase(self):
+        super().build_phase()
         self.beats = []            # (cycle, id, address) of every write beat
+
+    def connect_phase(self):
+        super().connect_phase()
         self.memory.write_hooks.append(lambda wid, addr, raw, strb: self.beats.append((self.memory.cycle, wid, addr)))
+
+    @property
+    def doorbell(self):
+        return self.host.driver.doorbell
 
     async def rd(self, reg):
         return await self.lite.read_dword(reg)
@@ -53,29 +57,6 @@ class SysEnv(Env):
         for info in passes:
             self.quads.expect(info["quads"], partial=bool(info.get("abort")))
             self.bound.expect(info["tile_pq"])
-
-    async def start_frame(self, scene):
-        first = not self.started
-        self.load_inputs(scene, whole=first)
-        new_wptr = scene.finish()
-        lo, hi = scene.ring_base, scene.ring_base + scene.ring_size
-        self.memory.mem[lo:hi] = scene.mem[lo:hi]
-        self.model.mem[lo:hi] = scene.mem[lo:hi]
-        npass = len(self.model.passes)
-        self.model.run(scene.ring_base, scene.ring_size, self.wptr, new_wptr)
-        self._expect(self.model.passes[npass:])
-        if first:
-            await self.wr(REG_RING_BASE, scene.ring_base)
-            await self.wr(REG_RING_SIZE, scene.ring_size)
-            await self.wr(REG_RING_RPTR, self.wptr)
-            await self.wr(REG_IRQ_ENABLE, 0x3F)
-            await self.wr(REG_CTRL, 1)
-            self.started = True
-        self.fence_seen = {}
-        self.doorbell = self.memory.cycle
-        await self.wr(REG_RING_WPTR, new_wptr)
-        self.wptr = new_wptr
-        return self.model.passes[npass:]
 
     async def resume(self, scene, rptr):
         """Host restart of a halted ring at rptr."""
@@ -233,3 +214,7 @@ def record_beats(rec):
         return 3 + -(-96 * (st.attr_count + 1) // 128)
     colors = {tuple(unorm8(b) for b in v.attr_bits[:4]) for v in rec.verts}
     return 3 if len(colors) == 1 else 5
+
+
+class SysTest(RastTest):
+    env_type = SysEnv

@@ -3,14 +3,16 @@ import random
 import sys
 
 import cocotb
+import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
 from axi_mem import sig_int  # noqa: E402
-from env import (REG_CNT_CULL, REG_ID, REG_IRQ_ENABLE, REG_LAST_TILE, REG_PASS_COUNT, REG_RING_BASE, REG_STATUS,
-                 REG_TIME_LIMIT, REG_VERSION, Env, run_scene)
+from env import RastTest  # noqa: E402
 from mdr_model import Model  # noqa: E402
+from regs import (REG_CNT_CULL, REG_ID, REG_IRQ_ENABLE, REG_LAST_TILE, REG_PASS_COUNT, REG_RING_BASE,  # noqa: E402
+                  REG_STATUS, REG_TIME_LIMIT, REG_VERSION)
 from ring import TOPO_LINES, TOPO_POINTS, TOPO_TRIS, DrawState, PassLayout, Scene, Vtx
 from stimulus import color, random_triangle
 
@@ -53,263 +55,286 @@ def shaded_scene(seed, width=96, height=96, count=30, lines=False):
     return sc
 
 
-@cocotb.test()
-async def test_shading_nominal(dut):
-    await run_scene(dut, shaded_scene(801), "test_shading_nominal", kill_rate=48)
+@pyuvm.test()
+class test_shading_nominal(RastTest):
+    kill_rate = 48
+
+    def make_scene(self):
+        return shaded_scene(801)
 
 
-@cocotb.test()
-async def test_shading_lines_points(dut):
-    await run_scene(dut, shaded_scene(809, count=8, lines=True), "test_shading_lines_points", kill_rate=48)
+@pyuvm.test()
+class test_shading_lines_points(RastTest):
+    kill_rate = 48
+
+    def make_scene(self):
+        return shaded_scene(809, count=8, lines=True)
 
 
-@cocotb.test()
-async def test_shading_latency_backpressure(dut):
-    def knobs(env):
+@pyuvm.test()
+class test_shading_latency_backpressure(RastTest):
+    kill_rate = 64
+    seed = 7
+
+    def make_scene(self):
+        return shaded_scene(802)
+
+    def configure(self, env):
         env.shader.min_latency, env.shader.max_latency = 1, 70
         env.shader.out_stall = 0.35
 
-    await run_scene(dut, shaded_scene(802), "test_shading_latency_backpressure", kill_rate=64, seed=7, knobs=knobs)
 
+@pyuvm.test()
+class test_memory_backpressure(RastTest):
+    seed = 11
 
-@cocotb.test()
-async def test_memory_backpressure(dut):
-    rng = random.Random(803)
-    sc = Scene()
-    layout = PassLayout(width=100, height=70, clear_color=0xFF000000)
-    # second pass loads the first pass's image into the tiles it touches
-    sc.begin_pass(layout)
-    sc.set_state(DrawState(msaa4=1, sample_pos=POS4))
-    verts = []
-    for k in range(30):
-        verts += random_triangle(rng, 0, 0, 100, 70, 3, 25, attrs=color(k))
-    sc.draw(TOPO_TRIS, verts)
-    sc.end_pass()
-    sc.fence(1)
-    sc.begin_pass(PassLayout(width=100, height=70, color_load=1, clear_color=0xFFFFFFFF))
-    sc.set_state(DrawState(blend_en=1, blend_src_rgb=6, blend_dst_rgb=7, blend_src_a=1, blend_dst_a=7))
-    sc.draw(TOPO_TRIS, [Vtx(5, 5, attrs=(1, 1, 0, 0.5)), Vtx(30, 8, attrs=(1, 1, 0, 0.5)),
-                        Vtx(8, 28, attrs=(1, 1, 0, 0.5)), Vtx(70, 40, attrs=(0, 1, 1, 0.25)),
-                        Vtx(99, 45, attrs=(0, 1, 1, 0.25)), Vtx(80, 69, attrs=(0, 1, 1, 0.25))])
-    sc.end_pass()
-    sc.fence(2)
+    def make_scene(self):
+        rng = random.Random(803)
+        sc = Scene()
+        layout = PassLayout(width=100, height=70, clear_color=0xFF000000)
+        # second pass loads the first pass's image into the tiles it touches
+        sc.begin_pass(layout)
+        sc.set_state(DrawState(msaa4=1, sample_pos=POS4))
+        verts = []
+        for k in range(30):
+            verts += random_triangle(rng, 0, 0, 100, 70, 3, 25, attrs=color(k))
+        sc.draw(TOPO_TRIS, verts)
+        sc.end_pass()
+        sc.fence(1)
+        sc.begin_pass(PassLayout(width=100, height=70, color_load=1, clear_color=0xFFFFFFFF))
+        sc.set_state(DrawState(blend_en=1, blend_src_rgb=6, blend_dst_rgb=7, blend_src_a=1, blend_dst_a=7))
+        sc.draw(TOPO_TRIS, [Vtx(5, 5, attrs=(1, 1, 0, 0.5)), Vtx(30, 8, attrs=(1, 1, 0, 0.5)),
+                            Vtx(8, 28, attrs=(1, 1, 0, 0.5)), Vtx(70, 40, attrs=(0, 1, 1, 0.25)),
+                            Vtx(99, 45, attrs=(0, 1, 1, 0.25)), Vtx(80, 69, attrs=(0, 1, 1, 0.25))])
+        sc.end_pass()
+        sc.fence(2)
+        return sc
 
-    def knobs(env):
+    def configure(self, env):
         env.memory.reorder = True
         env.memory.extra_latency = 60
         env.memory.ar_stall = env.memory.aw_stall = env.memory.w_stall = 0.3
 
-    await run_scene(dut, sc, "test_memory_backpressure", seed=11, knobs=knobs)
+
+@pyuvm.test()
+class test_msaa_mix_depth_stencil(RastTest):
+    def make_scene(self):
+        sc = Scene()
+        sc.begin_pass(PassLayout(width=64, height=64, clear_color=0xFF000000, clear_depth=0xFFFFFF, clear_stencil=3))
+        # 4x layer writes depth and replaces stencil
+        sc.set_state(DrawState(msaa4=1, sample_pos=((8, 8), (1, 3), (14, 6), (5, 15)), depth_en=1, depth_func=7,
+                               depth_write=1, stencil_en=1, stencil_func=7, stencil_zpass=2, stencil_ref=0x5A))
+        sc.draw(TOPO_TRIS, [Vtx(3, 3, z=0x100000, attrs=(1, 0, 0, 1)), Vtx(60, 10, z=0xF00000, attrs=(1, 0, 0, 1)),
+                            Vtx(10, 60, z=0x800000, attrs=(1, 0, 0, 1))])
+        # 1x layer tests against it per stored sample, and increments stencil where depth fails
+        sc.set_state(DrawState(msaa4=0, sample_pos=((8, 8),) * 4, depth_en=1, depth_func=1, depth_write=1,
+                               stencil_en=1, stencil_func=5, stencil_ref=0x77, stencil_read_mask=0xF0,
+                               stencil_zfail=3, stencil_zpass=6, stencil_sfail=5, stencil_write_mask=0x3F))
+        sc.draw(TOPO_TRIS, [Vtx(62, 2, z=0x700000, attrs=(0, 1, 0, 1)), Vtx(62, 62, z=0x700000, attrs=(0, 1, 0, 1)),
+                            Vtx(2, 40, z=0x300000, attrs=(0, 1, 0, 1))])
+        # 4x late layer reads the stencil that both wrote
+        sc.set_state(DrawState(msaa4=1, sample_pos=((8, 8), (2, 2), (14, 2), (8, 14)), late_z=1, stencil_en=1,
+                               stencil_func=2, stencil_ref=0x5B, stencil_read_mask=0xFF, stencil_zpass=4,
+                               blend_en=1, blend_src_rgb=1, blend_dst_rgb=1))
+        sc.draw(TOPO_TRIS, [Vtx(0, 0, attrs=(0, 0, 1, 1)), Vtx(64, 0, attrs=(0, 0, 1, 1)),
+                            Vtx(0, 64, attrs=(0, 0, 1, 1)),
+                            Vtx(64, 0, attrs=(0, 0, 0.5, 1)), Vtx(64, 64, attrs=(0, 0, 0.5, 1)),
+                            Vtx(0, 64, attrs=(0, 0, 0.5, 1))])
+        # 1x equal test after the stencil updates, with logic op and a channel mask
+        sc.set_state(DrawState(msaa4=0, depth_en=1, depth_func=2, stencil_en=1, stencil_func=4, stencil_ref=0x40,
+                               logic_en=1, logic_op=6, color_mask=0b1011))
+        sc.draw(TOPO_TRIS, [Vtx(0, 0, z=0x700000, attrs=(1, 1, 1, 1)), Vtx(64, 0, z=0x700000, attrs=(1, 1, 1, 1)),
+                            Vtx(64, 64, z=0x700000, attrs=(1, 1, 1, 1))])
+        sc.end_pass()
+        sc.fence(3)
+        return sc
 
 
-@cocotb.test()
-async def test_msaa_mix_depth_stencil(dut):
-    sc = Scene()
-    sc.begin_pass(PassLayout(width=64, height=64, clear_color=0xFF000000, clear_depth=0xFFFFFF, clear_stencil=3))
-    # 4x layer writes depth and replaces stencil
-    sc.set_state(DrawState(msaa4=1, sample_pos=((8, 8), (1, 3), (14, 6), (5, 15)), depth_en=1, depth_func=7,
-                           depth_write=1, stencil_en=1, stencil_func=7, stencil_zpass=2, stencil_ref=0x5A))
-    sc.draw(TOPO_TRIS, [Vtx(3, 3, z=0x100000, attrs=(1, 0, 0, 1)), Vtx(60, 10, z=0xF00000, attrs=(1, 0, 0, 1)),
-                        Vtx(10, 60, z=0x800000, attrs=(1, 0, 0, 1))])
-    # 1x layer tests against it per stored sample, and increments stencil where depth fails
-    sc.set_state(DrawState(msaa4=0, sample_pos=((8, 8),) * 4, depth_en=1, depth_func=1, depth_write=1,
-                           stencil_en=1, stencil_func=5, stencil_ref=0x77, stencil_read_mask=0xF0,
-                           stencil_zfail=3, stencil_zpass=6, stencil_sfail=5, stencil_write_mask=0x3F))
-    sc.draw(TOPO_TRIS, [Vtx(62, 2, z=0x700000, attrs=(0, 1, 0, 1)), Vtx(62, 62, z=0x700000, attrs=(0, 1, 0, 1)),
-                        Vtx(2, 40, z=0x300000, attrs=(0, 1, 0, 1))])
-    # 4x late layer reads the stencil that both wrote
-    sc.set_state(DrawState(msaa4=1, sample_pos=((8, 8), (2, 2), (14, 2), (8, 14)), late_z=1, stencil_en=1,
-                           stencil_func=2, stencil_ref=0x5B, stencil_read_mask=0xFF, stencil_zpass=4,
-                           blend_en=1, blend_src_rgb=1, blend_dst_rgb=1))
-    sc.draw(TOPO_TRIS, [Vtx(0, 0, attrs=(0, 0, 1, 1)), Vtx(64, 0, attrs=(0, 0, 1, 1)), Vtx(0, 64, attrs=(0, 0, 1, 1)),
-                        Vtx(64, 0, attrs=(0, 0, 0.5, 1)), Vtx(64, 64, attrs=(0, 0, 0.5, 1)),
-                        Vtx(0, 64, attrs=(0, 0, 0.5, 1))])
-    # 1x equal test after the stencil updates, with logic op and a channel mask
-    sc.set_state(DrawState(msaa4=0, depth_en=1, depth_func=2, stencil_en=1, stencil_func=4, stencil_ref=0x40,
-                           logic_en=1, logic_op=6, color_mask=0b1011))
-    sc.draw(TOPO_TRIS, [Vtx(0, 0, z=0x700000, attrs=(1, 1, 1, 1)), Vtx(64, 0, z=0x700000, attrs=(1, 1, 1, 1)),
-                        Vtx(64, 64, z=0x700000, attrs=(1, 1, 1, 1))])
-    sc.end_pass()
-    sc.fence(3)
-    await run_scene(dut, sc, "test_msaa_mix_depth_stencil")
+@pyuvm.test()
+class test_reset_mid_traffic(RastTest):
+    kill_rate = 32
+
+    def make_scene(self):
+        return shaded_scene(804, 64, 64, 16)
+
+    async def scenario(self, env):
+        dut = env.dut
+        sc = self.scene
+        await env.start_frame(sc)
+        await ClockCycles(env.clk, 1500)
+
+        # reset while the pass is running, checking that every valid and ready output falls
+        env.rst.value = 0
+        await ClockCycles(env.clk, 2)
+        outputs = ["s_axil_awready", "s_axil_wready", "s_axil_bvalid", "s_axil_arready", "s_axil_rvalid",
+                   "m_axi_awvalid", "m_axi_wvalid", "m_axi_bready", "m_axi_arvalid", "m_axi_rready",
+                   "sh_out_valid", "sh_ret_ready"]
+        for _ in range(6):
+            await RisingEdge(env.clk)
+            high = [n for n in outputs if sig_int(getattr(dut, n))]
+            if high:
+                env._fail(f"outputs high in reset: {high}")
+                break
+
+        # release reset with a read already waiting, so it is taken in the first cycle the block is out of reset
+        read = cocotb.start_soon(env.lite.read_dword(REG_ID))
+        env.rst.value = 1
+        waited = 0
+        first_valid = None
+        while True:
+            await RisingEdge(env.clk)
+            waited += 1
+            if first_valid is None and sig_int(dut.s_axil_arvalid):
+                first_valid = waited
+            if sig_int(dut.s_axil_arvalid) and sig_int(dut.s_axil_arready):
+                break
+            if waited > 12:
+                env._fail("AXI4-Lite read not accepted within 12 cycles of reset release")
+                break
+        value = await read
+        dut._log.info(f"first AXI4-Lite read presented at edge {first_valid} and accepted at edge {waited} after "
+                      f"rst_ni rose, data {value:#x}")
+        if waited > max(3, first_valid or 0) + 2:
+            env._fail(f"first AXI4-Lite read accepted at edge {waited}, presented at edge {first_valid}")
+        if value != 0x4D445231:
+            env._fail(f"ID read after reset gave {value:#x}")
+        if await env.lite.read_dword(REG_VERSION) != 0x00010000:
+            env._fail("VERSION wrong after reset")
+
+        # a correct frame after the reset
+        env.model = Model(env.memory.mem, env.shade_seed, env.kill_rate)
+        env.wptr = 0
+        env.started = False
+        env.quads.passes = []
+        env.quads.last = None
+        env.quads.seen = {}
+        env.bound.passes = []
+        env.bound.results = []
+        env.bound.reset_state()
+        await env.run_frame(sc)
 
 
-@cocotb.test()
-async def test_reset_mid_traffic(dut):
-    sc = shaded_scene(804, 64, 64, 16)
-    env = Env(dut, sc, name="test_reset_mid_traffic", kill_rate=32)
-    await env.reset()
-    await env.start_frame(sc)
-    await ClockCycles(env.clk, 1500)
-
-    # reset while the pass is running, checking that every valid and ready output falls
-    env.rst.value = 0
-    await ClockCycles(env.clk, 2)
-    outputs = ["s_axil_awready", "s_axil_wready", "s_axil_bvalid", "s_axil_arready", "s_axil_rvalid",
-               "m_axi_awvalid", "m_axi_wvalid", "m_axi_bready", "m_axi_arvalid", "m_axi_rready",
-               "sh_out_valid", "sh_ret_ready"]
-    for _ in range(6):
-        await RisingEdge(env.clk)
-        high = [n for n in outputs if sig_int(getattr(dut, n))]
-        if high:
-            env._fail(f"outputs high in reset: {high}")
-            break
-
-    # release reset with a read already waiting, so it is taken in the first cycle the block is out of reset
-    read = cocotb.start_soon(env.lite.read_dword(REG_ID))
-    env.rst.value = 1
-    waited = 0
-    first_valid = None
-    while True:
-        await RisingEdge(env.clk)
-        waited += 1
-        if first_valid is None and sig_int(dut.s_axil_arvalid):
-            first_valid = waited
-        if sig_int(dut.s_axil_arvalid) and sig_int(dut.s_axil_arready):
-            break
-        if waited > 12:
-            env._fail("AXI4-Lite read not accepted within 12 cycles of reset release")
-            break
-    value = await read
-    dut._log.info(f"first AXI4-Lite read presented at edge {first_valid} and accepted at edge {waited} after "
-                  f"rst_ni rose, data {value:#x}")
-    if waited > max(3, first_valid or 0) + 2:
-        env._fail(f"first AXI4-Lite read accepted at edge {waited}, presented at edge {first_valid}")
-    if value != 0x4D445231:
-        env._fail(f"ID read after reset gave {value:#x}")
-    if await env.lite.read_dword(REG_VERSION) != 0x00010000:
-        env._fail("VERSION wrong after reset")
-
-    # a correct frame after the reset
-    env.model = Model(env.memory.mem, env.shade_seed, env.kill_rate)
-    env.wptr = 0
-    env.started = False
-    env.quads.passes = []
-    env.quads.last = None
-    env.quads.seen = {}
-    env.bound.passes = []
-    env.bound.results = []
-    env.bound.reset_state()
-    await env.run_frame(sc)
-    await env.finish()
-
-
-@cocotb.test()
-async def test_two_frames_state_survives(dut):
+@pyuvm.test()
+class test_two_frames_state_survives(RastTest):
     # draw state survives passes; fences outside a pass report the last pass
-    rng = random.Random(805)
-    sc = Scene()
-    sc.fence(0x1111)
-    sc.begin_pass(PassLayout(width=64, height=48, clear_color=0xFF00FF00))
-    sc.set_state(DrawState(msaa4=1, sample_pos=POS4))
-    verts = []
-    for k in range(10):
-        verts += random_triangle(rng, 0, 0, 64, 48, 3, 20, attrs=color(k))
-    sc.draw(TOPO_TRIS, verts)
-    sc.end_pass()
-    sc.fence(0x1112)
-    env = Env(dut, sc, name="test_two_frames_state_survives")
-    await env.reset()
-    await env.run_frame(sc)
-    sc.begin_pass(PassLayout(width=64, height=48, target_base=0x340000, clear_color=0xFF0000FF))
-    sc.draw(TOPO_TRIS, verts[:12])
-    sc.end_pass()
-    sc.nop()
-    sc.fence(0x2222)
-    sc.fence(0x3333)
-    await env.run_frame(sc)
-    await env.finish()
+    def make_scene(self):
+        rng = random.Random(805)
+        sc = Scene()
+        sc.fence(0x1111)
+        sc.begin_pass(PassLayout(width=64, height=48, clear_color=0xFF00FF00))
+        sc.set_state(DrawState(msaa4=1, sample_pos=POS4))
+        verts = []
+        for k in range(10):
+            verts += random_triangle(rng, 0, 0, 64, 48, 3, 20, attrs=color(k))
+        sc.draw(TOPO_TRIS, verts)
+        sc.end_pass()
+        sc.fence(0x1112)
+        self.verts = verts
+        return sc
+
+    async def scenario(self, env):
+        sc = self.scene
+        verts = self.verts
+        await env.run_frame(sc)
+        sc.begin_pass(PassLayout(width=64, height=48, target_base=0x340000, clear_color=0xFF0000FF))
+        sc.draw(TOPO_TRIS, verts[:12])
+        sc.end_pass()
+        sc.nop()
+        sc.fence(0x2222)
+        sc.fence(0x3333)
+        await env.run_frame(sc)
 
 
-@cocotb.test()
-async def test_dense_msaa_blend(dut):
-    rng = random.Random(806)
-    sc = Scene()
-    sc.begin_pass(PassLayout(width=128, height=128, clear_color=0xFF000000, clear_depth=0xFFFFFF))
-    sc.set_state(DrawState(shade_ext=1, attr_count=2, msaa4=1, sample_pos=POS4, depth_en=1, depth_func=1,
-                           depth_write=1, blend_en=1, blend_src_rgb=6, blend_dst_rgb=7, blend_src_a=1,
-                           blend_dst_a=7))
-    verts = []
-    for k in range(120):
-        cx, cy = rng.uniform(0, 128), rng.uniform(0, 128)
-        verts += [ext_vertex(rng, cx + rng.uniform(-20, 20), cy + rng.uniform(-20, 20), 2,
-                             z=rng.randrange(1 << 24)) for _ in range(3)]
-    sc.draw(TOPO_TRIS, verts)
-    sc.end_pass()
-    sc.fence(0xD0)
-    await run_scene(dut, sc, "test_dense_msaa_blend")
+@pyuvm.test()
+class test_dense_msaa_blend(RastTest):
+    def make_scene(self):
+        rng = random.Random(806)
+        sc = Scene()
+        sc.begin_pass(PassLayout(width=128, height=128, clear_color=0xFF000000, clear_depth=0xFFFFFF))
+        sc.set_state(DrawState(shade_ext=1, attr_count=2, msaa4=1, sample_pos=POS4, depth_en=1, depth_func=1,
+                               depth_write=1, blend_en=1, blend_src_rgb=6, blend_dst_rgb=7, blend_src_a=1,
+                               blend_dst_a=7))
+        verts = []
+        for k in range(120):
+            cx, cy = rng.uniform(0, 128), rng.uniform(0, 128)
+            verts += [ext_vertex(rng, cx + rng.uniform(-20, 20), cy + rng.uniform(-20, 20), 2,
+                                 z=rng.randrange(1 << 24)) for _ in range(3)]
+        sc.draw(TOPO_TRIS, verts)
+        sc.end_pass()
+        sc.fence(0xD0)
+        return sc
 
 
-@cocotb.test()
-async def test_setup_rate(dut):
-    # many small triangles of one tile each, Gouraud bypass with constant color
-    rng = random.Random(807)
-    sc = Scene()
-    sc.begin_pass(PassLayout(width=128, height=128, clear_color=0xFF000000))
-    sc.set_state(DrawState())
-    verts = []
-    for k in range(256):
-        tx, ty = k % 4, (k // 4) % 4
-        x, y = 32 * tx + rng.uniform(4, 26), 32 * ty + rng.uniform(4, 26)
-        c = color(k)
-        verts += [Vtx(x, y, attrs=c), Vtx(x + 3, y + 0.5, attrs=c), Vtx(x + 1, y + 3, attrs=c)]
-    sc.draw(TOPO_TRIS, verts)
-    sc.end_pass()
-    sc.fence(0xE0)
-    await run_scene(dut, sc, "test_setup_rate")
+@pyuvm.test()
+class test_setup_rate(RastTest):
+    def make_scene(self):
+        # many small triangles of one tile each, Gouraud bypass with constant color
+        rng = random.Random(807)
+        sc = Scene()
+        sc.begin_pass(PassLayout(width=128, height=128, clear_color=0xFF000000))
+        sc.set_state(DrawState())
+        verts = []
+        for k in range(256):
+            tx, ty = k % 4, (k // 4) % 4
+            x, y = 32 * tx + rng.uniform(4, 26), 32 * ty + rng.uniform(4, 26)
+            c = color(k)
+            verts += [Vtx(x, y, attrs=c), Vtx(x + 3, y + 0.5, attrs=c), Vtx(x + 1, y + 3, attrs=c)]
+        sc.draw(TOPO_TRIS, verts)
+        sc.end_pass()
+        sc.fence(0xE0)
+        return sc
 
 
-@cocotb.test()
-async def test_attr_eight_small(dut):
-    # small triangles with eight attributes: records of 9 beats, over 6 cycles a primitive by the spec
-    rng = random.Random(808)
-    sc = Scene()
-    sc.begin_pass(PassLayout(width=64, height=64))
-    sc.set_state(DrawState(shade_ext=1, attr_count=8))
-    verts = []
-    for k in range(40):
-        x, y = rng.uniform(2, 60), rng.uniform(2, 60)
-        verts += [ext_vertex(rng, x, y, 8), ext_vertex(rng, x + 2, y, 8), ext_vertex(rng, x, y + 2, 8)]
-    sc.draw(TOPO_TRIS, verts)
-    sc.end_pass()
-    sc.fence(0xF0)
-    await run_scene(dut, sc, "test_attr_eight_small")
+@pyuvm.test()
+class test_attr_eight_small(RastTest):
+    def make_scene(self):
+        # small triangles with eight attributes: records of 9 beats, over 6 cycles a primitive by the spec
+        rng = random.Random(808)
+        sc = Scene()
+        sc.begin_pass(PassLayout(width=64, height=64))
+        sc.set_state(DrawState(shade_ext=1, attr_count=8))
+        verts = []
+        for k in range(40):
+            x, y = rng.uniform(2, 60), rng.uniform(2, 60)
+            verts += [ext_vertex(rng, x, y, 8), ext_vertex(rng, x + 2, y, 8), ext_vertex(rng, x, y + 2, 8)]
+        sc.draw(TOPO_TRIS, verts)
+        sc.end_pass()
+        sc.fence(0xF0)
+        return sc
 
 
-@cocotb.test()
-async def test_registers(dut):
-    sc = Scene()
-    env = Env(dut, sc, name="test_registers")
-    await env.reset()
-    lite = env.lite
-    expect = {REG_ID: 0x4D445231, REG_VERSION: 0x00010000, REG_STATUS: 0x1, REG_PASS_COUNT: 0, REG_LAST_TILE: 0}
-    for reg, want in expect.items():
-        got = await lite.read_dword(reg)
-        if got != want:
-            env._fail(f"register {reg:#x} reads {got:#x} after reset, expected {want:#x}")
+@pyuvm.test()
+class test_registers(RastTest):
+    async def scenario(self, env):
+        dut = env.dut
+        lite = env.lite
+        expect = {REG_ID: 0x4D445231, REG_VERSION: 0x00010000, REG_STATUS: 0x1, REG_PASS_COUNT: 0, REG_LAST_TILE: 0}
+        for reg, want in expect.items():
+            got = await lite.read_dword(reg)
+            if got != want:
+                env._fail(f"register {reg:#x} reads {got:#x} after reset, expected {want:#x}")
 
-    # RW fields, reserved bits and byte strobes
-    for reg, value, want in ((REG_RING_BASE, 0x12345678, 0x12345670), (REG_IRQ_ENABLE, 0xFFFFFFFF, 0x3F),
-                             (REG_TIME_LIMIT, 0x11223344, 0x11223344), (REG_CNT_CULL, 77, 77)):
-        await lite.write_dword(reg, value)
-        got = await lite.read_dword(reg)
-        if got != want:
-            env._fail(f"register {reg:#x} reads {got:#x} after writing {value:#x}, expected {want:#x}")
-    await lite.write(REG_TIME_LIMIT + 1, b"\xAA")
-    got = await lite.read_dword(REG_TIME_LIMIT)
-    if got != 0x1122AA44:
-        env._fail(f"byte write gave TIME_LIMIT {got:#x}, expected 0x1122aa44")
+        # RW fields, reserved bits and byte strobes
+        for reg, value, want in ((REG_RING_BASE, 0x12345678, 0x12345670), (REG_IRQ_ENABLE, 0xFFFFFFFF, 0x3F),
+                                 (REG_TIME_LIMIT, 0x11223344, 0x11223344), (REG_CNT_CULL, 77, 77)):
+            await lite.write_dword(reg, value)
+            got = await lite.read_dword(reg)
+            if got != want:
+                env._fail(f"register {reg:#x} reads {got:#x} after writing {value:#x}, expected {want:#x}")
+        await lite.write(REG_TIME_LIMIT + 1, b"\xAA")
+        got = await lite.read_dword(REG_TIME_LIMIT)
+        if got != 0x1122AA44:
+            env._fail(f"byte write gave TIME_LIMIT {got:#x}, expected 0x1122aa44")
 
-    # unmapped addresses answer SLVERR, read-only registers keep their value
-    resp = await lite.read(0x800, 4)
-    if int(resp.resp) != 2:
-        env._fail(f"read of an unmapped address answered {resp.resp}, expected SLVERR")
-    resp = await lite.write(0x804, b"\x01\x00\x00\x00")
-    if int(resp.resp) != 2:
-        env._fail(f"write to an unmapped address answered {resp.resp}, expected SLVERR")
-    await lite.write_dword(REG_ID, 0)
-    if await lite.read_dword(REG_ID) != 0x4D445231:
-        env._fail("ID changed by a write")
-    if sig_int(dut.irq_o):
-        env._fail("irq_o set with no event")
-    await env.finish()
+        # unmapped addresses answer SLVERR, read-only registers keep their value
+        resp = await lite.read(0x800, 4)
+        if int(resp.resp) != 2:
+            env._fail(f"read of an unmapped address answered {resp.resp}, expected SLVERR")
+        resp = await lite.write(0x804, b"\x01\x00\x00\x00")
+        if int(resp.resp) != 2:
+            env._fail(f"write to an unmapped address answered {resp.resp}, expected SLVERR")
+        await lite.write_dword(REG_ID, 0)
+        if await lite.read_dword(REG_ID) != 0x4D445231:
+            env._fail("ID changed by a write")
+        if sig_int(dut.irq_o):
+            env._fail("irq_o set with no event")

@@ -3,20 +3,21 @@ import random
 import sys
 
 import cocotb
+import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
 from axi_mem import sig_int  # noqa: E402
-from env import (REG_CTRL, REG_ERR_ADDR, REG_ERR_INFO, REG_ID, REG_IRQ_STATUS, REG_RING_RPTR,  # noqa: E402
-                 REG_TIME_LIMIT)
 from mdr_model import Model  # noqa: E402
+from regs import (REG_CTRL, REG_ERR_ADDR, REG_ERR_INFO, REG_ID, REG_IRQ_STATUS, REG_POOL_EXT_ARM,  # noqa: E402
+                  REG_POOL_EXT_BASE, REG_POOL_EXT_END, REG_RING_RPTR, REG_TIME_LIMIT)
 from ring import (FENCE_BASE, POOL_BASE, RING_BASE, TARGET_BASE, TOPO_TRI_STRIP, TOPO_TRIS, DrawState,  # noqa: E402
                   PassLayout, Scene, Vtx)
 from stimulus import color, random_triangle  # noqa: E402
 from sys_env import (IRQ_BUS, IRQ_CMD, IRQ_POOL, IRQ_TIME, PASS_BUS_ERROR, PASS_CMD_ERROR,  # noqa: E402
-                     PASS_HOST_ABORT, PASS_RING_ERROR, PASS_TIME_LIMIT, REG_POOL_EXT_ARM, REG_POOL_EXT_BASE,
-                     REG_POOL_EXT_END, ST_POOL_STALL, ST_RING_HALT, SysEnv, command_offset, fill_background)
+                     PASS_HOST_ABORT, PASS_RING_ERROR, PASS_TIME_LIMIT, ST_POOL_STALL, ST_RING_HALT, SysTest,
+                     command_offset, fill_background)
 
 POS4 = ((8, 8), (3, 5), (13, 6), (6, 13))
 EXT_BASE, EXT_END = 0x200000, 0x240000
@@ -71,29 +72,34 @@ async def finish_frame(env, scene, max_cycles=300_000):
 
 # 1. PAGE CROSSING
 
-@cocotb.test()
-async def test_sys_page_crossing(dut):
+@pyuvm.test()
+class test_sys_page_crossing(SysTest):
     # odd width and a 448-byte stride put tile rows and records across 4 KB pages
-    rng = random.Random(1001)
-    layout = PassLayout(width=100, height=72, stride=448, clear_color=0xFF302010)
-    sc = Scene()
-    sc.begin_pass(layout)
-    for k in range(10):
-        sc.set_state(mixed_state(k))
-        n = sc.state.attr_count if sc.state.shade_ext else 4
-        verts = ext_tris(rng, 30, 100, 72, n, 10) if sc.state.shade_ext else gouraud_tris(rng, 30, 100, 72, 10)
-        sc.draw(TOPO_TRIS, verts)
-    sc.end_pass()
-    sc.fence(0x1001)
-    env = SysEnv(dut, sc, name="test_sys_page_crossing", kill_rate=32, seed=1)
-    await env.reset()
-    passes = await env.run_frame(sc)
-    records = len(passes[0]["records"])
-    env.log.info(f"{records} records, {sum(len(b) for b in passes[0]['bins'])} bin entries")
-    if records < 250:
-        env._fail(f"only {records} records in the pass")
-    env.check_bins(passes[0])
-    await env.finish()
+    kill_rate = 32
+    seed = 1
+
+    def make_scene(self):
+        rng = random.Random(1001)
+        layout = PassLayout(width=100, height=72, stride=448, clear_color=0xFF302010)
+        sc = Scene()
+        sc.begin_pass(layout)
+        for k in range(10):
+            sc.set_state(mixed_state(k))
+            n = sc.state.attr_count if sc.state.shade_ext else 4
+            verts = ext_tris(rng, 30, 100, 72, n, 10) if sc.state.shade_ext else gouraud_tris(rng, 30, 100, 72, 10)
+            sc.draw(TOPO_TRIS, verts)
+        sc.end_pass()
+        sc.fence(0x1001)
+        return sc
+
+    async def scenario(self, env):
+        sc = self.scene
+        passes = await env.run_frame(sc)
+        records = len(passes[0]["records"])
+        env.log.info(f"{records} records, {sum(len(b) for b in passes[0]['bins'])} bin entries")
+        if records < 250:
+            env._fail(f"only {records} records in the pass")
+        env.check_bins(passes[0])
 
 
 # 2, 3. POOL EXHAUSTION
@@ -112,91 +118,104 @@ async def pool_stall(env, sc):
     return True
 
 
-@cocotb.test()
-async def test_sys_pool_extend(dut):
-    layout = PassLayout(width=96, height=96, pool_end=POOL_BASE + 0x1000, clear_color=0xFF000000)
-    sc = pool_scene(1002, layout)
-    sc.fence(0x2001)
-    env = SysEnv(dut, sc, name="test_sys_pool_extend", seed=2)
-    await env.reset()
-    env.model.scratch.append((EXT_BASE, EXT_END))
-    if await pool_stall(env, sc):
-        await env.wr(REG_POOL_EXT_BASE, EXT_BASE)
-        await env.wr(REG_POOL_EXT_END, EXT_END)
-        await env.wr(REG_POOL_EXT_ARM, 1)
-        await env.wr(REG_IRQ_STATUS, IRQ_POOL)
-        if await env.wait_status(ST_POOL_STALL, 0, 200) is None:
-            env._fail("POOL_STALL still set after POOL_EXT_ARM")
-        await finish_frame(env, sc)
-        env.check_bins(env.model.passes[0])
-        ext = sum(1 for _, wid, a in env.beats if wid == 0 and EXT_BASE <= a < EXT_END)
-        env.log.info(f"{ext} binner beats written to the extension region")
-        if not ext:
-            env._fail("nothing allocated in the pool extension")
-    await env.finish()
+@pyuvm.test()
+class test_sys_pool_extend(SysTest):
+    seed = 2
+
+    def make_scene(self):
+        layout = PassLayout(width=96, height=96, pool_end=POOL_BASE + 0x1000, clear_color=0xFF000000)
+        sc = pool_scene(1002, layout)
+        sc.fence(0x2001)
+        return sc
+
+    async def scenario(self, env):
+        sc = self.scene
+        env.model.scratch.append((EXT_BASE, EXT_END))
+        if await pool_stall(env, sc):
+            await env.wr(REG_POOL_EXT_BASE, EXT_BASE)
+            await env.wr(REG_POOL_EXT_END, EXT_END)
+            await env.wr(REG_POOL_EXT_ARM, 1)
+            await env.wr(REG_IRQ_STATUS, IRQ_POOL)
+            if await env.wait_status(ST_POOL_STALL, 0, 200) is None:
+                env._fail("POOL_STALL still set after POOL_EXT_ARM")
+            await finish_frame(env, sc)
+            env.check_bins(env.model.passes[0])
+            ext = sum(1 for _, wid, a in env.beats if wid == 0 and EXT_BASE <= a < EXT_END)
+            env.log.info(f"{ext} binner beats written to the extension region")
+            if not ext:
+                env._fail("nothing allocated in the pool extension")
 
 
-@cocotb.test()
-async def test_sys_pool_abort(dut):
-    layout = PassLayout(width=96, height=96, pool_end=POOL_BASE + 0x1000, clear_color=0xFF000000)
-    sc = pool_scene(1003, layout)
-    fence = (sc.fence_ptr, 0x3001)
-    sc.fence(0x3001)
-    env = SysEnv(dut, sc, name="test_sys_pool_abort", seed=3)
-    await env.reset()
-    env.model.abort_plan[0] = PASS_HOST_ABORT
-    if await pool_stall(env, sc):
-        await env.wr(REG_CTRL, 3)
-        if await env.wait_fence_or_fail(*fence, 20_000, "abort"):
-            await env.check_abort(env.model.passes[0], fence, PASS_HOST_ABORT, IRQ_POOL, render=False)
+@pyuvm.test()
+class test_sys_pool_abort(SysTest):
+    seed = 3
 
-    # the same primitives over the same target with a pool that holds them
-    rng = random.Random(1003)
-    sc.begin_pass(PassLayout(width=96, height=96, clear_color=0xFF000000))
-    sc.set_state(DrawState(msaa4=1, sample_pos=POS4, depth_en=1, depth_func=1, depth_write=1))
-    sc.draw(TOPO_TRIS, gouraud_tris(rng, 160, 96, 96))
-    sc.end_pass()
-    sc.fence(0x3002)
-    await env.run_frame(sc)
-    await env.finish()
+    def make_scene(self):
+        layout = PassLayout(width=96, height=96, pool_end=POOL_BASE + 0x1000, clear_color=0xFF000000)
+        sc = pool_scene(1003, layout)
+        self.fence = (sc.fence_ptr, 0x3001)
+        sc.fence(0x3001)
+        return sc
+
+    async def scenario(self, env):
+        sc, fence = self.scene, self.fence
+        env.model.abort_plan[0] = PASS_HOST_ABORT
+        if await pool_stall(env, sc):
+            await env.wr(REG_CTRL, 3)
+            if await env.wait_fence_or_fail(*fence, 20_000, "abort"):
+                await env.check_abort(env.model.passes[0], fence, PASS_HOST_ABORT, IRQ_POOL, render=False)
+
+        # the same primitives over the same target with a pool that holds them
+        rng = random.Random(1003)
+        sc.begin_pass(PassLayout(width=96, height=96, clear_color=0xFF000000))
+        sc.set_state(DrawState(msaa4=1, sample_pos=POS4, depth_en=1, depth_func=1, depth_write=1))
+        sc.draw(TOPO_TRIS, gouraud_tris(rng, 160, 96, 96))
+        sc.end_pass()
+        sc.fence(0x3002)
+        await env.run_frame(sc)
 
 
-@cocotb.test()
-async def test_sys_pool_abort_and_arm(dut):
+@pyuvm.test()
+class test_sys_pool_abort_and_arm(SysTest):
     # ABORT and POOL_EXT_ARM back to back: the abort must win
-    layout = PassLayout(width=96, height=96, pool_end=POOL_BASE + 0x1000, clear_color=0xFF000000)
-    sc = pool_scene(1004, layout)
-    fence = (sc.fence_ptr, 0x4001)
-    sc.fence(0x4001)
-    env = SysEnv(dut, sc, name="test_sys_pool_abort_and_arm", seed=4)
-    await env.reset()
-    env.model.abort_plan[0] = PASS_HOST_ABORT
-    env.model.scratch.append((EXT_BASE, EXT_END))
-    if await pool_stall(env, sc):
-        await env.wr(REG_POOL_EXT_BASE, EXT_BASE)
-        await env.wr(REG_POOL_EXT_END, EXT_END)
-        abort = cocotb.start_soon(env.wr(REG_CTRL, 3))
-        arm = cocotb.start_soon(env.wr(REG_POOL_EXT_ARM, 1))
-        aw_cycles = []
-        for _ in range(40):
-            await RisingEdge(env.clk)
-            if sig_int(dut.s_axil_awvalid) and sig_int(dut.s_axil_awready):
-                aw_cycles.append(env.memory.cycle)
-        await abort
-        await arm
-        env.log.info(f"ABORT and POOL_EXT_ARM addresses taken at cycles {aw_cycles}")
-        if await env.wait_fence_or_fail(*fence, 20_000, "abort with arm"):
-            await env.check_abort(env.model.passes[0], fence, PASS_HOST_ABORT, IRQ_POOL, render=False)
-        ext = sum(1 for _, wid, a in env.beats if wid == 0 and EXT_BASE <= a < EXT_END)
-        if ext:
-            env._fail(f"{ext} binner beats written to the extension region after the abort")
-    sc.begin_pass(PassLayout(width=64, height=64, clear_color=0xFF0000FF))
-    sc.set_state(DrawState())
-    sc.draw(TOPO_TRIS, gouraud_tris(random.Random(14), 20, 64, 64))
-    sc.end_pass()
-    sc.fence(0x4002)
-    await env.run_frame(sc)
-    await env.finish()
+    seed = 4
+
+    def make_scene(self):
+        layout = PassLayout(width=96, height=96, pool_end=POOL_BASE + 0x1000, clear_color=0xFF000000)
+        sc = pool_scene(1004, layout)
+        self.fence = (sc.fence_ptr, 0x4001)
+        sc.fence(0x4001)
+        return sc
+
+    async def scenario(self, env):
+        dut = env.dut
+        sc, fence = self.scene, self.fence
+        env.model.abort_plan[0] = PASS_HOST_ABORT
+        env.model.scratch.append((EXT_BASE, EXT_END))
+        if await pool_stall(env, sc):
+            await env.wr(REG_POOL_EXT_BASE, EXT_BASE)
+            await env.wr(REG_POOL_EXT_END, EXT_END)
+            abort = cocotb.start_soon(env.wr(REG_CTRL, 3))
+            arm = cocotb.start_soon(env.wr(REG_POOL_EXT_ARM, 1))
+            aw_cycles = []
+            for _ in range(40):
+                await RisingEdge(env.clk)
+                if sig_int(dut.s_axil_awvalid) and sig_int(dut.s_axil_awready):
+                    aw_cycles.append(env.memory.cycle)
+            await abort
+            await arm
+            env.log.info(f"ABORT and POOL_EXT_ARM addresses taken at cycles {aw_cycles}")
+            if await env.wait_fence_or_fail(*fence, 20_000, "abort with arm"):
+                await env.check_abort(env.model.passes[0], fence, PASS_HOST_ABORT, IRQ_POOL, render=False)
+            ext = sum(1 for _, wid, a in env.beats if wid == 0 and EXT_BASE <= a < EXT_END)
+            if ext:
+                env._fail(f"{ext} binner beats written to the extension region after the abort")
+        sc.begin_pass(PassLayout(width=64, height=64, clear_color=0xFF0000FF))
+        sc.set_state(DrawState())
+        sc.draw(TOPO_TRIS, gouraud_tris(random.Random(14), 20, 64, 64))
+        sc.end_pass()
+        sc.fence(0x4002)
+        await env.run_frame(sc)
 
 
 # 4. RENDER-TIME LIMIT
@@ -212,97 +231,122 @@ def shaded_pass(sc, rng_seed, layout, count=36):
     sc.end_pass()
 
 
-@cocotb.test()
-async def test_sys_time_limit(dut):
-    width = height = 96
-    calib = PassLayout(width=width, height=height, target_base=TARGET_BASE + 0x40000, clear_color=0xFF000000)
-    layout = PassLayout(width=width, height=height, clear_color=0xFF000000)
-    sc = Scene()
-    fill_background(sc.mem, layout, 5)
-    shaded_pass(sc, 1005, calib)
-    sc.fence(0x5001)
-    env = SysEnv(dut, sc, name="test_sys_time_limit", kill_rate=40, seed=5)
-    env.shader.min_latency, env.shader.max_latency = 8, 60
-    await env.reset()
+@pyuvm.test()
+class test_sys_time_limit(SysTest):
+    kill_rate = 40
+    seed = 5
 
-    # timing of the same pass without a limit
-    await env.run_frame(sc)
-    offset = env.memory.cycle - env.bound.cycle
-    windows = [r for r in env.bound.results if r[0] == 0]
-    first_open = min(r[7] for r in windows) + offset
-    last_close = max(r[7] + r[2] for r in windows) + offset
-    start = env.doorbell
-    limit = first_open - start + (last_close - first_open) * 2 // 5
-    env.log.info(f"calibration: render from {first_open - start} to {last_close - start} cycles after the doorbell, "
-                 f"TIME_LIMIT {limit}")
+    def make_scene(self):
+        width = height = 96
+        calib = PassLayout(width=width, height=height, target_base=TARGET_BASE + 0x40000, clear_color=0xFF000000)
+        layout = PassLayout(width=width, height=height, clear_color=0xFF000000)
+        sc = Scene()
+        fill_background(sc.mem, layout, 5)
+        shaded_pass(sc, 1005, calib)
+        sc.fence(0x5001)
+        self.layout = layout
+        return sc
 
-    # the limit ends the pass in the middle of rendering
-    env.model.abort_plan[1] = PASS_TIME_LIMIT
-    shaded_pass(sc, 1005, layout)
-    fence = (sc.fence_ptr, 0x5002)
-    sc.fence(0x5002)
-    await env.wr(REG_TIME_LIMIT, limit)
-    passes = await env.start_frame(sc)
-    if await env.wait_fence_or_fail(*fence, 100_000, "time limit"):
-        await env.check_abort(passes[0], fence, PASS_TIME_LIMIT, IRQ_TIME, render=True)
-        stored = env.stored_tiles(passes[0], env.doorbell)
-        if len(stored) in (0, len(passes[0]["tile_pq"])):
-            env._fail(f"time limit {limit} stored {len(stored)} tiles, expected part of the target")
+    def configure(self, env):
+        env.shader.min_latency, env.shader.max_latency = 8, 60
 
-    # the same pass again with no limit
-    await env.wr(REG_TIME_LIMIT, 0)
-    shaded_pass(sc, 1005, layout)
-    sc.fence(0x5003)
-    await env.run_frame(sc)
-    await env.finish()
+    async def scenario(self, env):
+        sc = self.scene
+        layout = self.layout
+
+        # timing of the same pass without a limit
+        await env.run_frame(sc)
+        offset = env.memory.cycle - env.bound.cycle
+        windows = [r for r in env.bound.results if r[0] == 0]
+        first_open = min(r[7] for r in windows) + offset
+        last_close = max(r[7] + r[2] for r in windows) + offset
+        start = env.doorbell
+        limit = first_open - start + (last_close - first_open) * 2 // 5
+        env.log.info(f"calibration: render from {first_open - start} to {last_close - start} cycles after the "
+                     f"doorbell, TIME_LIMIT {limit}")
+
+        # the limit ends the pass in the middle of rendering
+        env.model.abort_plan[1] = PASS_TIME_LIMIT
+        shaded_pass(sc, 1005, layout)
+        fence = (sc.fence_ptr, 0x5002)
+        sc.fence(0x5002)
+        await env.wr(REG_TIME_LIMIT, limit)
+        passes = await env.start_frame(sc)
+        if await env.wait_fence_or_fail(*fence, 100_000, "time limit"):
+            await env.check_abort(passes[0], fence, PASS_TIME_LIMIT, IRQ_TIME, render=True)
+            stored = env.stored_tiles(passes[0], env.doorbell)
+            if len(stored) in (0, len(passes[0]["tile_pq"])):
+                env._fail(f"time limit {limit} stored {len(stored)} tiles, expected part of the target")
+
+        # the same pass again with no limit
+        await env.wr(REG_TIME_LIMIT, 0)
+        shaded_pass(sc, 1005, layout)
+        sc.fence(0x5003)
+        await env.run_frame(sc)
 
 
 # 5. BUS ERRORS
 
-async def bus_error_case(dut, name, seed, fault, cause_client, render):
-    layout = PassLayout(width=96, height=64, clear_color=0xFF101030)
-    sc = Scene()
-    fill_background(sc.mem, layout, seed)
-    shaded_pass(sc, seed, layout, 30)
-    fence = (sc.fence_ptr, 0x6001)
-    sc.fence(0x6001)
-    env = SysEnv(dut, sc, name=name, kill_rate=32, seed=seed)
-    await env.reset()
-    env.model.abort_plan[0] = PASS_BUS_ERROR
-    env.memory.read_faults.append(fault(env))
-    passes = await env.start_frame(sc)
-    if await env.wait_fence_or_fail(*fence, 100_000, "bus error"):
-        await env.check_abort(passes[0], fence, PASS_BUS_ERROR, IRQ_BUS, render=render)
-        hit = env.memory.faults_hit
-        err_addr, err_info = await env.rd(REG_ERR_ADDR), await env.rd(REG_ERR_INFO)
-        env.log.info(f"faults answered {hit}; ERR_ADDR {err_addr:#x} ERR_INFO {err_info:#x}")
-        if not hit:
-            env._fail("the chosen read was never issued")
-        elif err_addr != hit[0][2] or err_info & 0x7F != PASS_BUS_ERROR | cause_client << 4:
-            env._fail(f"ERR_ADDR {err_addr:#x} ERR_INFO {err_info:#x}, expected {hit[0][2]:#x} and "
-                      f"{PASS_BUS_ERROR | cause_client << 4:#x}")
+class BusErrorTest(SysTest):
+    """SLVERR on one chosen read aborts the pass, and the next frame renders correctly."""
 
-    # the next frame renders correctly
-    shaded_pass(sc, seed, layout, 30)
-    sc.fence(0x6002)
-    await env.run_frame(sc)
-    await env.finish()
+    kill_rate = 32
+    cause_client = 0
+    render = False
+
+    def fault(self, env):
+        raise NotImplementedError
+
+    def make_scene(self):
+        self.layout = PassLayout(width=96, height=64, clear_color=0xFF101030)
+        sc = Scene()
+        fill_background(sc.mem, self.layout, self.seed)
+        shaded_pass(sc, self.seed, self.layout, 30)
+        self.fence = (sc.fence_ptr, 0x6001)
+        sc.fence(0x6001)
+        return sc
+
+    async def scenario(self, env):
+        sc, fence, cause_client = self.scene, self.fence, self.cause_client
+        env.model.abort_plan[0] = PASS_BUS_ERROR
+        env.memory.read_faults.append(self.fault(env))
+        passes = await env.start_frame(sc)
+        if await env.wait_fence_or_fail(*fence, 100_000, "bus error"):
+            await env.check_abort(passes[0], fence, PASS_BUS_ERROR, IRQ_BUS, render=self.render)
+            hit = env.memory.faults_hit
+            err_addr, err_info = await env.rd(REG_ERR_ADDR), await env.rd(REG_ERR_INFO)
+            env.log.info(f"faults answered {hit}; ERR_ADDR {err_addr:#x} ERR_INFO {err_info:#x}")
+            if not hit:
+                env._fail("the chosen read was never issued")
+            elif err_addr != hit[0][2] or err_info & 0x7F != PASS_BUS_ERROR | cause_client << 4:
+                env._fail(f"ERR_ADDR {err_addr:#x} ERR_INFO {err_info:#x}, expected {hit[0][2]:#x} and "
+                          f"{PASS_BUS_ERROR | cause_client << 4:#x}")
+
+        # the next frame renders correctly
+        shaded_pass(sc, self.seed, self.layout, 30)
+        sc.fence(0x6002)
+        await env.run_frame(sc)
 
 
-@cocotb.test()
-async def test_sys_bus_error_vertex(dut):
+@pyuvm.test()
+class test_sys_bus_error_vertex(BusErrorTest):
     # SLVERR on a vertex read of the fourth draw
-    def fault(env):
+    seed = 1006
+    cause_client = 2
+
+    def fault(self, env):
         return dict(addr=0x40000 + 3 * 18 * 24 + 16 * 5, id=2, left=1)
-    await bus_error_case(dut, "test_sys_bus_error_vertex", 1006, fault, 2, render=False)
 
 
-@cocotb.test()
-async def test_sys_bus_error_record(dut):
+@pyuvm.test()
+class test_sys_bus_error_record(BusErrorTest):
     # SLVERR on a setup-record read in the render phase
-    def fault(env):
+    seed = 1007
+    cause_client = 4
+    render = True
+
+    def fault(self, env):
         return dict(addr=POOL_BASE + 0x300, id=4, left=1)
-    await bus_error_case(dut, "test_sys_bus_error_record", 1007, fault, 4, render=True)
 
 
 # 6. RING HALT AND RESUME
@@ -361,90 +405,108 @@ async def halt_and_resume(env, sc, failing, resume, status, err_addrs, irq_bits)
         await env.check_frame()
 
 
-@cocotb.test()
-async def test_sys_bad_opcode(dut):
-    sc, failing, resume = halt_scene(1008, bad=True)
-    env = SysEnv(dut, sc, name="test_sys_bad_opcode", seed=8)
-    await env.reset()
-    await halt_and_resume(env, sc, failing, resume, PASS_CMD_ERROR, (failing,), IRQ_CMD)
-    await env.finish()
+@pyuvm.test()
+class test_sys_bad_opcode(SysTest):
+    seed = 8
+
+    def make_scene(self):
+        sc, self.failing, self.resume = halt_scene(1008, bad=True)
+        return sc
+
+    async def scenario(self, env):
+        sc, failing, resume = self.scene, self.failing, self.resume
+        await halt_and_resume(env, sc, failing, resume, PASS_CMD_ERROR, (failing,), IRQ_CMD)
 
 
-@cocotb.test()
-async def test_sys_ring_read_error(dut):
-    sc, failing, resume = halt_scene(1009, bad=False)
-    env = SysEnv(dut, sc, name="test_sys_ring_read_error", seed=9)
-    await env.reset()
-    env.model.ring_faults.add(failing)
-    env.memory.read_faults.append(dict(addr=RING_BASE + failing, id=0, whole=False, left=1))
-    await halt_and_resume(env, sc, failing, resume, PASS_RING_ERROR, (failing, RING_BASE + failing),
-                          IRQ_CMD | IRQ_BUS)
-    await env.finish()
+@pyuvm.test()
+class test_sys_ring_read_error(SysTest):
+    seed = 9
+
+    def make_scene(self):
+        sc, self.failing, self.resume = halt_scene(1009, bad=False)
+        return sc
+
+    async def scenario(self, env):
+        sc, failing, resume = self.scene, self.failing, self.resume
+        env.model.ring_faults.add(failing)
+        env.memory.read_faults.append(dict(addr=RING_BASE + failing, id=0, whole=False, left=1))
+        await halt_and_resume(env, sc, failing, resume, PASS_RING_ERROR, (failing, RING_BASE + failing),
+                              IRQ_CMD | IRQ_BUS)
 
 
 # 7. COLOR LOAD
 
-@cocotb.test()
-async def test_sys_color_load(dut):
-    rng = random.Random(1010)
-    layout = PassLayout(width=128, height=96, color_load=1, clear_color=0xFFFFFFFF)
-    sc = Scene()
-    fill_background(sc.mem, layout, 10)
-    sc.begin_pass(layout)
-    sc.set_state(DrawState(msaa4=1, sample_pos=POS4, blend_en=1, blend_src_rgb=6, blend_dst_rgb=7, blend_src_a=1,
-                           blend_dst_a=7))
-    # tiles 0 and 5, one primitive over tiles 6 and 7, and one in the middle of tile 9
-    verts = []
-    for cx, cy, size in ((10, 12, 8), (48, 44, 10), (83, 50, 6), (100, 40, 6), (48, 80, 7)):
-        verts += random_triangle(rng, cx - 2, cy - 2, cx + 2, cy + 2, 3, size, attrs=(0.9, 0.3, 0.1, 0.5))
-    verts += [Vtx(80, 36, attrs=(0, 1, 0, 0.7)), Vtx(126, 38, attrs=(0, 0, 1, 0.7)), Vtx(90, 60, attrs=(1, 0, 1, 0.7))]
-    sc.draw(TOPO_TRIS, verts)
-    sc.set_state(DrawState(shade_ext=1, attr_count=1, late_z=1, depth_en=1, depth_func=1, depth_write=1))
-    sc.draw(TOPO_TRIS, [ext_vertex(rng, 40, 36, 1, 100), ext_vertex(rng, 60, 38, 1, 100),
-                        ext_vertex(rng, 44, 58, 1, 100)])
-    sc.end_pass()
-    sc.fence(0xA001)
-    env = SysEnv(dut, sc, name="test_sys_color_load", kill_rate=48, seed=10)
-    await env.reset()
-    passes = await env.run_frame(sc)
-    empty = [t for t, pq in enumerate(passes[0]["tile_pq"]) if pq[0] == 0]
-    stored = env.stored_tiles(passes[0], env.doorbell)
-    loads = env.target_tiles(passes[0], env.doorbell, "ar", 5)
-    env.log.info(f"tiles without primitives {empty}, stored {sorted(stored)}, loaded {sorted(loads)}")
-    if set(empty) & (stored | loads):
-        env._fail(f"empty tiles {sorted(set(empty) & (stored | loads))} loaded or stored in a color-load pass")
-    await env.finish()
+@pyuvm.test()
+class test_sys_color_load(SysTest):
+    kill_rate = 48
+    seed = 10
+
+    def make_scene(self):
+        rng = random.Random(1010)
+        layout = PassLayout(width=128, height=96, color_load=1, clear_color=0xFFFFFFFF)
+        sc = Scene()
+        fill_background(sc.mem, layout, 10)
+        sc.begin_pass(layout)
+        sc.set_state(DrawState(msaa4=1, sample_pos=POS4, blend_en=1, blend_src_rgb=6, blend_dst_rgb=7, blend_src_a=1,
+                               blend_dst_a=7))
+        # tiles 0 and 5, one primitive over tiles 6 and 7, and one in the middle of tile 9
+        verts = []
+        for cx, cy, size in ((10, 12, 8), (48, 44, 10), (83, 50, 6), (100, 40, 6), (48, 80, 7)):
+            verts += random_triangle(rng, cx - 2, cy - 2, cx + 2, cy + 2, 3, size, attrs=(0.9, 0.3, 0.1, 0.5))
+        verts += [Vtx(80, 36, attrs=(0, 1, 0, 0.7)), Vtx(126, 38, attrs=(0, 0, 1, 0.7)),
+                  Vtx(90, 60, attrs=(1, 0, 1, 0.7))]
+        sc.draw(TOPO_TRIS, verts)
+        sc.set_state(DrawState(shade_ext=1, attr_count=1, late_z=1, depth_en=1, depth_func=1, depth_write=1))
+        sc.draw(TOPO_TRIS, [ext_vertex(rng, 40, 36, 1, 100), ext_vertex(rng, 60, 38, 1, 100),
+                            ext_vertex(rng, 44, 58, 1, 100)])
+        sc.end_pass()
+        sc.fence(0xA001)
+        return sc
+
+    async def scenario(self, env):
+        sc = self.scene
+        passes = await env.run_frame(sc)
+        empty = [t for t, pq in enumerate(passes[0]["tile_pq"]) if pq[0] == 0]
+        stored = env.stored_tiles(passes[0], env.doorbell)
+        loads = env.target_tiles(passes[0], env.doorbell, "ar", 5)
+        env.log.info(f"tiles without primitives {empty}, stored {sorted(stored)}, loaded {sorted(loads)}")
+        if set(empty) & (stored | loads):
+            env._fail(f"empty tiles {sorted(set(empty) & (stored | loads))} loaded or stored in a color-load pass")
 
 
 # 8. RETURN AND WRITE BACKPRESSURE
 
-@cocotb.test()
-async def test_sys_store_backpressure(dut):
-    rng = random.Random(1011)
-    sc = Scene()
-    sc.begin_pass(PassLayout(width=128, height=96, clear_color=0xFF000000))
-    for k in range(4):
-        sc.set_state(DrawState(shade_ext=1, attr_count=2, msaa4=k % 2, sample_pos=POS4, late_z=k % 2,
-                               depth_en=1, depth_func=3, depth_write=1, blend_en=1, blend_src_rgb=6, blend_dst_rgb=7))
-        sc.draw(TOPO_TRIS, ext_tris(rng, 12, 128, 96, 2, 30))
-    sc.end_pass()
-    sc.fence(0xB001)
+@pyuvm.test()
+class test_sys_store_backpressure(SysTest):
+    kill_rate = 48
+    seed = 11
 
-    def knobs(env):
+    def make_scene(self):
+        rng = random.Random(1011)
+        sc = Scene()
+        sc.begin_pass(PassLayout(width=128, height=96, clear_color=0xFF000000))
+        for k in range(4):
+            sc.set_state(DrawState(shade_ext=1, attr_count=2, msaa4=k % 2, sample_pos=POS4, late_z=k % 2,
+                                   depth_en=1, depth_func=3, depth_write=1, blend_en=1, blend_src_rgb=6,
+                                   blend_dst_rgb=7))
+            sc.draw(TOPO_TRIS, ext_tris(rng, 12, 128, 96, 2, 30))
+        sc.end_pass()
+        sc.fence(0xB001)
+        return sc
+
+    def configure(self, env):
         env.shader.min_latency, env.shader.max_latency = 1, 120
         env.shader.out_stall = 0.4
         env.memory.aw_stall, env.memory.w_stall = 0.5, 0.75
         env.memory.extra_latency = 40
 
-    env = SysEnv(dut, sc, name="test_sys_store_backpressure", kill_rate=48, seed=11)
-    knobs(env)
-    await env.reset()
-    await env.run_frame(sc, max_cycles=400_000)
-    env.log.info(f"sh_ret held by the block for {env.shader.ret_waits} cycles, "
-                 f"{env.memory.stall_cycles} memory stall cycles")
-    if not env.shader.ret_waits:
-        env._fail("the block never held sh_ret_ready low, so the case did not exercise return backpressure")
-    await env.finish()
+    async def scenario(self, env):
+        sc = self.scene
+        await env.run_frame(sc, max_cycles=400_000)
+        env.log.info(f"sh_ret held by the block for {env.shader.ret_waits} cycles, "
+                     f"{env.memory.stall_cycles} memory stall cycles")
+        if not env.shader.ret_waits:
+            env._fail("the block never held sh_ret_ready low, so the case did not exercise return backpressure")
 
 
 # 9. LATE AND EARLY DEPTH WITH RANDOM LATENCY
@@ -464,242 +526,285 @@ def late_early_pass(sc, layout, seed):
     sc.end_pass()
 
 
-@cocotb.test()
-async def test_sys_late_early_latency(dut):
-    first = PassLayout(width=64, height=64, clear_color=0xFF000000)
-    second = PassLayout(width=64, height=64, target_base=TARGET_BASE + 0x20000, clear_color=0xFF000000)
-    sc = Scene()
-    late_early_pass(sc, first, 1012)
-    sc.fence(0xC001)
-    env = SysEnv(dut, sc, name="test_sys_late_early_latency", kill_rate=64, seed=12)
-    env.shader.min_latency, env.shader.max_latency = 1, 90
-    await env.reset()
-    await env.run_frame(sc)
+@pyuvm.test()
+class test_sys_late_early_latency(SysTest):
+    kill_rate = 64
+    seed = 12
 
-    env.shader.rng = random.Random(777)
-    late_early_pass(sc, second, 1012)
-    sc.fence(0xC002)
-    await env.run_frame(sc)
-    size = first.stride * first.height
-    a = env.memory.mem[first.target_base:first.target_base + size]
-    b = env.memory.mem[second.target_base:second.target_base + size]
-    if a != b:
-        env._fail("images of the two latency seeds differ")
-    await env.finish()
+    def make_scene(self):
+        first = PassLayout(width=64, height=64, clear_color=0xFF000000)
+        second = PassLayout(width=64, height=64, target_base=TARGET_BASE + 0x20000, clear_color=0xFF000000)
+        sc = Scene()
+        late_early_pass(sc, first, 1012)
+        sc.fence(0xC001)
+        self.first = first
+        self.second = second
+        return sc
+
+    def configure(self, env):
+        env.shader.min_latency, env.shader.max_latency = 1, 90
+
+    async def scenario(self, env):
+        sc = self.scene
+        first = self.first
+        second = self.second
+        await env.run_frame(sc)
+
+        env.shader.rng = random.Random(777)
+        late_early_pass(sc, second, 1012)
+        sc.fence(0xC002)
+        await env.run_frame(sc)
+        size = first.stride * first.height
+        a = env.memory.mem[first.target_base:first.target_base + size]
+        b = env.memory.mem[second.target_base:second.target_base + size]
+        if a != b:
+            env._fail("images of the two latency seeds differ")
 
 
 # 10. FULL SHADING WINDOW
 
-@cocotb.test()
-async def test_sys_shading_window_full(dut):
-    rng = random.Random(1013)
-    sc = Scene()
-    sc.begin_pass(PassLayout(width=64, height=64, clear_color=0xFF000000))
-    sc.set_state(DrawState(shade_ext=1, attr_count=2, late_z=1, depth_en=1, depth_func=1, depth_write=1))
-    sc.draw(TOPO_TRIS, [ext_vertex(rng, 0, 0, 2, 0x400000), ext_vertex(rng, 16, 0, 2, 0x400000),
-                        ext_vertex(rng, 0, 32, 2, 0x400000), ext_vertex(rng, 16, 0, 2, 0x400000),
-                        ext_vertex(rng, 16, 32, 2, 0x400000), ext_vertex(rng, 0, 32, 2, 0x400000)])
-    sc.set_state(DrawState(shade_ext=1, attr_count=2, depth_en=1, depth_func=1, depth_write=1))
-    sc.draw(TOPO_TRIS, [ext_vertex(rng, 16, 0, 2, 0x300000), ext_vertex(rng, 32, 0, 2, 0x300000),
-                        ext_vertex(rng, 16, 32, 2, 0x300000), ext_vertex(rng, 32, 0, 2, 0x300000),
-                        ext_vertex(rng, 32, 32, 2, 0x300000), ext_vertex(rng, 16, 32, 2, 0x300000)])
-    sc.end_pass()
-    sc.fence(0xD001)
-    env = SysEnv(dut, sc, name="test_sys_shading_window_full", kill_rate=64, seed=13)
-    env.shader.min_latency = env.shader.max_latency = 400
-    await env.reset()
-    await env.run_frame(sc, max_cycles=60_000)
-    env.log.info(f"largest sh_out backlog {env.shader.max_outstanding} quads")
-    if env.shader.max_outstanding < 64:
-        env._fail(f"at most {env.shader.max_outstanding} quads outstanding, the case did not fill the window")
-    elif env.shader.max_outstanding > 64:
-        env._fail(f"{env.shader.max_outstanding} quads outstanding on sh_out, the limit is 64")
-    await env.finish()
+@pyuvm.test()
+class test_sys_shading_window_full(SysTest):
+    kill_rate = 64
+    seed = 13
+
+    def make_scene(self):
+        rng = random.Random(1013)
+        sc = Scene()
+        sc.begin_pass(PassLayout(width=64, height=64, clear_color=0xFF000000))
+        sc.set_state(DrawState(shade_ext=1, attr_count=2, late_z=1, depth_en=1, depth_func=1, depth_write=1))
+        sc.draw(TOPO_TRIS, [ext_vertex(rng, 0, 0, 2, 0x400000), ext_vertex(rng, 16, 0, 2, 0x400000),
+                            ext_vertex(rng, 0, 32, 2, 0x400000), ext_vertex(rng, 16, 0, 2, 0x400000),
+                            ext_vertex(rng, 16, 32, 2, 0x400000), ext_vertex(rng, 0, 32, 2, 0x400000)])
+        sc.set_state(DrawState(shade_ext=1, attr_count=2, depth_en=1, depth_func=1, depth_write=1))
+        sc.draw(TOPO_TRIS, [ext_vertex(rng, 16, 0, 2, 0x300000), ext_vertex(rng, 32, 0, 2, 0x300000),
+                            ext_vertex(rng, 16, 32, 2, 0x300000), ext_vertex(rng, 32, 0, 2, 0x300000),
+                            ext_vertex(rng, 32, 32, 2, 0x300000), ext_vertex(rng, 16, 32, 2, 0x300000)])
+        sc.end_pass()
+        sc.fence(0xD001)
+        return sc
+
+    def configure(self, env):
+        env.shader.min_latency = env.shader.max_latency = 400
+
+    async def scenario(self, env):
+        sc = self.scene
+        await env.run_frame(sc, max_cycles=60_000)
+        env.log.info(f"largest sh_out backlog {env.shader.max_outstanding} quads")
+        if env.shader.max_outstanding < 64:
+            env._fail(f"at most {env.shader.max_outstanding} quads outstanding, the case did not fill the window")
+        elif env.shader.max_outstanding > 64:
+            env._fail(f"{env.shader.max_outstanding} quads outstanding on sh_out, the limit is 64")
 
 
 # 11. EXCLUSIVE CLIP OVER A WHOLE TILE
 
-@cocotb.test()
-async def test_sys_excl_clip_bound(dut):
-    rng = random.Random(1014)
-    clip = [(0, 0, 32, 32)] + [(0, 0, 0, 0)] * 7
-    sc = Scene()
-    sc.begin_pass(PassLayout(width=64, height=64, clear_color=0xFF000000, clip=clip))
-    sc.set_state(DrawState(clip_en=1, clip_excl=1, depth_en=1, depth_func=1, depth_write=1))
-    verts = []
-    for k in range(20):
-        c = color(k)
-        verts += [Vtx(-4, -4, z=rng.randrange(1 << 24), attrs=c), Vtx(150, -2, z=rng.randrange(1 << 24), attrs=c),
-                  Vtx(-2, 150, z=rng.randrange(1 << 24), attrs=c)]
-    sc.draw(TOPO_TRIS, verts)
-    sc.end_pass()
-    sc.fence(0xE001)
-    env = SysEnv(dut, sc, name="test_sys_excl_clip_bound", seed=14)
-    await env.reset()
-    passes = await env.run_frame(sc)
-    if passes[0]["tile_pq"][0] != [20, 0]:
-        env._fail(f"tile 0 expected 20 primitives and no quads, model has {passes[0]['tile_pq'][0]}")
-    for r in env.bound.results:
-        if r[1] == 0:
-            env.log.info(f"clipped tile 0: window {r[2]} cycles, bound {r[3]}")
-    await env.finish()
+@pyuvm.test()
+class test_sys_excl_clip_bound(SysTest):
+    seed = 14
+
+    def make_scene(self):
+        rng = random.Random(1014)
+        clip = [(0, 0, 32, 32)] + [(0, 0, 0, 0)] * 7
+        sc = Scene()
+        sc.begin_pass(PassLayout(width=64, height=64, clear_color=0xFF000000, clip=clip))
+        sc.set_state(DrawState(clip_en=1, clip_excl=1, depth_en=1, depth_func=1, depth_write=1))
+        verts = []
+        for k in range(20):
+            c = color(k)
+            verts += [Vtx(-4, -4, z=rng.randrange(1 << 24), attrs=c), Vtx(150, -2, z=rng.randrange(1 << 24), attrs=c),
+                      Vtx(-2, 150, z=rng.randrange(1 << 24), attrs=c)]
+        sc.draw(TOPO_TRIS, verts)
+        sc.end_pass()
+        sc.fence(0xE001)
+        return sc
+
+    async def scenario(self, env):
+        sc = self.scene
+        passes = await env.run_frame(sc)
+        if passes[0]["tile_pq"][0] != [20, 0]:
+            env._fail(f"tile 0 expected 20 primitives and no quads, model has {passes[0]['tile_pq'][0]}")
+        for r in env.bound.results:
+            if r[1] == 0:
+                env.log.info(f"clipped tile 0: window {r[2]} cycles, bound {r[3]}")
 
 
 # 12. DRAW STATE ACROSS PASSES
 
-@cocotb.test()
-async def test_sys_state_across_passes(dut):
-    rng = random.Random(1015)
-    states = [DrawState(shade_ext=k % 2, attr_count=k % 2 + 1 if k % 2 else 4, msaa4=k % 2, sample_pos=POS4,
-                        color_mask=[0xF, 0x5, 0xB, 0xF, 0x3, 0xE][k], blend_en=k % 3 == 1, blend_src_rgb=6,
-                        blend_dst_rgb=7, logic_en=k == 4, logic_op=6) for k in range(6)]
-    sc = Scene()
-    sc.begin_pass(PassLayout(width=64, height=64, clear_color=0xFF000000))
-    for k in range(5):
-        sc.set_state(states[k])
-        sc.draw(TOPO_TRIS, ext_tris(rng, 3, 64, 64, 2, 16))
-    sc.end_pass()
-    sc.fence(0xF001)
-    # pass 2 starts with the state left by pass 1
-    sc.begin_pass(PassLayout(width=64, height=64, target_base=TARGET_BASE + 0x20000, clear_color=0xFF202020))
-    sc.draw(TOPO_TRIS, ext_tris(rng, 4, 64, 64, 2, 20))
-    for k in (5, 0, 2, 1, 3):
-        sc.set_state(states[k])
-        sc.draw(TOPO_TRIS, ext_tris(rng, 3, 64, 64, 2, 16))
-    sc.end_pass()
-    sc.fence(0xF002)
-    env = SysEnv(dut, sc, name="test_sys_state_across_passes", kill_rate=32, seed=15)
-    await env.reset()
-    await env.run_frame(sc)
-    await env.finish()
+@pyuvm.test()
+class test_sys_state_across_passes(SysTest):
+    kill_rate = 32
+    seed = 15
+
+    def make_scene(self):
+        rng = random.Random(1015)
+        states = [DrawState(shade_ext=k % 2, attr_count=k % 2 + 1 if k % 2 else 4, msaa4=k % 2, sample_pos=POS4,
+                            color_mask=[0xF, 0x5, 0xB, 0xF, 0x3, 0xE][k], blend_en=k % 3 == 1, blend_src_rgb=6,
+                            blend_dst_rgb=7, logic_en=k == 4, logic_op=6) for k in range(6)]
+        sc = Scene()
+        sc.begin_pass(PassLayout(width=64, height=64, clear_color=0xFF000000))
+        for k in range(5):
+            sc.set_state(states[k])
+            sc.draw(TOPO_TRIS, ext_tris(rng, 3, 64, 64, 2, 16))
+        sc.end_pass()
+        sc.fence(0xF001)
+        # pass 2 starts with the state left by pass 1
+        sc.begin_pass(PassLayout(width=64, height=64, target_base=TARGET_BASE + 0x20000, clear_color=0xFF202020))
+        sc.draw(TOPO_TRIS, ext_tris(rng, 4, 64, 64, 2, 20))
+        for k in (5, 0, 2, 1, 3):
+            sc.set_state(states[k])
+            sc.draw(TOPO_TRIS, ext_tris(rng, 3, 64, 64, 2, 16))
+        sc.end_pass()
+        sc.fence(0xF002)
+        return sc
+
+    async def scenario(self, env):
+        sc = self.scene
+        await env.run_frame(sc)
 
 
 # 13. RESET BETWEEN FRAMES
 
-@cocotb.test()
-async def test_sys_reset_between_frames(dut):
-    sc = Scene()
-    shaded_pass(sc, 1016, PassLayout(width=64, height=64, clear_color=0xFF000000), 24)
-    sc.fence(0x1601)
-    env = SysEnv(dut, sc, name="test_sys_reset_between_frames", kill_rate=32, seed=16)
-    await env.reset()
-    await env.run_frame(sc)
+@pyuvm.test()
+class test_sys_reset_between_frames(SysTest):
+    kill_rate = 32
+    seed = 16
 
-    # second frame, reset once tiles are being rendered
-    shaded_pass(sc, 1017, PassLayout(width=64, height=64, target_base=TARGET_BASE + 0x20000), 24)
-    sc.fence(0x1602)
-    await env.start_frame(sc)
-    for _ in range(5000):
-        await RisingEdge(env.clk)
-        if sig_int(dut.sh_out_valid) and env.shader.accepted > env.shader.returned + 4:
-            break
-    env.log.info(f"reset {env.memory.cycle - env.doorbell} cycles after the doorbell, "
-                 f"{env.shader.accepted - env.shader.returned} quads in flight")
-    env.rst.value = 0
-    await ClockCycles(env.clk, 4)
+    def make_scene(self):
+        sc = Scene()
+        shaded_pass(sc, 1016, PassLayout(width=64, height=64, clear_color=0xFF000000), 24)
+        sc.fence(0x1601)
+        return sc
 
-    # the read is waiting when rst_ni rises, so it is presented in the first cycle after reset ends
-    read = cocotb.start_soon(env.lite.read_dword(REG_ID))
-    env.rst.value = 1
-    edge, released, taken = 0, None, None
-    while taken is None and edge < 16:
-        await RisingEdge(env.clk)
-        edge += 1
-        if released is None and sig_int(dut.rst_n):
-            released = edge
-        if sig_int(dut.s_axil_arvalid) and sig_int(dut.s_axil_arready):
-            taken = edge
-    value = await read
-    env.log.info(f"internal reset released at edge {released}, ID read taken at edge {taken}, data {value:#x}")
-    if taken is None or value != 0x4D445231:
-        env._fail(f"ID read after reset: taken at edge {taken}, data {value:#x}")
-    elif released is not None and taken > released + 1:
-        env._fail(f"ID read presented in the first cycle after reset taken {taken - released} edges later")
+    async def scenario(self, env):
+        dut = env.dut
+        sc = self.scene
+        await env.run_frame(sc)
 
-    # a fresh frame on the reset block
-    env.model = Model(env.memory.mem, env.shade_seed, env.kill_rate)
-    env.wptr, env.started = 0, False
-    env.quads.passes, env.bound.passes = [], []
-    env.quads.drop_partial()
-    fresh = Scene()
-    fresh.mem[:] = env.memory.mem
-    shaded_pass(fresh, 1018, PassLayout(width=64, height=64, target_base=TARGET_BASE + 0x40000,
-                                        clear_color=0xFF0000FF), 24)
-    fresh.fence_ptr = FENCE_BASE + 0x80
-    fresh.fence(0x1603)
-    await env.run_frame(fresh)
-    await env.finish()
+        # second frame, reset once tiles are being rendered
+        shaded_pass(sc, 1017, PassLayout(width=64, height=64, target_base=TARGET_BASE + 0x20000), 24)
+        sc.fence(0x1602)
+        await env.start_frame(sc)
+        for _ in range(5000):
+            await RisingEdge(env.clk)
+            if sig_int(dut.sh_out_valid) and env.shader.accepted > env.shader.returned + 4:
+                break
+        env.log.info(f"reset {env.memory.cycle - env.doorbell} cycles after the doorbell, "
+                     f"{env.shader.accepted - env.shader.returned} quads in flight")
+        env.rst.value = 0
+        await ClockCycles(env.clk, 4)
+
+        # the read is waiting when rst_ni rises, so it is presented in the first cycle after reset ends
+        read = cocotb.start_soon(env.lite.read_dword(REG_ID))
+        env.rst.value = 1
+        edge, released, taken = 0, None, None
+        while taken is None and edge < 16:
+            await RisingEdge(env.clk)
+            edge += 1
+            if released is None and sig_int(dut.rst_n):
+                released = edge
+            if sig_int(dut.s_axil_arvalid) and sig_int(dut.s_axil_arready):
+                taken = edge
+        value = await read
+        env.log.info(f"internal reset released at edge {released}, ID read taken at edge {taken}, data {value:#x}")
+        if taken is None or value != 0x4D445231:
+            env._fail(f"ID read after reset: taken at edge {taken}, data {value:#x}")
+        elif released is not None and taken > released + 1:
+            env._fail(f"ID read presented in the first cycle after reset taken {taken - released} edges later")
+
+        # a fresh frame on the reset block
+        env.model = Model(env.memory.mem, env.shade_seed, env.kill_rate)
+        env.wptr, env.started = 0, False
+        env.quads.passes, env.bound.passes = [], []
+        env.quads.drop_partial()
+        fresh = Scene()
+        fresh.mem[:] = env.memory.mem
+        shaded_pass(fresh, 1018, PassLayout(width=64, height=64, target_base=TARGET_BASE + 0x40000,
+                                            clear_color=0xFF0000FF), 24)
+        fresh.fence_ptr = FENCE_BASE + 0x80
+        fresh.fence(0x1603)
+        await env.run_frame(fresh)
 
 
 # 14. SETUP RATE
 
-@cocotb.test()
-async def test_sys_setup_rate_strip(dut):
+@pyuvm.test()
+class test_sys_setup_rate_strip(SysTest):
     # a strip of constant-color, depth-tested triangles inside tile 0
-    rng = random.Random(1019)
-    count = 400
-    verts = [Vtx(0, 0, z=rng.randrange(1 << 24), attrs=(0.2, 0.6, 1.0, 1.0),
-                 raw_xy=(16 * (32 + k), 16 * (4 * 16 if k % 2 == 0 else 28 * 16))) for k in range(count + 2)]
-    layout = PassLayout(width=64, height=64, clear_color=0xFF000000)
-    sc = Scene()
-    sc.begin_pass(layout)
-    sc.set_state(DrawState(depth_en=1, depth_func=1, depth_write=1))
-    sc.draw(TOPO_TRI_STRIP, verts)
-    sc.end_pass()
-    sc.fence(0x1901)
-    env = SysEnv(dut, sc, name="test_sys_setup_rate_strip", seed=19)
-    await env.reset()
-    passes = await env.run_frame(sc)
-    n = len(passes[0]["records"])
-    mid = (layout.pool_base + layout.pool_end) // 2
-    beats = sorted((c, a) for c, wid, a in env.beats if wid == 0 and layout.pool_base <= a < mid)
-    starts = sorted({a for _, a in beats})
-    firsts = {}
-    for c, a in beats:
-        firsts.setdefault(a, c)
-    rec_starts = [firsts[a] for a in starts[::3]]
-    if n < 2 or len(rec_starts) < n:
-        env._fail(f"{len(starts)} record beats written for {n} records")
-    else:
-        span = rec_starts[n - 1] - rec_starts[0]
-        env.log.info(f"SETUP RATE (strip): {n} triangles, first record beats {span} cycles apart, "
-                     f"{span / (n - 1):.2f} cycles per triangle (target 4)")
-        # a few cycles of slack for write arbitration over the whole strip
-        if span > 4 * (n - 1) + 8:
-            env._fail(f"setup rate {span / (n - 1):.2f} cycles per triangle, the spec gives 4")
-    env.check_bins(passes[0])
-    await env.finish()
+    seed = 19
+
+    def make_scene(self):
+        rng = random.Random(1019)
+        count = 400
+        verts = [Vtx(0, 0, z=rng.randrange(1 << 24), attrs=(0.2, 0.6, 1.0, 1.0),
+                     raw_xy=(16 * (32 + k), 16 * (4 * 16 if k % 2 == 0 else 28 * 16))) for k in range(count + 2)]
+        layout = PassLayout(width=64, height=64, clear_color=0xFF000000)
+        sc = Scene()
+        sc.begin_pass(layout)
+        sc.set_state(DrawState(depth_en=1, depth_func=1, depth_write=1))
+        sc.draw(TOPO_TRI_STRIP, verts)
+        sc.end_pass()
+        sc.fence(0x1901)
+        self.layout = layout
+        return sc
+
+    async def scenario(self, env):
+        sc = self.scene
+        layout = self.layout
+        passes = await env.run_frame(sc)
+        n = len(passes[0]["records"])
+        mid = (layout.pool_base + layout.pool_end) // 2
+        beats = sorted((c, a) for c, wid, a in env.beats if wid == 0 and layout.pool_base <= a < mid)
+        starts = sorted({a for _, a in beats})
+        firsts = {}
+        for c, a in beats:
+            firsts.setdefault(a, c)
+        rec_starts = [firsts[a] for a in starts[::3]]
+        if n < 2 or len(rec_starts) < n:
+            env._fail(f"{len(starts)} record beats written for {n} records")
+        else:
+            span = rec_starts[n - 1] - rec_starts[0]
+            env.log.info(f"SETUP RATE (strip): {n} triangles, first record beats {span} cycles apart, "
+                         f"{span / (n - 1):.2f} cycles per triangle (target 4)")
+            # a few cycles of slack for write arbitration over the whole strip
+            if span > 4 * (n - 1) + 8:
+                env._fail(f"setup rate {span / (n - 1):.2f} cycles per triangle, the spec gives 4")
+        env.check_bins(passes[0])
 
 
 # 15. QUADS PER CLOCK
 
-@cocotb.test()
-async def test_sys_quads_per_clock(dut):
+@pyuvm.test()
+class test_sys_quads_per_clock(SysTest):
     # full-coverage layers, 4x with depth test and blending
-    sc = Scene()
-    sc.begin_pass(PassLayout(width=128, height=128, clear_color=0xFF000000))
-    sc.set_state(DrawState(msaa4=1, sample_pos=POS4, depth_en=1, depth_func=3, depth_write=1, blend_en=1,
-                           blend_src_rgb=6, blend_dst_rgb=7, blend_src_a=1, blend_dst_a=7))
-    verts = []
-    for k in range(3):
-        z = 0xC00000 - 0x100000 * k
-        c = color(k)[:3] + (0.5,)
-        verts += [Vtx(0, 0, z=z, attrs=c), Vtx(128, 0, z=z, attrs=c), Vtx(0, 128, z=z, attrs=c),
-                  Vtx(128, 0, z=z, attrs=c), Vtx(128, 128, z=z, attrs=c), Vtx(0, 128, z=z, attrs=c)]
-    sc.draw(TOPO_TRIS, verts)
-    sc.end_pass()
-    sc.fence(0x1A01)
-    env = SysEnv(dut, sc, name="test_sys_quads_per_clock", seed=20)
-    await env.reset()
-    passes = await env.run_frame(sc)
-    quads = sum(q for _, q in passes[0]["tile_pq"])
-    windows = sum(r[2] for r in env.bound.results)
-    if windows:
-        span = max(r[7] + r[2] for r in env.bound.results) - min(r[7] for r in env.bound.results)
-        env.log.info(f"QUADS PER CLOCK: {quads} quads over {windows} cycles of tile windows = {quads / windows:.3f}, "
-                     f"over the {span}-cycle render span = {quads / span:.3f} (target 0.9)")
-        if quads < 0.9 * windows:
-            env._fail(f"{quads / windows:.3f} quads per clock over the tile windows, target 0.9")
-    else:
-        env._fail("no tile windows seen")
-    await env.finish()
+    seed = 20
+
+    def make_scene(self):
+        sc = Scene()
+        sc.begin_pass(PassLayout(width=128, height=128, clear_color=0xFF000000))
+        sc.set_state(DrawState(msaa4=1, sample_pos=POS4, depth_en=1, depth_func=3, depth_write=1, blend_en=1,
+                               blend_src_rgb=6, blend_dst_rgb=7, blend_src_a=1, blend_dst_a=7))
+        verts = []
+        for k in range(3):
+            z = 0xC00000 - 0x100000 * k
+            c = color(k)[:3] + (0.5,)
+            verts += [Vtx(0, 0, z=z, attrs=c), Vtx(128, 0, z=z, attrs=c), Vtx(0, 128, z=z, attrs=c),
+                      Vtx(128, 0, z=z, attrs=c), Vtx(128, 128, z=z, attrs=c), Vtx(0, 128, z=z, attrs=c)]
+        sc.draw(TOPO_TRIS, verts)
+        sc.end_pass()
+        sc.fence(0x1A01)
+        return sc
+
+    async def scenario(self, env):
+        sc = self.scene
+        passes = await env.run_frame(sc)
+        quads = sum(q for _, q in passes[0]["tile_pq"])
+        windows = sum(r[2] for r in env.bound.results)
+        if windows:
+            span = max(r[7] + r[2] for r in env.bound.results) - min(r[7] for r in env.bound.results)
+            env.log.info(f"QUADS PER CLOCK: {quads} quads over {windows} cycles of tile windows = "
+                         f"{quads / windows:.3f}, over the {span}-cycle render span = {quads / span:.3f} (target 0.9)")
+            if quads < 0.9 * windows:
+                env._fail(f"{quads / windows:.3f} quads per clock over the tile windows, target 0.9")
+        else:
+            env._fail("no tile windows seen")
