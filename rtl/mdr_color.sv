@@ -54,8 +54,11 @@ module mdr_color
   mdr_frag_tok_t byp;
   logic          dispatch_idle;
 
+  // Bypass quads and tokens wait for the shaded quads ahead of them, so the
+  // bypass FIFO covers the shading return.
   mdr_color_dispatch #(
-    .Cfg(Cfg)
+    .Cfg        (Cfg),
+    .BypassDepth(16)
   ) u_dispatch (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),

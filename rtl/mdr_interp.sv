@@ -127,41 +127,77 @@ module mdr_interp
   end
 
   // PLANE BEATS
-  // The beats of the next record are taken while the quads of the current
-  // primitive still flow, so a primitive costs two cycles once its record is
-  // in. A primitive without beats leaves a record already taken in place.
+  // Two record slots, filled and used in turn, so the beats of the next
+  // records are taken while the current primitive loads and its quads flow.
+  // A primitive without beats leaves a record already taken in place.
   set_state_e                 set_state_q;
   logic [BeatIdxW-1:0]        beat_idx_q;
-  logic                       rec_ready_q;
+  logic [1:0]                 rec_ready_q;    // per slot
+  logic                       fill_slot_q;    // slot taking beats
+  logic                       use_slot_q;     // record of the oldest unloaded primitive
+  logic                       rec_ready;
   // verilator lint_off UNUSEDSIGNAL
   // Reserved bits of the depth beat and of the header
   mdr_z_plane_t               beat_z;
-  logic [DataW-1:0]           zbeat_q;
+  logic [1:0][DataW-1:0]      zbeat_q;
+  logic [1:0][BufBeats-1:0][DataW-1:0] slot_buf_q;
   logic [BufBeats-1:0][DataW-1:0] buf_q;
   logic                       beat_take;
   logic                       prim_go;
+  logic                       early_go;
+  logic                       late_go;
   logic                       has_beats;
+  logic                       go_has_beats;
+  logic                       in_has_beats;
   mdr_rec_hdr_t               r0_hdr;
+  mdr_rec_hdr_t               in_hdr;
+  mdr_rec_hdr_t               go_hdr;
+  mdr_raster_tok_t            go_tok;
   // verilator lint_on UNUSEDSIGNAL
 
   assign r0_hdr        = mdr_rec_hdr_t'(r0_q.hdr);
   assign has_beats     = r0_hdr.len > RecLenW'(2);
-  assign prim_go       = (set_state_q == SetIdle) && r0_valid_q && r0_is_prim &&
-                         (rec_ready_q || !has_beats);
-  assign plane_ready_o = active_q && !rec_ready_q;
+  assign in_hdr        = mdr_rec_hdr_t'(tok_i.hdr);
+  assign in_has_beats  = in_hdr.len > RecLenW'(2);
+
+  // A primitive whose record is in starts its setup products as it enters
+  // stage 0, so it holds stage 0 for a single cycle. Only a primitive that
+  // follows no other unloaded primitive may do so, because the buffered
+  // record belongs to the oldest one.
+  assign early_go      = tok_valid_i && tok_ready_o && (tok_i.kind == TokPrim) &&
+                         !(r0_valid_q && r0_is_prim) &&
+                         (rec_ready || !in_has_beats);
+  assign late_go       = (set_state_q == SetIdle) && r0_valid_q && r0_is_prim &&
+                         (rec_ready || !has_beats);
+  assign prim_go       = early_go || late_go;
+  // Selected by registered state only, to keep the output ready out of the
+  // setup multipliers
+  assign go_tok        = late_go ? r0_q : tok_i;
+  assign go_hdr        = mdr_rec_hdr_t'(go_tok.hdr);
+  assign go_has_beats  = go_hdr.len > RecLenW'(2);
+  assign rec_ready     = rec_ready_q[use_slot_q];
+  assign plane_ready_o = active_q && !rec_ready_q[fill_slot_q];
   assign beat_take     = plane_ready_o && plane_valid_i;
 
+  // A slot is filled only while not ready and used only while ready, so the
+  // two updates below never meet in one slot.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rec_ready_q <= 1'b0;
+      rec_ready_q <= '0;
+      fill_slot_q <= 1'b0;
+      use_slot_q  <= 1'b0;
       beat_idx_q  <= '0;
-    end else if (load_done && has_beats) begin
-      rec_ready_q <= 1'b0;
-      beat_idx_q  <= '0;
-    end else if (beat_take) begin
-      beat_idx_q <= beat_idx_q + 1'b1;
-      if (plane_i.last) begin
-        rec_ready_q <= 1'b1;
+    end else begin
+      if (load_done && has_beats) begin
+        rec_ready_q[use_slot_q] <= 1'b0;
+        use_slot_q              <= !use_slot_q;
+      end
+      if (beat_take) begin
+        beat_idx_q <= plane_i.last ? '0 : beat_idx_q + 1'b1;
+        if (plane_i.last) begin
+          rec_ready_q[fill_slot_q] <= 1'b1;
+          fill_slot_q              <= !fill_slot_q;
+        end
       end
     end
   end
@@ -169,10 +205,10 @@ module mdr_interp
   always_ff @(posedge clk_i) begin
     if (beat_take) begin
       if (beat_idx_q == '0) begin
-        zbeat_q <= plane_i.data;
-        buf_q   <= '0;
+        zbeat_q[fill_slot_q]    <= plane_i.data;
+        slot_buf_q[fill_slot_q] <= '0;
       end else if (32'(beat_idx_q) <= BufBeats) begin
-        buf_q[beat_idx_q-1'b1] <= plane_i.data;
+        slot_buf_q[fill_slot_q][beat_idx_q-1'b1] <= plane_i.data;
       end
     end
   end
@@ -182,8 +218,11 @@ module mdr_interp
   // inside a pixel.
   logic signed [OffW-1:0]   tile_dx;
   logic signed [OffW-1:0]   tile_dy;
+  logic signed [OffW-1:0]   go_dx;
+  logic signed [OffW-1:0]   go_dy;
   mdr_color_planes_t        cplanes;
   logic                     gouraud;
+  logic                     go_gouraud;
 
   logic signed [ZGradW-1:0]             pz_gx_q;
   logic signed [ZGradW-1:0]             pz_gy_q;
@@ -203,8 +242,16 @@ module mdr_interp
   assign tile_dy    = $signed(OffW'({r0_q.tile.ty, 9'd0})) -
                       OffW'($signed(r0_q.geom[2*SubW-1:SubW]));
   assign gouraud    = (r0_hdr.nplanes == '0) && !r0_hdr.color_flat && has_beats;
-  assign beat_z     = has_beats ? mdr_z_plane_t'(zbeat_q) : '0;
-  assign cplanes    = gouraud ? mdr_color_planes_t'({buf_q[1], buf_q[0]}) : '0;
+
+  // Setup products of the primitive that goes
+  assign go_dx      = $signed(OffW'({go_tok.tile.tx, 9'd0})) -
+                      OffW'($signed(go_tok.geom[SubW-1:0]));
+  assign go_dy      = $signed(OffW'({go_tok.tile.ty, 9'd0})) -
+                      OffW'($signed(go_tok.geom[2*SubW-1:SubW]));
+  assign go_gouraud = (go_hdr.nplanes == '0) && !go_hdr.color_flat && go_has_beats;
+  assign buf_q      = slot_buf_q[use_slot_q];
+  assign beat_z     = go_has_beats ? mdr_z_plane_t'(zbeat_q[use_slot_q]) : '0;
+  assign cplanes    = go_gouraud ? mdr_color_planes_t'({buf_q[1], buf_q[0]}) : '0;
 
   // Evaluation point 0 is the pixel centre, point 1 + s is sample s
   function automatic logic [7:0] point_yx(input logic [3:0][7:0] sample_pos,
@@ -275,32 +322,29 @@ module mdr_interp
       pz_gx_q <= beat_z.gx;
       pz_gy_q <= beat_z.gy;
       pz_z0_q <= beat_z.z0;
-      pz_x_q  <= zmul(beat_z.gx, tile_dx);
-      pz_y_q  <= zmul(beat_z.gy, tile_dy);
+      pz_x_q  <= zmul(beat_z.gx, go_dx);
+      pz_y_q  <= zmul(beat_z.gy, go_dy);
       for (int s = 0; s < 4; s++) begin
-        pz_samp_q[s] <= zpoint(beat_z.gx, beat_z.gy, point_x(r0_q.draw.sample_pos, s + 1),
-                               point_y(r0_q.draw.sample_pos, s + 1));
+        pz_samp_q[s] <= zpoint(beat_z.gx, beat_z.gy, point_x(go_tok.draw.sample_pos, s + 1),
+                               point_y(go_tok.draw.sample_pos, s + 1));
       end
       for (int c = 0; c < 4; c++) begin
         pc_gx_q[c] <= cplanes[c].gx;
         pc_gy_q[c] <= cplanes[c].gy;
         pc_c0_q[c] <= cplanes[c].c0;
-        pc_x_q[c]  <= cmul(cplanes[c].gx, tile_dx);
-        pc_y_q[c]  <= cmul(cplanes[c].gy, tile_dy);
+        pc_x_q[c]  <= cmul(cplanes[c].gx, go_dx);
+        pc_y_q[c]  <= cmul(cplanes[c].gy, go_dy);
         for (int j = 0; j < NumPoints; j++) begin
           pc_point_q[c][j] <= cpoint(cplanes[c].gx, cplanes[c].gy,
-                                     point_x(r0_q.draw.sample_pos, j),
-                                     point_y(r0_q.draw.sample_pos, j));
+                                     point_x(go_tok.draw.sample_pos, j),
+                                     point_y(go_tok.draw.sample_pos, j));
         end
       end
     end
   end
 
   // SETUP SEQUENCE
-  logic commit_ok;
-
-  assign commit_ok = adv && !(r1_valid_q && (r1_q.info.kind == TokQuad));
-  assign load_done = (set_state_q == SetSum) && commit_ok;
+  assign load_done = (set_state_q == SetSum) && adv;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -313,8 +357,8 @@ module mdr_interp
   end
 
   // PRIMITIVE PLANES
-  // Written only while no quad is in stage 1 or 2, so quads of the previous
-  // primitive never see them change.
+  // Written only on an advancing edge, the edge on which the last quad of the
+  // previous primitive leaves stage 2, so no quad sees them change.
   logic signed [ZGradW-1:0]             z_gx_q;
   logic signed [ZGradW-1:0]             z_gy_q;
   logic signed [ZBaseW-1:0]             z_base_q;
@@ -589,7 +633,7 @@ module mdr_interp
   assign out_valid_o = rout_valid_q;
   assign out_o       = rout_q;
   assign idle_o      = !r0_valid_q && !r1_valid_q && (dl_valid_q == '0) && !rout_valid_q &&
-                       (set_state_q == SetIdle) && !rec_ready_q && (beat_idx_q == '0);
+                       (set_state_q == SetIdle) && (rec_ready_q == '0) && (beat_idx_q == '0);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -599,6 +643,10 @@ module mdr_interp
     out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o));
   a_no_prim_out : assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_valid_o |-> out_o.kind != TokPrim);
+  a_slots_apart : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_take && load_done && has_beats |-> fill_slot_q != use_slot_q);
+  a_go_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    early_go |-> (set_state_q == SetIdle) && !late_go);
   a_persp_aligned : assert property (@(posedge clk_i) disable iff (!rst_ni)
     persp_out_valid |-> dl_valid_q[DelaySteps-1] && (dl_out.kind == TokQuad));
 `endif

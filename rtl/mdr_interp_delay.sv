@@ -12,9 +12,12 @@ module mdr_interp_delay #(
 
   // Slot i lives in bank i mod 2. Each step writes slot p and reads slot
   // p + 1, which always sits in the other bank, so one port per bank is enough.
+  // The ring needs an even number of slots, and an odd delay takes its last
+  // step in an output register.
   localparam int unsigned Width     = $bits(data_t);
-  localparam int unsigned BankWords = Delay / 2;
-  localparam int unsigned PtrW      = $clog2(Delay);
+  localparam int unsigned RingSlots = Delay - (Delay % 2);
+  localparam int unsigned BankWords = RingSlots / 2;
+  localparam int unsigned PtrW      = $clog2(RingSlots);
   localparam int unsigned BankAddrW = (BankWords > 1) ? $clog2(BankWords) : 1;
 
   logic [PtrW-1:0]       wr_ptr_q;
@@ -22,7 +25,7 @@ module mdr_interp_delay #(
   logic                  rd_bank_q;
   logic [1:0][Width-1:0] bank_rdata;
 
-  assign rd_ptr = (wr_ptr_q == PtrW'(Delay - 1)) ? '0 : wr_ptr_q + 1'b1;
+  assign rd_ptr = (wr_ptr_q == PtrW'(RingSlots - 1)) ? '0 : wr_ptr_q + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -58,13 +61,25 @@ module mdr_interp_delay #(
     );
   end
 
-  assign out_o = data_t'(bank_rdata[rd_bank_q]);
+  if (Delay % 2 == 1) begin : g_odd
+    data_t out_q;
+
+    always_ff @(posedge clk_i) begin
+      if (adv_i) begin
+        out_q <= data_t'(bank_rdata[rd_bank_q]);
+      end
+    end
+
+    assign out_o = out_q;
+  end else begin : g_even
+    assign out_o = data_t'(bank_rdata[rd_bank_q]);
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   initial begin
-    assert (Delay >= 2 && Delay % 2 == 0)
-      else $error("mdr_interp_delay: Delay must be even and at least 2");
+    assert (Delay >= 2)
+      else $error("mdr_interp_delay: Delay must be at least 2");
   end
   a_banks_apart : assert property (@(posedge clk_i) disable iff (!rst_ni)
     adv_i |-> wr_ptr_q[0] != rd_ptr[0]);

@@ -23,7 +23,7 @@ module mdr_interp_persp
 
   // Result of in_valid_i in cycle t appears in cycle t + Latency
   localparam int unsigned Latency    = PerspLatency;
-  localparam int unsigned RecipDelay = 10;
+  localparam int unsigned RecipDelay = 7;
   localparam int unsigned QDelay     = RecipDelay + 1;
   localparam int unsigned ClampStage = Latency - 2;
 
@@ -149,9 +149,9 @@ module mdr_interp_persp
     end
   end
 
-  // STAGES 7 TO 16: RECIPROCAL OF RHW
-  // The reciprocal input always has its leading one at bit 23, so its
-  // exponent output is constant and left open.
+  // STAGES 7 TO 13: RECIPROCAL OF RHW
+  // The reciprocal input always has its leading one at bit 23, so the
+  // reciprocal skips its search for it and its exponent output is left open.
   logic [Lanes-1:0]            recip_valid;
   logic [Lanes-1:0][31:0]      recip_r;
   // verilator lint_off UNUSEDSIGNAL
@@ -165,7 +165,9 @@ module mdr_interp_persp
     // replaced by infinity below.
     assign mant = {24'd0, 1'b1, value6_q[lane][0][22:0]};
 
-    mdr_recip u_recip (
+    mdr_recip #(
+      .FixedMsb(23)
+    ) u_recip (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .stall_i(stall_i),
@@ -189,45 +191,45 @@ module mdr_interp_persp
     end
   end
 
-  // STAGE 17: RECIPROCAL TO BINARY32
+  // STAGE 14: RECIPROCAL TO BINARY32
   // r approximates 2^31 / m for rhw = m * 2^E, so 1/rhw = r * 2^(-31 - E)
-  logic [Lanes-1:0][31:0] rcp17_q;
+  logic [Lanes-1:0][31:0] rcp14_q;
 
   always_ff @(posedge clk_i) begin
     if (enable) begin
       for (int lane = 0; lane < Lanes; lane++) begin
         fp_raw_t    raw;
         logic [31:0] rhw;
-        rhw      = value_q[16][lane][0];
+        rhw      = value_q[6+RecipDelay][lane][0];
         raw.nan  = fp_is_nan(rhw);
         raw.infinite = fp_is_zero(rhw);
         raw.zero = fp_is_inf(rhw);
         raw.sign = rhw[31];
         raw.exp  = FpExpW'(15 + 127) - FpExpW'(signed'({4'd0, rhw[30:23]}));
         raw.mant = FpRawW'(recip_r[lane]);
-        rcp17_q[lane] <= fp_round(raw);
+        rcp14_q[lane] <= fp_round(raw);
       end
     end
   end
 
-  // STAGES 18 AND 19: DIVISION
-  plane_raw_t  [Lanes-1:0] quot18_q;
-  plane_word_t [Lanes-1:0] attr19_q;
+  // STAGES 15 AND 16: DIVISION
+  plane_raw_t  [Lanes-1:0] quot15_q;
+  plane_word_t [Lanes-1:0] attr16_q;
 
   always_ff @(posedge clk_i) begin
     if (enable) begin
       for (int lane = 0; lane < Lanes; lane++) begin
         for (int plane = 1; plane < Planes; plane++) begin
-          quot18_q[lane][plane] <= fp_mul_raw(value_q[6+QDelay][lane][plane], rcp17_q[lane]);
-          attr19_q[lane][plane] <= fp_round(quot18_q[lane][plane]);
+          quot15_q[lane][plane] <= fp_mul_raw(value_q[6+QDelay][lane][plane], rcp14_q[lane]);
+          attr16_q[lane][plane] <= fp_round(quot15_q[lane][plane]);
         end
-        quot18_q[lane][0] <= '0;
-        attr19_q[lane][0] <= '0;
+        quot15_q[lane][0] <= '0;
+        attr16_q[lane][0] <= '0;
       end
     end
   end
 
-  // STAGE 20: CLAMP
+  // STAGE 17: CLAMP
   // The probe carries the vertex values in lanes 0 to 2 (lane 3 repeats v0)
   // and leaves the range for the quads of its primitive behind it.
   plane_word_t range_lo_q;
@@ -246,10 +248,10 @@ module mdr_interp_persp
     if (enable) begin
       if (probe_q[ClampStage]) begin
         for (int plane = 1; plane < Planes; plane++) begin
-          range_lo_q[plane] <= fp_min(fp_min(attr19_q[0][plane], attr19_q[1][plane]),
-                                      attr19_q[2][plane]);
-          range_hi_q[plane] <= fp_max(fp_max(attr19_q[0][plane], attr19_q[1][plane]),
-                                      attr19_q[2][plane]);
+          range_lo_q[plane] <= fp_min(fp_min(attr16_q[0][plane], attr16_q[1][plane]),
+                                      attr16_q[2][plane]);
+          range_hi_q[plane] <= fp_max(fp_max(attr16_q[0][plane], attr16_q[1][plane]),
+                                      attr16_q[2][plane]);
         end
         range_lo_q[0] <= '0;
         range_hi_q[0] <= '0;
@@ -257,7 +259,7 @@ module mdr_interp_persp
       for (int lane = 0; lane < Lanes; lane++) begin
         for (int attr = 0; attr < MaxAttrs; attr++) begin
           logic [31:0] value;
-          value = attr19_q[lane][attr+1];
+          value = attr16_q[lane][attr+1];
           if (fp_less(value, range_lo_q[attr+1])) begin
             value = range_lo_q[attr+1];
           end
@@ -285,7 +287,7 @@ module mdr_interp_persp
   a_nplanes_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
     prim_load_i && !stall_i |-> nplanes_i <= 4'(Planes));
   a_recip_aligned : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    recip_valid == {Lanes{valid_q[16]}});
+    recip_valid == {Lanes{valid_q[6+RecipDelay]}});
   a_out_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_valid_o |-> !$isunknown(attr_o));
   a_reset_quiet : assert property (@(posedge clk_i) !rst_ni |-> !out_valid_o);

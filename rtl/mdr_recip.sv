@@ -1,9 +1,11 @@
 // Pipelined reciprocal of a 48-bit integer by table seed and two Newton-Raphson steps.
 module mdr_recip #(
-  localparam int unsigned InW   = 48,
-  localparam int unsigned RecW  = 32,
-  localparam int unsigned ExpW  = 6,
-  localparam int unsigned SeedW = 15
+  localparam int unsigned InW      = 48,
+  // Bit of the leading one when every input has it there, InW when it is searched
+  parameter int unsigned  FixedMsb = InW,
+  localparam int unsigned RecW     = 32,
+  localparam int unsigned ExpW     = 6,
+  localparam int unsigned SeedW    = 15
 ) (
   input  logic            clk_i,
   input  logic            rst_ni,
@@ -15,7 +17,9 @@ module mdr_recip #(
   output logic [ExpW-1:0] e_o
 );
 
-  localparam int unsigned Stages = 10;
+  // A fixed leading one leaves out the three stages that find it and normalize
+  localparam bit          Search = FixedMsb >= InW;
+  localparam int unsigned Stages = Search ? 10 : 7;
   localparam int unsigned ProdW  = 2 * RecW;
 
   // SEED TABLE
@@ -61,12 +65,51 @@ module mdr_recip #(
     end
   end
 
-  // DATAPATH
+  // LEADING ONE AND NORMALIZE
   // Stage n registers carry the suffix n
-  logic [InW-1:0]   a1_q;
-  logic [InW-1:0]   a2_q;
-  logic [ExpW-1:0]  e2_q;
-  logic [RecW-1:0]  m3_q;
+  logic [RecW-1:0] seed_m;
+  logic [ExpW-1:0] seed_e;
+
+  if (Search) begin : g_search
+    logic [InW-1:0]  a1_q;
+    logic [InW-1:0]  a2_q;
+    logic [ExpW-1:0] e2_q;
+    logic [RecW-1:0] m3_q;
+    logic [ExpW-1:0] e3_q;
+    logic [RecW-1:0] m_norm;
+
+    always_comb begin
+      if (e2_q <= ExpW'(31)) begin
+        m_norm = RecW'(a2_q << (ExpW'(31) - e2_q));
+      end else begin
+        m_norm = RecW'(a2_q >> (e2_q - ExpW'(31)));
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!stall_i) begin
+        a1_q <= a_i;
+        a2_q <= a1_q;
+        e2_q <= floor_log2(a1_q);
+        m3_q <= m_norm;
+        e3_q <= e2_q;
+      end
+    end
+
+    assign seed_m = m3_q;
+    assign seed_e = e3_q;
+  end else begin : g_fixed
+    // The seed lookup reads the input directly, so the input must come from a
+    // register. Bits above the leading one are zero.
+    logic unused_high;
+
+    assign unused_high = ^a_i[InW-1:FixedMsb+1];
+    assign seed_m      = RecW'(a_i << (RecW - 1 - FixedMsb));
+    assign seed_e      = ExpW'(FixedMsb);
+  end
+
+  // SEED AND NEWTON-RAPHSON STEPS
+  // Stages 4 to 10 of the searching variant, the only ones of the fixed one
   logic [RecW-1:0]  m4_q;
   logic [RecW-1:0]  m5_q;
   logic [RecW-1:0]  m6_q;
@@ -82,36 +125,19 @@ module mdr_recip #(
   logic [ProdW-2:0] p8_q;
   logic [RecW-1:0]  d6_q;
   logic [RecW-1:0]  d9_q;
-  logic [ExpW-1:0]  e_q [3:Stages];
-  logic [RecW-1:0]  m_norm;
+  logic [ExpW-1:0]  e_q [4:10];
   logic [ProdW-1:0] r_prod1;
   logic [ProdW-1:0] r_prod2;
-
-  always_comb begin
-    if (e2_q <= ExpW'(31)) begin
-      m_norm = RecW'(a2_q << (ExpW'(31) - e2_q));
-    end else begin
-      m_norm = RecW'(a2_q >> (e2_q - ExpW'(31)));
-    end
-  end
 
   assign r_prod1 = ProdW'(r6_q) * ProdW'(d6_q);
   assign r_prod2 = ProdW'(r9_q) * ProdW'(d9_q);
 
   always_ff @(posedge clk_i) begin
     if (!stall_i) begin
-      // Input and leading one
-      a1_q <= a_i;
-      a2_q <= a1_q;
-      e2_q <= floor_log2(a1_q);
-
-      // Normalize
-      m3_q   <= m_norm;
-      e_q[3] <= e2_q;
-
       // Seed
-      m4_q <= m3_q;
-      r4_q <= {1'b0, SeedTable[m3_q[30:24]], 16'd0};
+      m4_q   <= seed_m;
+      r4_q   <= {1'b0, SeedTable[seed_m[30:24]], 16'd0};
+      e_q[4] <= seed_e;
 
       // First step
       m5_q <= m4_q;
@@ -130,7 +156,7 @@ module mdr_recip #(
       d9_q  <= nr_factor(p8_q);
       r10_q <= RecW'(r_prod2 >> 31);
 
-      for (int stage = 4; stage <= Stages; stage++) begin
+      for (int stage = 5; stage <= 10; stage++) begin
         e_q[stage] <= e_q[stage-1];
       end
     end
@@ -138,7 +164,7 @@ module mdr_recip #(
 
   assign valid_o = valid_q[Stages-1];
   assign r_o     = r10_q;
-  assign e_o     = e_q[Stages];
+  assign e_o     = e_q[10];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -146,6 +172,8 @@ module mdr_recip #(
   // verilator lint_off SYNCASYNCNET
   a_input_nonzero : assert property (@(posedge clk_i) disable iff (!rst_ni)
     valid_i && !stall_i |-> a_i != '0);
+  a_input_fixed : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_i && !stall_i && !Search |-> (a_i >> FixedMsb) == InW'(1));
   a_output_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
     valid_o |-> !$isunknown({r_o, e_o}));
   a_reset_quiet : assert property (@(posedge clk_i) !rst_ni |-> !valid_o);

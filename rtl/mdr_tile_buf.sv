@@ -196,18 +196,22 @@ module mdr_tile_buf
   logic begin_fire;
 
   assign begin_half    = begin_i.tile.half;
-  // In a color-load pass a half takes its next tile as soon as its store
-  // runs. The load then follows the store quad row by quad row, and each
-  // color row is cleared once the store has read it.
+  // A half takes its next tile as soon as its store runs. Each color row is
+  // cleared once the store has read it, and in a color-load pass the load
+  // follows the store quad row by quad row. Without a load the half is ready
+  // once the store has read its last row.
   logic       chase;
   logic       chase_q;
   logic       chase_half_q;
   logic [4:0] chase_cleared_q;
+  logic [1:0] chase_load_q;   // the tile begun behind the store loads color
+  logic       store_read;
 
-  assign chase         = (state_q[begin_half] == HalfStore) && begin_i.load;
+  assign chase         = state_q[begin_half] == HalfStore;
+  assign store_read    = rows_read == 5'd16;
   assign begin_ready_o = port_en_q && !zb_pending[begin_half] && !cb_pending[begin_half] &&
-                         (((state_q[begin_half] == HalfFree) && !(begin_i.load && load_busy)) ||
-                          (chase && !load_busy));
+                         ((state_q[begin_half] == HalfFree) || chase) &&
+                         !(begin_i.load && load_busy);
   assign begin_fire    = begin_valid_i && begin_ready_o;
   assign load_start    = begin_fire && begin_i.load;
   assign load_rows_free = chase_q ? rows_read : 5'd16;
@@ -225,6 +229,14 @@ module mdr_tile_buf
       if (!chase) begin
         cb_clear_rows[begin_half] = '1;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chase_load_q <= '0;
+    end else if (begin_fire) begin
+      chase_load_q[begin_half] <= begin_i.load;
     end
   end
 
@@ -325,13 +337,21 @@ module mdr_tile_buf
           end
           HalfStore: begin
             if (begin_fire && (begin_half == h[0])) begin
-              state_q[h] <= (store_done && (st_half == h[0])) ? HalfLoad : HalfStoreLoad;
+              if (store_done && (st_half == h[0])) begin
+                state_q[h] <= begin_i.load ? HalfLoad : HalfReady;
+              end else begin
+                state_q[h] <= HalfStoreLoad;
+              end
             end else if (store_done && (st_half == h[0])) begin
               state_q[h] <= HalfFree;
             end
           end
           HalfStoreLoad: begin
-            if (store_done && (st_half == h[0])) begin
+            if (!chase_load_q[h]) begin
+              if (store_read && (st_half == h[0])) begin
+                state_q[h] <= HalfReady;
+              end
+            end else if (store_done && (st_half == h[0])) begin
               state_q[h] <= (loaded_q[h] || (load_done && (ld_half == h[0]))) ? HalfReady :
                                                                               HalfLoad;
             end
@@ -371,7 +391,7 @@ module mdr_tile_buf
     for (int h = 0; h < 2; h++) begin
       half_ready_o[h] = (state_q[h] == HalfReady);
       half_free_o[h]  = port_en_q && ((state_q[h] == HalfFree) ||
-                        ((state_q[h] == HalfStore) && pass_i.color_load && !load_busy));
+                        ((state_q[h] == HalfStore) && !(pass_i.color_load && load_busy)));
     end
   end
 

@@ -7,7 +7,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 import fp_model
 
-LATENCY = 21
+LATENCY = 18
 
 
 def f32(value):

@@ -616,7 +616,7 @@ async def test_rmw_streams_no_stall(dut):
     dut._log.info(f"{len(convex)} primitives, {quads} quads, {total} stall cycles")
     assert total == 0, f"{total} stall cycles on convex quad streams"
     await end_and_store(bench, 5, 0)
-    await bench.run_until(lambda: val(dut.half_free_o) & 1)
+    await bench.run_until(lambda: bench.stored)
     assert bench.stored == [5]
 
 
