@@ -7,3 +7,6 @@ ELAB_CMD = gatesyn lint --top $(TOP) --rules chip --no-latches -F $(FILELIST)
 
 # Full-size synthesis to the slow corner of the reference PDK
 SYNTH_CMD = bash tools/synth.sh $(TOP) $(FILELIST) $(BUILD)/synth
+
+# Top-level tests start the block from a random state (two-state values drawn from the seed)
+SIM_RANDOM_START = --two-state=random:$(START_SEED) --two-state-module $(TOP)
