@@ -253,7 +253,8 @@ module mdr_cmd_proc
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_rst_quiet : assert property (@(posedge clk_i) !rst_ni |->
+  // From the second edge in reset, since a random start without a reset edge clears at the first clock
+  a_rst_quiet : assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |->
     !lite_rsp_o.aw_ready && !lite_rsp_o.w_ready && !lite_rsp_o.b_valid &&
     !lite_rsp_o.ar_ready && !lite_rsp_o.r_valid && !ring_rd_req_o.ar_valid &&
     !fence_wr_req_o.aw_valid && !fence_wr_req_o.w_valid && !draw_valid_o);

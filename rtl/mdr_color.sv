@@ -142,7 +142,8 @@ module mdr_color
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_rst_quiet : assert property (@(posedge clk_i) !rst_ni |->
+  // From the second edge in reset, since a random start without a reset edge clears at the first clock
+  a_rst_quiet : assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |->
     !tok_ready_o && !sh_out_valid_o && !sh_ret_ready_o && !late_valid_o && !late_in_ready_o &&
     !tile_end_valid_o);
 `endif

@@ -253,7 +253,8 @@ module mdr_color_dispatch
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_rst_quiet : assert property (@(posedge clk_i) !rst_ni |->
+  // From the second edge in reset, since a random start without a reset edge clears at the first clock
+  a_rst_quiet : assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |->
     !tok_ready_o && !sh_out_valid_o && !tag_valid_o && !pend_valid_o && !byp_valid_o);
   a_sh_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
     sh_out_valid_o && !sh_out_ready_i |=> sh_out_valid_o && $stable(sh_out_o));

@@ -244,7 +244,8 @@ module mdr_color_seq
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_rst_quiet : assert property (@(posedge clk_i) !rst_ni |->
+  // From the second edge in reset, since a random start without a reset edge clears at the first clock
+  a_rst_quiet : assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |->
     !sh_ret_ready_o && !late_valid_o && !late_in_ready_o && !out_valid_o);
   a_late_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
     late_valid_o && !late_ready_i |=> late_valid_o && $stable(late_o));

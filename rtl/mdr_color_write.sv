@@ -293,7 +293,8 @@ module mdr_color_write
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_rst_quiet : assert property (@(posedge clk_i) !rst_ni |->
+  // From the second edge in reset, since a random start without a reset edge clears at the first clock
+  a_rst_quiet : assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |->
     !tb_rd_req_o.valid && !tb_wr_req_o.valid && !tile_end_valid_o);
   a_wr_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
     tb_wr_req_o.valid && !tb_wr_rsp_i.ready |=> tb_wr_req_o.valid && $stable(tb_wr_req_o));

@@ -449,7 +449,8 @@ module mdr_depth
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_rst_quiet : assert property (@(posedge clk_i) !rst_ni |->
+  // From the second edge in reset, since a random start without a reset edge clears at the first clock
+  a_rst_quiet : assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |->
     !tok_ready_o && !late_ready_o && !out_valid_o && !late_out_valid_o &&
     !tb_rd_req_o.valid && !tb_wr_req_o.valid);
   a_out_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -637,7 +637,8 @@ module mdr_interp
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_rst_quiet : assert property (@(posedge clk_i) !rst_ni |->
+  // From the second edge in reset, since a random start without a reset edge clears at the first clock
+  a_rst_quiet : assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |->
     !tok_ready_o && !plane_ready_o && !out_valid_o);
   a_out_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o));

@@ -290,7 +290,8 @@ module mdr_interp_persp
     recip_valid == {Lanes{valid_q[6+RecipDelay]}});
   a_out_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_valid_o |-> !$isunknown(attr_o));
-  a_reset_quiet : assert property (@(posedge clk_i) !rst_ni |-> !out_valid_o);
+  // From the second edge in reset, since a random start without a reset edge clears at the first clock
+  a_reset_quiet : assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !out_valid_o);
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -139,7 +139,8 @@ module mdr_mem_arb
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_rst_quiet : assert property (@(posedge clk_i) !rst_ni |->
+  // From the second edge in reset, since a random start without a reset edge clears at the first clock
+  a_rst_quiet : assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |->
     !axi_req_o.ar_valid && !axi_req_o.aw_valid && !axi_req_o.w_valid && !axi_req_o.r_ready &&
     !axi_req_o.b_ready);
   a_no_4k_ar : assert property (@(posedge clk_i) disable iff (!rst_ni)

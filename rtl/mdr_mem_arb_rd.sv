@@ -228,7 +228,8 @@ module mdr_mem_arb_rd
     r_valid_i |-> 32'(r_id_i) < NumRdClients);
   a_r_expected : assert property (@(posedge clk_i) disable iff (!rst_ni)
     r_valid_q |-> head_valid);
-  a_rst_quiet : assert property (@(posedge clk_i) !rst_ni |-> !ar_valid_o && !r_ready_o);
+  // From the second edge in reset, since a random start without a reset edge clears at the first clock
+  a_rst_quiet : assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !ar_valid_o && !r_ready_o);
 `endif
 
 endmodule

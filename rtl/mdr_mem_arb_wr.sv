@@ -254,7 +254,8 @@ module mdr_mem_arb_wr
     b_valid_i |-> 32'(b_id_i) < NumWrClients);
   a_b_expected : assert property (@(posedge clk_i) disable iff (!rst_ni)
     b_valid_q |-> head_valid);
-  a_rst_quiet : assert property (@(posedge clk_i) !rst_ni |-> !aw_valid_o && !w_valid_o &&
+  // From the second edge in reset, since a random start without a reset edge clears at the first clock
+  a_rst_quiet : assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !aw_valid_o && !w_valid_o &&
     !b_ready_o);
 `endif
 

@@ -765,7 +765,9 @@ module mdr_rast
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_rst_quiet : assert property (@(posedge clk_i) !rst_n |->
+  // Checked from the second clock edge in reset, because a simulator clears the flops at the reset's
+  // edge and a start in a random state without that edge is cleared only by the first clock.
+  a_rst_quiet : assert property (@(posedge clk_i) !rst_n ##1 !rst_n |->
     !s_axil_awready && !s_axil_wready && !s_axil_bvalid && !s_axil_arready && !s_axil_rvalid &&
     !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid && !sh_out_valid && !sh_ret_ready);
   a_axi_4k_ar : assert property (@(posedge clk_i) disable iff (!rst_n)

@@ -396,7 +396,8 @@ module mdr_raster_smooth
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_in_reset : assert property (@(posedge clk_i) !rst_ni |-> !in_ready_o && !out_valid_o);
+  // From the second edge in reset, since a random start without a reset edge clears at the first clock
+  a_in_reset : assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !in_ready_o && !out_valid_o);
   a_out_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o));
   a_width_range : assert property (@(posedge clk_i) disable iff (!rst_ni)

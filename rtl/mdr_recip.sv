@@ -176,7 +176,8 @@ module mdr_recip #(
     valid_i && !stall_i && !Search |-> (a_i >> FixedMsb) == InW'(1));
   a_output_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
     valid_o |-> !$isunknown({r_o, e_o}));
-  a_reset_quiet : assert property (@(posedge clk_i) !rst_ni |-> !valid_o);
+  // From the second edge in reset, since a random start without a reset edge clears at the first clock
+  a_reset_quiet : assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !valid_o);
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -404,7 +404,8 @@ module mdr_tile_buf
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_rst_quiet : assert property (@(posedge clk_i) !rst_ni |->
+  // From the second edge in reset, since a random start without a reset edge clears at the first clock
+  a_rst_quiet : assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |->
     !begin_ready_o && !tile_end_ready_o && !zb_rd_rsp_o.ready && !zb_wr_rsp_o.ready &&
     !cb_rd_rsp_o.ready && !cb_wr_rsp_o.ready && !load_rd_req_o.ar_valid &&
     !store_wr_req_o.aw_valid && !store_wr_req_o.w_valid);

@@ -401,7 +401,8 @@ module mdr_tile_sched
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_rst_quiet : assert property (@(posedge clk_i) !rst_ni |->
+  // From the second edge in reset, since a random start without a reset edge clears at the first clock
+  a_rst_quiet : assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |->
     !tok_valid_o && !plane_valid_o && !tb_begin_valid_o && !bin_rd_req_o.ar_valid &&
     !rec_rd_req_o.ar_valid);
   a_tb_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)

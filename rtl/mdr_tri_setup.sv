@@ -598,7 +598,8 @@ module mdr_tri_setup
     recip_valid |-> tok_q[TRecipOut]);
   a_one_count : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(reject_o && cull_o));
-  a_reset_quiet : assert property (@(posedge clk_i) !rst_ni |->
+  // From the second edge in reset, since a random start without a reset edge clears at the first clock
+  a_reset_quiet : assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |->
     !prim_ready_o && !rec_valid_o && !reject_o && !cull_o);
   // verilator lint_on SYNCASYNCNET
 `endif
