@@ -2,6 +2,7 @@ TOP      := mdr_rast
 FILELIST := rtl/mdr_rast.f
 BUILD    := build
 KNOWN    := doc/known_issues.rst
+START_SEED ?= 5
 
 include tools/tools.mk
 
@@ -52,7 +53,7 @@ unit-%:
 	$(SIM_RUN) $(BUILD)/test/unit_$* $(or $(TB_$*),tb_$*) test_$* dv/unit/$* dv/unit/$*/files.f || true
 
 top-%:
-	$(SIM_RUN) $(BUILD)/test/top_$* $(TOP) $* dv/tests $(FILELIST) || true
+	$(SIM_RUN) $(BUILD)/test/top_$* $(TOP) $* dv/tests $(FILELIST) $(SIM_RANDOM_START) || true
 
 # COVERAGE
 coverage:

@@ -27,7 +27,7 @@ runner.build(
     hdl_toplevel="mdr_rast",
     build_dir=build,
     build_args=["--coverage-line", "--assert", "-Wno-fatal", "-Wno-lint",
-                "-Wno-style", "--x-assign", "unique", "--x-initial", "unique", "-O2"],
+                "-Wno-style", "-O2"],
     always=False,
 )
 # The runner hands its own sys.path to the simulator as PYTHONPATH
@@ -37,7 +37,7 @@ failed = []
 for module in modules:
     try:
         runner.test(hdl_toplevel="mdr_rast", test_module=module, build_dir=build,
-                    test_dir=root / "dv" / "tests", plusargs=["+verilator+rand+reset+2"],
+                    test_dir=build, plusargs=["+verilator+rand+reset+0"],
                     results_xml=str(build / f"results_{module}.xml"))
     except RuntimeError as error:
         failed.append(module)

@@ -5,7 +5,7 @@ import sys
 import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import Timer, ClockCycles
 from pyuvm import ConfigDB, uvm_env, uvm_test
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
@@ -35,11 +35,11 @@ class Env(uvm_env):
         self.clk, self.rst = self.dut.clk_i, self.dut.rst_ni
         self.scene = cfg.scene
         self.shade_seed, self.kill_rate = cfg.shade_seed, cfg.kill_rate
-        Clock(self.clk, CLOCK_NS, unit="ns").start()
-
-        # Reset is asserted at once, not at the next ReadWrite. The first clock edge can otherwise come
-        # first, and the AXI4-Lite master then samples the block's ready outputs while they are still X.
-        self.rst.value = Immediate(0)
+        # Reset falls 1 ns in, well before the first rising edge at half a period, so that it has an edge
+        # whatever value the block started with, X in four states or random in two.
+        self.rst.value = Immediate(1)
+        Clock(self.clk, CLOCK_NS, unit="ns").start(start_high=False)
+        cocotb.start_soon(self._assert_reset())
 
         # AGENTS
         self.host = HostAgent("host", self)
@@ -97,6 +97,10 @@ class Env(uvm_env):
     @started.setter
     def started(self, value):
         self.host.driver.started = value
+
+    async def _assert_reset(self):
+        await Timer(1, unit="ns")
+        self.rst.value = 0
 
     # RESET
 

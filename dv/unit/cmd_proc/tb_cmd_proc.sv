@@ -207,6 +207,7 @@ module tb_cmd_proc
     .cull_inc_i       (cull_inc),
     .tile_stored_i    (tile_stored),
     .tile_stored_idx_i(tile_stored_idx),
+    .prims_binned_i   (32'd0),
     .irq_o            (irq)
   );
 
