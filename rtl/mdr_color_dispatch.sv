@@ -207,21 +207,44 @@ module mdr_color_dispatch
     .count_o    (pend_count)
   );
 
-  mdr_fifo #(
-    .data_t(byp_t),
-    .Depth (BypassDepth)
-  ) u_byp_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (push_byp),
-    .in_ready_o (byp_ready_in),
-    .in_data_i  (byp_in),
-    .out_valid_o(byp_valid_o),
-    .out_ready_i(byp_ready_i),
-    .out_data_o (byp_out),
-    .count_o    (byp_count)
-  );
+  // A deep bypass queue goes to RAM, because flops of that size are left to macros
+  if (BypassDepth * $bits(byp_t) > 4096) begin : g_byp_ram
+    logic [$clog2(BypassDepth + 4)-1:0] byp_held;
+
+    mdr_beat_buf #(
+      .Width($bits(byp_t)),
+      .Depth(BypassDepth)
+    ) u_byp_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (push_byp),
+      .in_ready_o (byp_ready_in),
+      .in_data_i  (byp_in),
+      .out_valid_o(byp_valid_o),
+      .out_ready_i(byp_ready_i),
+      .out_data_o (byp_out),
+      .count_o    (byp_held)
+    );
+
+    assign byp_count = BypCntW'(byp_held != '0);
+  end else begin : g_byp_flops
+    mdr_fifo #(
+      .data_t(byp_t),
+      .Depth (BypassDepth)
+    ) u_byp_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (push_byp),
+      .in_ready_o (byp_ready_in),
+      .in_data_i  (byp_in),
+      .out_valid_o(byp_valid_o),
+      .out_ready_i(byp_ready_i),
+      .out_data_o (byp_out),
+      .count_o    (byp_count)
+    );
+  end
 
   // Fields not kept read as zero
   always_comb begin
