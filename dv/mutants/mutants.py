@@ -15,6 +15,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 FIELDS = ["id", "file", "line", "kind", "old", "new", "test"]
+WALL_LIMIT = 300  # seconds a mutant run may take
 
 # Unit of each RTL file prefix, and the unit test that exercises it
 UNIT_OF = [
@@ -137,9 +138,15 @@ def run_one(row, build):
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
-    result = subprocess.run(["make", "--no-print-directory", f"unit-{row['test']}", f"BUILD={work / 'build'}"],
-                            cwd=work, capture_output=True, text=True, timeout=900)
-    log = result.stdout + result.stderr
+    try:
+        result = subprocess.run(["make", "--no-print-directory", f"unit-{row['test']}", f"BUILD={work / 'build'}"],
+                                cwd=work, capture_output=True, text=True, timeout=WALL_LIMIT)
+        log = result.stdout + result.stderr
+    except subprocess.TimeoutExpired:
+        # A wall-clock time-out is no kill: only the testbench's own cycle watchdog counts
+        shutil.rmtree(work / "rtl")
+        return row, "time-out"
+
     (build / f"m{row['id']}.log").write_text(log)
     sim_logs = "".join(path.read_text(errors="replace") for path in (work / "build" / "test").rglob("*.log"))
     results = list((work / "build" / "test").rglob("results_*.xml"))
@@ -169,7 +176,7 @@ def run(build):
         print(f"{row['id']:>3} {row['kind']:<7} {row['file']}:{row['line']} {verdict}")
         if verdict == "killed":
             killed += 1
-        elif verdict in ("survived", "no result"):
+        elif verdict in ("survived", "no result", "time-out"):
             survivors.append(row["id"])
     waived = waivers()
     unexpected = [mutant for mutant in survivors if mutant not in waived]
