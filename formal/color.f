@@ -1,0 +1,7 @@
+../rtl/mdr_pkg.sv
+../rtl/mdr_fifo.sv
+../rtl/mdr_ram_sp.sv
+../rtl/mdr_color_pend.sv
+../rtl/mdr_color_dispatch.sv
+../rtl/mdr_color_seq.sv
+color_check.sv

@@ -1,0 +1,4 @@
+../rtl/mdr_pkg.sv
+../rtl/mdr_color_blend.sv
+../rtl/mdr_color_write.sv
+color_write_check.sv

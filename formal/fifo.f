@@ -1,0 +1,2 @@
+../rtl/mdr_fifo.sv
+fifo_check.sv

@@ -1,0 +1,14 @@
+[options]
+mode prove
+timeout 300
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D FORMAL --top fifo_check mdr_fifo.sv fifo_check.sv
+prep -top fifo_check
+
+[files]
+../rtl/mdr_fifo.sv
+fifo_check.sv
