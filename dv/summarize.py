@@ -6,7 +6,8 @@ from pathlib import Path
 
 build = Path(sys.argv[1])
 known_file = Path(sys.argv[2])
-known = set(re.findall(r"``(test_\w+\.\w+)``", known_file.read_text())) if known_file.exists() else set()
+# Only a table row whose item is a test name by itself marks that test as a known failure
+known = set(re.findall(r"^\s*\* - ``(test_\w+\.\w+)``\s*$", known_file.read_text(), re.M)) if known_file.exists() else set()
 
 passed = failed = expected = 0
 unexpected = []

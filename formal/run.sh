@@ -18,15 +18,24 @@ else
   done
 fi
 
+# PROOFS
+# Every proof runs at once on its own core; the results are read when all have ended.
+for name in "${names[@]}"; do
+  (
+    start=$(date +%s)
+    # sby takes the paths in [files] from the folder it runs in
+    (cd "$here" && sby -f -d "$build/$name" "$name.sby") > "$build/$name.log" 2>&1
+    echo "$? $(( $(date +%s) - start ))" > "$build/$name.status"
+  ) &
+done
+wait
+
+# RESULTS
 passed=0
 failed=0
 for name in "${names[@]}"; do
   log="$build/$name.log"
-  start=$(date +%s)
-  # sby takes the paths in [files] from the folder it runs in
-  (cd "$here" && sby -f -d "$build/$name" "$name.sby") > "$log" 2>&1
-  status=$?
-  seconds=$(( $(date +%s) - start ))
+  read -r status seconds < "$build/$name.status"
   mode=$(awk '$1 == "mode" {print $2}' "$here/$name.sby")
   depth=$(awk '$1 == "depth" {print $2}' "$here/$name.sby")
   # Only a PASS counts. A timeout, an unknown or an error is a failure.
