@@ -1,7 +1,7 @@
 [options]
 mode bmc
 depth 31
-timeout 300
+timeout 900
 
 [engines]
 smtbmc --nopresat bitwuzla

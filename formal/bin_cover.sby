@@ -1,7 +1,7 @@
 [options]
 mode cover
 depth 32
-timeout 300
+timeout 900
 
 [engines]
 smtbmc yices

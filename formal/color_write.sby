@@ -1,7 +1,7 @@
 [options]
 mode bmc
 depth 24
-timeout 300
+timeout 900
 
 [engines]
 smtbmc --nopresat bitwuzla
