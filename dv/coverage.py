@@ -8,6 +8,7 @@ from pathlib import Path
 from cocotb_tools.runner import get_runner
 
 root = Path(__file__).resolve().parents[1]
+TARGET = 90.0
 build = Path(sys.argv[1]).resolve()
 modules = sys.argv[2:]
 
@@ -26,7 +27,7 @@ runner.build(
     sources=filelist_sources(root / "rtl" / "mdr_rast.f"),
     hdl_toplevel="mdr_rast",
     build_dir=build,
-    build_args=["--coverage-line", "--assert", "-Wno-fatal", "-Wno-lint",
+    build_args=["--coverage-line", "--coverage-user", "--assert", "-Wno-fatal", "-Wno-lint",
                 "-Wno-style", "-O2"],
     always=False,
 )
@@ -55,8 +56,34 @@ annotate = build / "annotate"
 out = subprocess.run(["verilator_coverage", "--annotate", str(annotate), "--annotate-points",
                       str(build / "merged.dat")], check=True, capture_output=True, text=True).stdout
 print(out)
-match = re.search(r"Total coverage \((\d+)/(\d+)\) ([\d.]+)%", out)
-print(f"line and branch coverage: {match.group(3) if match else 'unparsed'}%")
+# Cover points of the test plan: every one must be hit
+points = {}
+for line in (build / "merged.dat").read_text(errors="replace").splitlines():
+    found = re.search(r"\x01o\x02([^\x01']*).*' (\d+)$", line)
+    if "v_user/" in line and found and found.group(1).startswith("c_"):
+        points[found.group(1)] = points.get(found.group(1), 0) + int(found.group(2))
+for name, hits in sorted(points.items()):
+    print(f"cover {name}: {hits}")
+missed = [name for name, hits in points.items() if hits == 0]
+if not points:
+    print("no cover points found in the coverage data")
+    sys.exit(1)
+figures = {kind: re.search(rf"^\s*{kind}\s*:\s*([\d.]+)% \(\s*(\d+)/\s*(\d+)\)", out, re.M)
+           for kind in ("line", "branch")}
+if not all(figures.values()):
+    print("line or branch total not found in the report")
+    sys.exit(1)
+for kind, match in figures.items():
+    print(f"{kind} coverage: {match.group(1)}% ({match.group(2)} of {match.group(3)} points), target {TARGET}%")
+total = min(float(match.group(1)) for match in figures.values())
 if failed:
     print(f"test modules that failed under coverage: {' '.join(failed)}")
-sys.exit(0 if match and not failed else 1)
+if missed:
+    print(f"cover points never hit: {' '.join(sorted(missed))}")
+    sys.exit(1)
+if total < TARGET:
+    # A missed target fails unless the known-issues list names it
+    listed = "``make coverage``" in (root / "doc" / "known_issues.rst").read_text()
+    print("below target" + (", listed in doc/known_issues.rst" if listed else ""))
+    sys.exit(0 if listed else 1)
+sys.exit(0)

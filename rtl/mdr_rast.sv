@@ -776,6 +776,32 @@ module mdr_rast
     m_axi_awvalid |-> (m_axi_awaddr[11:4] + m_axi_awlen) < 9'h100);
   a_axi_len : assert property (@(posedge clk_i) disable iff (!rst_n)
     (m_axi_arvalid |-> m_axi_arlen < 8'd16) and (m_axi_awvalid |-> m_axi_awlen < 8'd16));
+
+  // COVER POINTS
+  c_pool_stall : cover property (@(posedge clk_i) disable iff (!rst_n)
+    $rose(pool_stall));
+  c_pool_arm : cover property (@(posedge clk_i) disable iff (!rst_n)
+    pool_stall && pool_arm);
+  c_abort_busy : cover property (@(posedge clk_i) disable iff (!rst_n)
+    $rose(abort) && !units_idle);
+  c_abort_shading : cover property (@(posedge clk_i) disable iff (!rst_n)
+    abort && sh_ret_valid);
+  c_bus_error : cover property (@(posedge clk_i) disable iff (!rst_n)
+    bus_err);
+  c_both_halves_busy : cover property (@(posedge clk_i) disable iff (!rst_n)
+    tb_half_free == 2'b00);
+  c_store_under_render : cover property (@(posedge clk_i) disable iff (!rst_n)
+    !store_idle && rtok_valid);
+  c_return_stall_in_store : cover property (@(posedge clk_i) disable iff (!rst_n)
+    sh_ret_valid && !sh_ret_ready && !store_idle);
+  c_shading_backpressure : cover property (@(posedge clk_i) disable iff (!rst_n)
+    sh_out_valid && !sh_out_ready);
+  c_memory_backpressure : cover property (@(posedge clk_i) disable iff (!rst_n)
+    (m_axi_arvalid && !m_axi_arready) || (m_axi_wvalid && !m_axi_wready));
+  c_tile_overlap : cover property (@(posedge clk_i) disable iff (!rst_n)
+    tile_win_open && (tile_win_open_idx != tile_win_close_idx) && !tile_win_close);
+  c_late_depth : cover property (@(posedge clk_i) disable iff (!rst_n)
+    late_req_valid && late_req_ready);
 `endif
 
 endmodule
