@@ -78,19 +78,40 @@ module mdr_color_seq
   mdr_frag_tok_t take_tok;
   logic [15:0]   take_kill;
 
-  assign sh_ret_ready_o = active_q && s_free && tag_valid_i && tag_i && pend_valid_i;
-  assign take           = active_q && s_free && tag_valid_i &&
-                          (tag_i ? (pend_valid_i && sh_ret_valid_i) : byp_valid_i);
-  assign tag_ready_o    = take;
-  assign pend_ready_o   = take && tag_i;
-  assign byp_ready_o    = take && !tag_i;
+  logic          ret_valid;
+  logic          ret_ready;
+  mdr_sh_ret_t   ret;
+
+  // The shading return lands in a slice of its own, so the ready seen by the
+  // shader is a register and not a function of the pop below. The slice
+  // passes a return straight on when empty to keep the shading latency.
+  mdr_skid #(
+    .data_t     (mdr_sh_ret_t),
+    .FallThrough(1'b1)
+  ) u_ret_slice (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (sh_ret_valid_i),
+    .in_ready_o (sh_ret_ready_o),
+    .in_data_i  (sh_ret_i),
+    .out_valid_o(ret_valid),
+    .out_ready_i(ret_ready),
+    .out_data_o (ret)
+  );
+
+  assign take         = active_q && s_free && tag_valid_i &&
+                        (tag_i ? (pend_valid_i && ret_valid) : byp_valid_i);
+  assign tag_ready_o  = take;
+  assign pend_ready_o = take && tag_i;
+  assign byp_ready_o  = take && !tag_i;
+  assign ret_ready    = take && tag_i;
 
   // Smoothing scales alpha by the pixel coverage of an anti-aliased line
   always_comb begin
     take_tok  = tag_i ? pend_i : byp_i;
-    take_kill = tag_i ? sh_ret_i.kill : '0;
+    take_kill = tag_i ? ret.kill : '0;
     if (tag_i) begin
-      take_tok.frag.color = sh_ret_i.color;
+      take_tok.frag.color = ret.color;
     end
     if (take_tok.hdr[1:0] == RecSmooth) begin
       for (int p = 0; p < 4; p++) begin
@@ -250,7 +271,7 @@ module mdr_color_seq
   a_late_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
     late_valid_o && !late_ready_i |=> late_valid_o && $stable(late_o));
   a_ret_needs_tag : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sh_ret_valid_i && sh_ret_ready_o |-> tag_valid_i && tag_i);
+    ret_valid && ret_ready |-> tag_valid_i && tag_i && pend_valid_i);
   a_late_in_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
     late_in_valid_i && late_in_ready_o |-> late_in_i.kind == TokQuad);
 `endif

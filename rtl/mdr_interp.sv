@@ -317,8 +317,11 @@ module mdr_interp
     return total;
   endfunction
 
+  // The products load on every idle cycle, not only on a go. They are read
+  // only in SetSum, which a go always enters, so the wide enable stays off the
+  // output ready that early_go depends on.
   always_ff @(posedge clk_i) begin
-    if (prim_go) begin
+    if (set_state_q == SetIdle) begin
       pz_gx_q <= beat_z.gx;
       pz_gy_q <= beat_z.gy;
       pz_z0_q <= beat_z.z0;

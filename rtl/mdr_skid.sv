@@ -1,6 +1,7 @@
-// Register slice with a skid entry: full rate, registered valid, ready and data.
+// Register slice of two entries at full rate, with a registered ready and entry enables free of the output side.
 module mdr_skid #(
-  parameter type data_t = logic [7:0]
+  parameter type data_t      = logic [7:0],
+  parameter bit  FallThrough = 1'b0  // an empty slice passes its input on in the same cycle
 ) (
   input  logic  clk_i,
   // verilator lint_off SYNCASYNCNET
@@ -15,60 +16,70 @@ module mdr_skid #(
   output data_t out_data_o
 );
 
-  logic  main_valid_q;
-  logic  skid_valid_q;
-  logic  ready_q;
-  data_t main_q;
-  data_t skid_q;
-  logic  take;
-  logic  give;
+  data_t      entry_q [2];
+  logic       wr_ptr_q;
+  logic       rd_ptr_q;
+  logic [1:0] count_q;
+  logic       valid_q;
+  logic       ready_q;
+  logic       take;
+  logic       give;
+  logic [1:0] count_next;
 
-  assign take        = in_valid_i && in_ready_o;
-  assign give        = main_valid_q && out_ready_i;
-  assign in_ready_o  = ready_q;
-  assign out_valid_o = main_valid_q;
-  assign out_data_o  = main_q;
+  assign take       = in_valid_i && ready_q;
+  assign give       = out_valid_o && out_ready_i;
+  assign in_ready_o = ready_q;
+
+  // An entry taken and given in the same cycle while the slice is empty is
+  // still written, and both pointers step over it.
+  if (FallThrough) begin : g_fall_through
+    assign out_valid_o = valid_q || take;
+    assign out_data_o  = valid_q ? entry_q[rd_ptr_q] : in_data_i;
+  end else begin : g_registered
+    assign out_valid_o = valid_q;
+    assign out_data_o  = entry_q[rd_ptr_q];
+  end
+
+  always_comb begin
+    count_next = count_q;
+    if (take && !give) begin
+      count_next = count_q + 1'b1;
+    end else if (give && !take) begin
+      count_next = count_q - 1'b1;
+    end
+  end
 
   // CONTROL
-  // The input is ready whenever the skid entry is empty, so ready never depends
-  // on the output side in the same cycle.
+  // The output ready moves only the read pointer and the counters. The entry
+  // enables follow the write pointer and the input, so a late ready from the
+  // next unit never reaches the wide registers.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      main_valid_q <= 1'b0;
-      skid_valid_q <= 1'b0;
-      ready_q      <= 1'b0;
+      wr_ptr_q <= 1'b0;
+      rd_ptr_q <= 1'b0;
+      count_q  <= '0;
+      valid_q  <= 1'b0;
+      ready_q  <= 1'b0;
     end else begin
-      if (skid_valid_q) begin
-        if (out_ready_i) begin
-          skid_valid_q <= 1'b0;
-        end
-      end else if (take && main_valid_q && !out_ready_i) begin
-        skid_valid_q <= 1'b1;
+      if (take) begin
+        wr_ptr_q <= !wr_ptr_q;
       end
-
-      if (skid_valid_q) begin
-        main_valid_q <= 1'b1;
-      end else if (take) begin
-        main_valid_q <= 1'b1;
-      end else if (give) begin
-        main_valid_q <= 1'b0;
+      if (give) begin
+        rd_ptr_q <= !rd_ptr_q;
       end
-
-      ready_q <= !(skid_valid_q ? !out_ready_i : (take && main_valid_q && !out_ready_i));
+      count_q <= count_next;
+      valid_q <= count_next != '0;
+      ready_q <= count_next != 2'd2;
     end
   end
 
   // DATA
   always_ff @(posedge clk_i) begin
-    if (skid_valid_q) begin
-      if (out_ready_i) begin
-        main_q <= skid_q;
-      end
-    end else if (take && (!main_valid_q || out_ready_i)) begin
-      main_q <= in_data_i;
+    if (take && !wr_ptr_q) begin
+      entry_q[0] <= in_data_i;
     end
-    if (take && main_valid_q && !out_ready_i && !skid_valid_q) begin
-      skid_q <= in_data_i;
+    if (take && wr_ptr_q) begin
+      entry_q[1] <= in_data_i;
     end
   end
 
@@ -76,10 +87,12 @@ module mdr_skid #(
 `ifndef SYNTHESIS
   a_out_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o));
+  a_count_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    count_q <= 2'd2);
+  a_valid_match : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_q == (count_q != '0));
   a_no_take_when_full : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    skid_valid_q |-> !in_ready_o);
-  a_skid_needs_main : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    skid_valid_q |-> main_valid_q);
+    (count_q == 2'd2) |-> !in_ready_o);
 `endif
 
 endmodule

@@ -1,5 +1,6 @@
 ../../../rtl/mdr_pkg.sv
 ../../../rtl/mdr_fifo.sv
+../../../rtl/mdr_skid.sv
 ../../../rtl/mdr_beat_buf.sv
 ../../../rtl/mdr_ram_sp.sv
 ../../../rtl/mdr_depth_test.sv
