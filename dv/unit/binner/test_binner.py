@@ -9,6 +9,7 @@ import binner_model as bm
 
 CLK_NS = 10
 TILE_STATES = 256
+HANDSHAKE_LIMIT = 20000  # cycles a record may wait for ready
 
 # Added to every test's seed to try other streams; 0 in regressions
 SEED_OFFSET = int(os.environ.get("BINNER_SEED_OFFSET", "0"))
@@ -209,10 +210,12 @@ class Bench:
             await RisingEdge(dut.clk_i)
         dut.rec_i.value = value
         dut.rec_valid_i.value = 1
-        while True:
+        for _ in range(HANDSHAKE_LIMIT):
             await RisingEdge(dut.clk_i)
             if int(dut.rec_ready_o.value):
                 break
+        else:
+            raise AssertionError(f"record not taken in {HANDSHAKE_LIMIT} cycles")
         self.accept_times.append(self.cycle)
         dut.rec_valid_i.value = 0
 

@@ -219,8 +219,12 @@ class Bench:
     # AXI4-LITE
     async def write(self, addr, data, strb=0xF, order="together"):
         dut = self.dut
-        while self.lite_busy:
+        for _ in range(200):
+            if not self.lite_busy:
+                break
             await FallingEdge(self.clk)
+        else:
+            raise AssertionError("AXI4-Lite port still busy with another access")
         self.lite_busy = True
         await FallingEdge(self.clk)
         aw_left = True
@@ -252,8 +256,12 @@ class Bench:
 
     async def read_resp(self, addr):
         dut = self.dut
-        while self.lite_busy:
+        for _ in range(200):
+            if not self.lite_busy:
+                break
             await FallingEdge(self.clk)
+        else:
+            raise AssertionError("AXI4-Lite port still busy with another access")
         self.lite_busy = True
         await FallingEdge(self.clk)
         dut.s_axil_araddr.value = addr
@@ -410,9 +418,10 @@ class Bench:
                 return
         raise AssertionError(f"timed out waiting for {text}")
 
-    async def feed(self, commands):
+    async def feed(self, commands, limit=10000):
         """Places commands as the ring frees up, ringing the doorbell after each group."""
         pending = deque(commands)
+        start = self.cycle
         while pending:
             rptr = await self.read(RING_RPTR)
             free = self.ring_size - 16 - ((self.wptr - rptr) % self.ring_size)
@@ -421,8 +430,10 @@ class Bench:
                 free -= 4 * len(pending[0])
                 group.append(pending.popleft())
             if group:
+                start = self.cycle
                 await self.submit(group)
             else:
+                assert self.cycle - start < limit, f"ring not freed in {limit} cycles, read pointer {rptr:#x}"
                 await ClockCycles(self.clk, 20)
 
     async def wait_idle(self, limit=5000):

@@ -513,3 +513,38 @@ async def test_reset_mid_traffic(dut):
     await bench.submit(cmds)
     await wait_fences(bench, 1)
     check_draws(bench, ref)
+
+
+@cocotb.test()
+async def test_idle_status(dut):
+    """STATUS.IDLE stays low while the ring holds unread commands or a fence is not yet written."""
+    bench = Bench(dut, seed=15)
+    bench.ring_latency = 60
+    bench.render_delay = 80
+    await bench.start()
+    await bench.setup_ring(base=0x8000, size=1024)
+    assert await bench.read(STATUS) & 1, "not idle before the doorbell"
+    ref = Reference()
+    cmds = random_pass(bench.rng, draws=3, states=2, fence_value=4)
+    for words in cmds:
+        ref.run(words)
+    await bench.submit(cmds)
+
+    # The read pointer only moves towards the write pointer and the fence record lands
+    # once, so a state seen after a STATUS read also held while STATUS was sampled.
+    checks = 0
+    for _ in range(400):
+        status = await bench.read(STATUS)
+        rptr = await bench.read(RING_RPTR)
+        fence_open = not bench.fence_writes or bench.fence_b
+        if rptr == bench.wptr and not fence_open:
+            break
+        checks += 1
+        assert status & 1 == 0, (f"idle with read pointer {rptr:#x}, write pointer {bench.wptr:#x}, "
+                                 f"{len(bench.fence_writes)} fences written")
+    else:
+        raise AssertionError("fence never written")
+    assert checks > 0
+    assert await bench.wait_idle() & 1
+    check_draws(bench, ref)
+    assert fence_records(bench) == [(FENCE_BASE + 16 * 4, [4, DONE, 0, 0])]

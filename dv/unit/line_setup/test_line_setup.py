@@ -15,6 +15,7 @@ from line_model import LineSetupModel, f32, signed  # noqa: E402
 from mdr_types import EDGE, HDR, LINE_GEOM, PRIM, SETUP_REC, VERTEX, Z_PLANE, pack_state, pack_vertex  # noqa: E402
 
 WIDTH, HEIGHT = 640, 480
+HANDSHAKE_LIMIT = 5000  # cycles a primitive may wait for ready
 
 
 def fbits(value):
@@ -195,13 +196,15 @@ class Bench:
                 await FallingEdge(dut.clk_i)
             dut.prim_i.value = word
             dut.prim_valid_i.value = 1
-            while True:
+            for _ in range(HANDSHAKE_LIMIT):
                 taken = int(dut.prim_ready_o.value)
                 await RisingEdge(dut.clk_i)
                 await FallingEdge(dut.clk_i)
                 if taken:
                     self.accept_cycles.append(self.cycle)
                     break
+            else:
+                raise AssertionError(f"primitive not taken in {HANDSHAKE_LIMIT} cycles")
             dut.prim_valid_i.value = 0
 
     async def wait_idle(self):

@@ -19,6 +19,7 @@ TOK_TILE_END = 4
 
 TARGET = 4096
 GUARD = 16384 * 16
+HANDSHAKE_LIMIT = 20000  # cycles a token may wait for ready
 
 
 # TOKEN PACKING
@@ -192,12 +193,14 @@ class Bench:
                 await RisingEdge(dut.clk_i)
             dut.tok_valid_i.value = 1
             dut.tok_i.value = tok
-            while True:
+            for _ in range(HANDSHAKE_LIMIT):
                 await ReadOnly()
                 accepted = int(dut.tok_ready_o.value)
                 await RisingEdge(dut.clk_i)
                 if accepted:
                     break
+            else:
+                raise AssertionError(f"token not taken in {HANDSHAKE_LIMIT} cycles")
         dut.tok_valid_i.value = 0
 
     async def drain(self, expect_tokens, limit=20000):
@@ -612,3 +615,56 @@ async def test_tile_window(dut):
         assert window <= bound, f'{name}: window {window} over {bound}'
         assert bench.begin_index == [ty * 128 + tx]
         bench.stop()
+
+
+@cocotb.test()
+async def test_idle_tracks_work(dut):
+    """idle_o stays low while an accepted token has not come out, and rises after the last one."""
+    rng = random.Random(71)
+    tiles = []
+    for t in range(3):
+        tx, ty = t, 1
+        prims = [make_tri([rand_vert(rng, tx, ty, 300) for _ in range(3)], seq=k) for k in range(3)]
+        prims.append(make_line(rand_vert(rng, tx, ty, 200), rand_vert(rng, tx, ty, 200), 8, seq=3))
+        tiles.append((tx, ty, rm.pack_draw(), [p for p in prims if p is not None]))
+    start_clock(dut)
+    bench = Bench(dut, ready_prob=0.7, seed=13)
+    await bench.start()
+    toks, expect = build_stream(tiles)
+    counts = {'in': 0, 'out': 0, 'checked': 0}
+
+    # Every token but a quad comes out exactly once, in order
+    async def check_idle():
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            idle = int(dut.idle_o.value)
+            if counts['in'] > counts['out']:
+                counts['checked'] += 1
+                assert idle == 0, (f"idle_o high with {counts['in'] - counts['out']} tokens inside, "
+                                   f"cycle {bench.cycle}")
+            if idle:
+                assert int(dut.out_valid_o.value) == 0, f"idle_o with out_valid_o, cycle {bench.cycle}"
+            if int(dut.tok_valid_i.value) and int(dut.tok_ready_o.value):
+                counts['in'] += 1
+            if int(dut.out_valid_o.value) and int(dut.out_ready_i.value):
+                if unpack_out(int(dut.out_o.value))['kind'] != TOK_QUAD:
+                    counts['out'] += 1
+
+    # One token inside at a time, so a stage holding it is the only busy one
+    checker = cocotb.start_soon(check_idle())
+    for tok in toks:
+        for _ in range(HANDSHAKE_LIMIT):
+            if counts['in'] == counts['out']:
+                break
+            await RisingEdge(dut.clk_i)
+        else:
+            raise AssertionError(f"token {counts['in']} not out in {HANDSHAKE_LIMIT} cycles")
+        await ClockCycles(dut.clk_i, rng.randrange(8))
+        await bench.send([tok])
+    await bench.drain(len(expect))
+    checker.cancel()
+    check_stream(bench, expect, bench.rects)
+    assert counts['in'] == len(toks) and counts['out'] == len(toks)
+    assert counts['checked'] > 0
+    bench.stop()

@@ -7,6 +7,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
+HANDSHAKE_LIMIT = 5000  # cycles a primitive may wait for ready
+
 
 def to_line(kind, fill, eop):
     return not eop and (kind != 2 or fill == 2)
@@ -112,13 +114,15 @@ async def test_route_merge(dut):
         dut.prim_eop_i.value = eop
         dut.prim_tag_i.value = tag
         dut.prim_valid_i.value = 1
-        while True:
+        for _ in range(HANDSHAKE_LIMIT):
             await Timer(1, "ns")
             taken = int(dut.prim_ready_o.value)
             await RisingEdge(dut.clk_i)
             if taken:
                 break
             await FallingEdge(dut.clk_i)
+        else:
+            raise AssertionError(f"primitive {tag:#x} not taken in {HANDSHAKE_LIMIT} cycles")
     await FallingEdge(dut.clk_i)
     dut.prim_valid_i.value = 0
     for _ in range(2000):

@@ -291,14 +291,14 @@ class Bench:
             self.done.append(self.cycle)
         self.cycle += 1
 
-    async def run_until(self, cond, limit=100000):
+    async def run_until(self, cond, limit=20000):
         for _ in range(limit):
             if cond():
                 return
             await self.step()
         raise AssertionError(f"timeout at cycle {self.cycle}")
 
-    async def run_pass(self, scene, color_load=0, limit=100000):
+    async def run_pass(self, scene, color_load=0, limit=20000):
         self.load_scene(scene, color_load)
         self.done = []
         await self.step()

@@ -8,6 +8,7 @@ from tri_model import (GUARD, bits_f32, f32_bits, pack_pass, pack_prim, setup, t
                        unpack_rec, field)
 
 WIDTH, HEIGHT = 1920, 1080
+HANDSHAKE_LIMIT = 5000  # cycles a primitive may wait for ready
 
 
 def vertex(x, y, z=0, rhw=1.0, attr=()):
@@ -71,13 +72,15 @@ class Bench:
                 await FallingEdge(dut.clk_i)
             dut.prim_valid_i.value = 1
             dut.prim_i.value = pack_prim(prim)
-            while True:
+            for _ in range(HANDSHAKE_LIMIT):
                 await ReadOnly()
                 fire = dut.prim_ready_o.value == 1
                 await RisingEdge(dut.clk_i)
                 if fire:
                     break
                 await FallingEdge(dut.clk_i)
+            else:
+                raise AssertionError(f"primitive not taken in {HANDSHAKE_LIMIT} cycles")
         await FallingEdge(dut.clk_i)
         dut.prim_valid_i.value = 0
 
