@@ -48,10 +48,6 @@ package mdr_fp_pkg;
     return {~a[31], a[30:0]};
   endfunction
 
-  function automatic logic [31:0] fp_abs(input logic [31:0] a);
-    return {1'b0, a[30:0]};
-  endfunction
-
   // Ordering on non-NaN values, zeros of both signs equal
   function automatic logic fp_less(input logic [31:0] a, input logic [31:0] b);
     logic [31:0] ka;
