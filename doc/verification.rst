@@ -74,6 +74,11 @@ The coverage run counts these cover properties of ``mdr_rast`` and fails if one 
    * - ``c_late_depth``
      - a late depth access
 
+Coverage exclusions
+-------------------
+
+- The case items of ``cmd_beats`` in ``mdr_cmd_seq``: the coverage run counts no hit on the case items of any function, whatever calls it, so they would read as never run.
+
 Other checks
 ------------
 
