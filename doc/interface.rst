@@ -170,6 +170,8 @@ Concurrent accesses resolve as follows.
 * ``TIME_LIMIT`` written during a pass takes effect at the next ``BEGIN_PASS``.
 * A counter written in the same cycle as an increment takes the written value.
 * The AXI4-Lite port is never blocked by the pipeline: every access completes within a few cycles whatever the block is doing.
+* The host keeps the ring, fence records, vertex and index buffers, bin table, pool and render target apart. Where they overlap, the order of the block's reads and writes to the shared bytes is free, so their contents are undefined, but the pass still completes and its fence is written.
+* Writes of one client reach memory in the order issued (one AXI ID each). Writes of different clients, for example a tile store and a fence of the same pass, are ordered only by the pass sequence: a fence is written after every store of its pass has its response.
 
 Command ring
 ------------
