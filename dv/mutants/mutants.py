@@ -1,7 +1,8 @@
 """Draws, applies and runs the one-line RTL mutants of dv/mutants/table.tsv.
 
 draw N SEED   add N rows drawn with shuf from lines not yet in the table, half of them control lines
-run BUILD     apply each row to a copy of the tree and run its test; a row is killed when the test fails
+run BUILD [ID..]  apply each row (or the named ones) to a copy of the tree and run its test; a row is killed
+                 when the test fails
 """
 import csv
 import os
@@ -134,7 +135,11 @@ def run_one(row, build):
     lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return row, "gone"
+        # A line that moved is found again by its text when it occurs once in the file
+        places = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(places) != 1:
+            return row, "gone"
+        number = places[0]
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
@@ -163,10 +168,10 @@ def run_one(row, build):
     return row, verdict
 
 
-def run(build):
+def run(build, only=()):
     build = Path(build).resolve()
     build.mkdir(parents=True, exist_ok=True)
-    rows = read_table()
+    rows = [row for row in read_table() if not only or row["id"] in only]
     jobs = int(os.environ.get("MUTANT_JOBS", os.cpu_count() or 2))
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         outcomes = list(pool.map(lambda row: run_one(row, build), rows))
@@ -198,6 +203,6 @@ if __name__ == "__main__":
     if sys.argv[1] == "draw":
         draw(int(sys.argv[2]), int(sys.argv[3]))
     elif sys.argv[1] == "run":
-        run(sys.argv[2])
+        run(sys.argv[2], set(sys.argv[3:]))
     else:
         sys.exit(__doc__)
