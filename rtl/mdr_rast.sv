@@ -99,65 +99,270 @@ module mdr_rast
     .rst_no(rst_n)
   );
 
-  // PORT STRUCTS
+  // PORT SLICES
+  // Every channel of the block's ports passes a register slice, so outputs
+  // come from flops and inputs land in flops before any logic.
+  typedef struct packed {
+    logic [AxiIdW-1:0] id;
+    logic [AddrW-1:0]  addr;
+    logic [7:0]        len;
+  } axi_addr_t;
+
+  typedef struct packed {
+    logic [DataW-1:0] data;
+    logic [StrbW-1:0] strb;
+    logic             last;
+  } axi_w_t;
+
+  typedef struct packed {
+    logic [AxiIdW-1:0] id;
+    logic [1:0]        resp;
+  } axi_b_t;
+
+  typedef struct packed {
+    logic [AxiIdW-1:0] id;
+    logic [DataW-1:0]  data;
+    logic [1:0]        resp;
+    logic              last;
+  } axi_r_t;
+
+  typedef struct packed {
+    logic [LiteDataW-1:0]   data;
+    logic [LiteDataW/8-1:0] strb;
+  } lite_w_t;
+
+  typedef struct packed {
+    logic [LiteDataW-1:0] data;
+    logic [1:0]           resp;
+  } lite_r_t;
+
   mdr_lite_req_t lite_req;
   mdr_lite_rsp_t lite_rsp;
   mdr_axi_req_t  axi_req;
   mdr_axi_rsp_t  axi_rsp;
+  axi_addr_t     m_aw;
+  axi_w_t        m_w;
+  axi_b_t        m_b;
+  axi_addr_t     m_ar;
+  axi_r_t        m_r;
+  lite_w_t       s_w;
+  lite_r_t       s_r;
+  logic [8:0]    port_busy;
+  logic          ports_idle;
 
-  assign lite_req.aw_addr  = s_axil_awaddr;
-  assign lite_req.aw_valid = s_axil_awvalid;
-  assign lite_req.w_data   = s_axil_wdata;
-  assign lite_req.w_strb   = s_axil_wstrb;
-  assign lite_req.w_valid  = s_axil_wvalid;
-  assign lite_req.b_ready  = s_axil_bready;
-  assign lite_req.ar_addr  = s_axil_araddr;
-  assign lite_req.ar_valid = s_axil_arvalid;
-  assign lite_req.r_ready  = s_axil_rready;
-  assign s_axil_awready    = lite_rsp.aw_ready;
-  assign s_axil_wready     = lite_rsp.w_ready;
-  assign s_axil_bresp      = lite_rsp.b_resp;
-  assign s_axil_bvalid     = lite_rsp.b_valid;
-  assign s_axil_arready    = lite_rsp.ar_ready;
-  assign s_axil_rdata      = lite_rsp.r_data;
-  assign s_axil_rresp      = lite_rsp.r_resp;
-  assign s_axil_rvalid     = lite_rsp.r_valid;
+  mdr_skid #(
+    .data_t(logic [LiteAddrW-1:0])
+  ) u_port_lite_aw (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .in_valid_i (s_axil_awvalid),
+    .in_ready_o (s_axil_awready),
+    .in_data_i  (s_axil_awaddr),
+    .out_valid_o(lite_req.aw_valid),
+    .out_ready_i(lite_rsp.aw_ready),
+    .out_data_o (lite_req.aw_addr)
+  );
 
-  assign m_axi_awid        = axi_req.aw_id;
-  assign m_axi_awaddr      = axi_req.aw_addr;
-  assign m_axi_awlen       = axi_req.aw_len;
-  assign m_axi_awsize      = 3'd4;
-  assign m_axi_awburst     = 2'b01;
-  assign m_axi_awlock      = 1'b0;
-  assign m_axi_awcache     = 4'b0011;
-  assign m_axi_awprot      = 3'b000;
-  assign m_axi_awvalid     = axi_req.aw_valid;
-  assign m_axi_wdata       = axi_req.w_data;
-  assign m_axi_wstrb       = axi_req.w_strb;
-  assign m_axi_wlast       = axi_req.w_last;
-  assign m_axi_wvalid      = axi_req.w_valid;
-  assign m_axi_bready      = axi_req.b_ready;
-  assign m_axi_arid        = axi_req.ar_id;
-  assign m_axi_araddr      = axi_req.ar_addr;
-  assign m_axi_arlen       = axi_req.ar_len;
-  assign m_axi_arsize      = 3'd4;
-  assign m_axi_arburst     = 2'b01;
-  assign m_axi_arlock      = 1'b0;
-  assign m_axi_arcache     = 4'b0011;
-  assign m_axi_arprot      = 3'b000;
-  assign m_axi_arvalid     = axi_req.ar_valid;
-  assign m_axi_rready      = axi_req.r_ready;
-  assign axi_rsp.aw_ready  = m_axi_awready;
-  assign axi_rsp.w_ready   = m_axi_wready;
-  assign axi_rsp.b_id      = m_axi_bid;
-  assign axi_rsp.b_resp    = m_axi_bresp;
-  assign axi_rsp.b_valid   = m_axi_bvalid;
-  assign axi_rsp.ar_ready  = m_axi_arready;
-  assign axi_rsp.r_id      = m_axi_rid;
-  assign axi_rsp.r_data    = m_axi_rdata;
-  assign axi_rsp.r_resp    = m_axi_rresp;
-  assign axi_rsp.r_last    = m_axi_rlast;
-  assign axi_rsp.r_valid   = m_axi_rvalid;
+  mdr_skid #(
+    .data_t(lite_w_t)
+  ) u_port_lite_w (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .in_valid_i (s_axil_wvalid),
+    .in_ready_o (s_axil_wready),
+    .in_data_i  ('{data: s_axil_wdata, strb: s_axil_wstrb}),
+    .out_valid_o(lite_req.w_valid),
+    .out_ready_i(lite_rsp.w_ready),
+    .out_data_o (s_w)
+  );
+
+  assign lite_req.w_data = s_w.data;
+  assign lite_req.w_strb = s_w.strb;
+
+  mdr_skid #(
+    .data_t(logic [1:0])
+  ) u_port_lite_b (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .in_valid_i (lite_rsp.b_valid),
+    .in_ready_o (lite_req.b_ready),
+    .in_data_i  (lite_rsp.b_resp),
+    .out_valid_o(s_axil_bvalid),
+    .out_ready_i(s_axil_bready),
+    .out_data_o (s_axil_bresp)
+  );
+
+  mdr_skid #(
+    .data_t(logic [LiteAddrW-1:0])
+  ) u_port_lite_ar (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .in_valid_i (s_axil_arvalid),
+    .in_ready_o (s_axil_arready),
+    .in_data_i  (s_axil_araddr),
+    .out_valid_o(lite_req.ar_valid),
+    .out_ready_i(lite_rsp.ar_ready),
+    .out_data_o (lite_req.ar_addr)
+  );
+
+  mdr_skid #(
+    .data_t(lite_r_t)
+  ) u_port_lite_r (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .in_valid_i (lite_rsp.r_valid),
+    .in_ready_o (lite_req.r_ready),
+    .in_data_i  ('{data: lite_rsp.r_data, resp: lite_rsp.r_resp}),
+    .out_valid_o(s_axil_rvalid),
+    .out_ready_i(s_axil_rready),
+    .out_data_o (s_r)
+  );
+
+  assign s_axil_rdata = s_r.data;
+  assign s_axil_rresp = s_r.resp;
+
+  mdr_skid #(
+    .data_t(axi_addr_t)
+  ) u_port_aw (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .in_valid_i (axi_req.aw_valid),
+    .in_ready_o (axi_rsp.aw_ready),
+    .in_data_i  ('{id: axi_req.aw_id, addr: axi_req.aw_addr, len: axi_req.aw_len}),
+    .out_valid_o(m_axi_awvalid),
+    .out_ready_i(m_axi_awready),
+    .out_data_o (m_aw)
+  );
+
+  mdr_skid #(
+    .data_t(axi_w_t)
+  ) u_port_w (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .in_valid_i (axi_req.w_valid),
+    .in_ready_o (axi_rsp.w_ready),
+    .in_data_i  ('{data: axi_req.w_data, strb: axi_req.w_strb, last: axi_req.w_last}),
+    .out_valid_o(m_axi_wvalid),
+    .out_ready_i(m_axi_wready),
+    .out_data_o (m_w)
+  );
+
+  mdr_skid #(
+    .data_t(axi_b_t)
+  ) u_port_b (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .in_valid_i (m_axi_bvalid),
+    .in_ready_o (m_axi_bready),
+    .in_data_i  ('{id: m_axi_bid, resp: m_axi_bresp}),
+    .out_valid_o(axi_rsp.b_valid),
+    .out_ready_i(axi_req.b_ready),
+    .out_data_o (m_b)
+  );
+
+  mdr_skid #(
+    .data_t(axi_addr_t)
+  ) u_port_ar (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .in_valid_i (axi_req.ar_valid),
+    .in_ready_o (axi_rsp.ar_ready),
+    .in_data_i  ('{id: axi_req.ar_id, addr: axi_req.ar_addr, len: axi_req.ar_len}),
+    .out_valid_o(m_axi_arvalid),
+    .out_ready_i(m_axi_arready),
+    .out_data_o (m_ar)
+  );
+
+  mdr_skid #(
+    .data_t(axi_r_t)
+  ) u_port_r (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .in_valid_i (m_axi_rvalid),
+    .in_ready_o (m_axi_rready),
+    .in_data_i  ('{id: m_axi_rid, data: m_axi_rdata, resp: m_axi_rresp, last: m_axi_rlast}),
+    .out_valid_o(axi_rsp.r_valid),
+    .out_ready_i(axi_req.r_ready),
+    .out_data_o (m_r)
+  );
+
+  assign m_axi_awid      = m_aw.id;
+  assign m_axi_awaddr    = m_aw.addr;
+  assign m_axi_awlen     = m_aw.len;
+  assign m_axi_awsize    = 3'd4;
+  assign m_axi_awburst   = 2'b01;
+  assign m_axi_awlock    = 1'b0;
+  assign m_axi_awcache   = 4'b0011;
+  assign m_axi_awprot    = 3'b000;
+  assign m_axi_wdata     = m_w.data;
+  assign m_axi_wstrb     = m_w.strb;
+  assign m_axi_wlast     = m_w.last;
+  assign m_axi_arid      = m_ar.id;
+  assign m_axi_araddr    = m_ar.addr;
+  assign m_axi_arlen     = m_ar.len;
+  assign m_axi_arsize    = 3'd4;
+  assign m_axi_arburst   = 2'b01;
+  assign m_axi_arlock    = 1'b0;
+  assign m_axi_arcache   = 4'b0011;
+  assign m_axi_arprot    = 3'b000;
+  assign axi_rsp.b_id    = m_b.id;
+  assign axi_rsp.b_resp  = m_b.resp;
+  assign axi_rsp.r_id    = m_r.id;
+  assign axi_rsp.r_data  = m_r.data;
+  assign axi_rsp.r_resp  = m_r.resp;
+  assign axi_rsp.r_last  = m_r.last;
+
+  // Shading ports
+  logic        sh_out_valid_c;
+  logic        sh_out_ready_c;
+  mdr_sh_out_t sh_out_c;
+  logic        sh_ret_valid_c;
+  logic        sh_ret_ready_c;
+  mdr_sh_ret_t sh_ret_c;
+  mdr_sh_out_t sh_out_p;
+  mdr_sh_ret_t sh_ret_p;
+
+  mdr_skid #(
+    .data_t(mdr_sh_out_t)
+  ) u_port_sh_out (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .in_valid_i (sh_out_valid_c),
+    .in_ready_o (sh_out_ready_c),
+    .in_data_i  (sh_out_c),
+    .out_valid_o(sh_out_valid),
+    .out_ready_i(sh_out_ready),
+    .out_data_o (sh_out_p)
+  );
+
+  assign sh_out_x     = sh_out_p.x;
+  assign sh_out_y     = sh_out_p.y;
+  assign sh_out_cov   = sh_out_p.cov;
+  assign sh_out_draw  = sh_out_p.draw_idx;
+  assign sh_out_seq   = sh_out_p.seq;
+  assign sh_out_front = sh_out_p.front;
+  assign sh_out_attr  = sh_out_p.attr;
+
+  mdr_skid #(
+    .data_t(mdr_sh_ret_t)
+  ) u_port_sh_ret (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .in_valid_i (sh_ret_valid),
+    .in_ready_o (sh_ret_ready),
+    .in_data_i  ('{kill: sh_ret_kill, color: sh_ret_color}),
+    .out_valid_o(sh_ret_valid_c),
+    .out_ready_i(sh_ret_ready_c),
+    .out_data_o (sh_ret_p)
+  );
+
+  assign sh_ret_c = sh_ret_p;
+
+  // A slice with an entry means traffic is still under way at a port
+  assign port_busy = {lite_req.aw_valid, lite_req.w_valid, s_axil_bvalid, lite_req.ar_valid,
+                      s_axil_rvalid, m_axi_awvalid, m_axi_wvalid, axi_rsp.b_valid,
+                      axi_rsp.r_valid};
+  assign ports_idle = (port_busy == '0) && !m_axi_arvalid && !sh_out_valid && !sh_ret_valid_c;
 
   // MEMORY CLIENTS
   mdr_rd_req_t [NumRdClients-1:0] rd_req;
@@ -655,8 +860,6 @@ module mdr_rast
   );
 
   // COLOR BACK END
-  mdr_sh_out_t    sh_out;
-  mdr_sh_ret_t    sh_ret;
   mdr_tb_rd_req_t cb_rd_req;
   mdr_tb_rd_rsp_t cb_rd_rsp;
   mdr_tb_wr_req_t cb_wr_req;
@@ -665,16 +868,6 @@ module mdr_rast
   logic           tile_end_ready;
   mdr_tile_info_t tile_end;
   logic           color_idle;
-
-  assign sh_ret.color = sh_ret_color;
-  assign sh_ret.kill  = sh_ret_kill;
-  assign sh_out_x     = sh_out.x;
-  assign sh_out_y     = sh_out.y;
-  assign sh_out_cov   = sh_out.cov;
-  assign sh_out_draw  = sh_out.draw_idx;
-  assign sh_out_seq   = sh_out.seq;
-  assign sh_out_front = sh_out.front;
-  assign sh_out_attr  = sh_out.attr;
 
   mdr_color #(
     .Cfg(Cfg)
@@ -686,12 +879,12 @@ module mdr_rast
     .tok_valid_i     (dtok_valid),
     .tok_ready_o     (dtok_ready),
     .tok_i           (dtok),
-    .sh_out_valid_o  (sh_out_valid),
-    .sh_out_ready_i  (sh_out_ready),
-    .sh_out_o        (sh_out),
-    .sh_ret_valid_i  (sh_ret_valid),
-    .sh_ret_ready_o  (sh_ret_ready),
-    .sh_ret_i        (sh_ret),
+    .sh_out_valid_o  (sh_out_valid_c),
+    .sh_out_ready_i  (sh_out_ready_c),
+    .sh_out_o        (sh_out_c),
+    .sh_ret_valid_i  (sh_ret_valid_c),
+    .sh_ret_ready_o  (sh_ret_ready_c),
+    .sh_ret_i        (sh_ret_c),
     .late_valid_o    (late_req_valid),
     .late_ready_i    (late_req_ready),
     .late_o          (late_req),
@@ -760,7 +953,7 @@ module mdr_rast
 
   assign units_idle = arb_idle && pa_idle && route_idle && ts_idle && ls_idle && bin_idle &&
                       sched_idle && rast_idle && interp_idle && depth_idle && color_idle &&
-                      tb_idle && !stok_valid && !plane_valid && !rtok_valid && !itok_valid &&
+                      tb_idle && ports_idle && !stok_valid && !plane_valid && !rtok_valid && !itok_valid &&
                       !dtok_valid;
 
   // ASSERTIONS
