@@ -210,8 +210,57 @@ A primitive is binned to tile T, covering pixels ``[32*tx, 32*tx+31] x [32*ty, 3
 Render-time bound
 -----------------
 
-Each tile's render window opens when the rasterizer starts the tile, which is when it passes the tile-begin token on to the interpolator behind the last quad of the tile before, and closes when its last color write is accepted by the tile buffer (the tile-end handshake). The rasterizer takes the token into its input queue earlier and prepares the tile's first primitives while the tile before drains, so that work is outside the window like the list and record prefetch. With p primitives binned to the tile and q quads with non-zero coverage emitted for it, the window is at most ``64 + 6*p + q`` cycles, measured with memory of 40 cycles latency and no backpressure and a shading stage that accepts a quad every cycle and returns it 16 cycles later. Stall cycles of the memory or shading stage beyond those nominal models are added to the allowance. Waits before the window opens (for a free half, for the first bin block and records) and the tile store are outside it and reported separately.
+Each tile's render window opens when the rasterizer starts the tile, which is when it passes the tile-begin token on to the interpolator behind the last quad of the tile before, and closes when its last color write is accepted by the tile buffer (the tile-end handshake). The rasterizer takes the token into its input queue earlier and prepares the tile's first primitives while the tile before drains, so that work is outside the window like the list and record prefetch. With p primitives binned to the tile and q quads with non-zero coverage emitted for it, the window is at most ``64 + 6*p + q`` cycles, measured with memory of 40 cycles latency and no backpressure and a shading stage that accepts a quad every cycle and returns it 16 cycles later.
+
+Stall cycles of the memory or shading stage beyond those nominal models are added to the allowance. For the shading stage these are the cycles in which ``sh_out`` is held off and the cycles in which the stage holds a quad past its nominal return time without presenting one. A window is also credited with the quads that a nominal stage would already have returned when the window opens, because the tile must wait for them to drain. These credits count whatever tile the quads belong to. Waits before the window opens and the tile store are outside the window and are bounded below.
 
 A triangle with five to eight external attributes has a record of 8 to 10 beats. The 16-byte read port carries it in 8 to 10 cycles, so a tile of small such triangles can exceed 6 cycles a primitive.
 
-The setup units take a new triangle every 4 cycles. The binner keeps that rate for records of at most 3 beats with one tile each. Larger records are bound by the write port at one beat a cycle.
+Gaps between windows
+~~~~~~~~~~~~~~~~~~~~
+
+The scheduler fetches the bin list and records of the tiles ahead while a tile renders, so a window normally opens before the one before it closes. Tile u waits only when its half of the tile buffer is still in use or its first bin block and first record are not yet on chip. Its window opens at most ``G`` cycles after the later of the close of the window before it and the moment its half is free::
+
+    G = T_hand                                                      p = 0
+    G = T_hand + (L + T_issue + B_block) + (L + T_issue + B_rec)    p > 0
+
+.. list-table::
+   :header-rows: 1
+
+   * - term
+     - cycles
+     - meaning
+   * - ``L``
+     - 40
+     - latency of the nominal memory
+   * - ``T_issue``
+     - 16
+     - arbitration and the request and response registers of one read
+   * - ``B_block``
+     - 4
+     - beats of one bin block
+   * - ``B_rec``
+     - 10
+     - beats of the longest record
+   * - ``T_hand``
+     - 24
+     - handing a tile from the scheduler to the rasterizer, or starting a tile store
+
+This gives 24 cycles for an empty tile and 150 cycles otherwise. A half is free once the store of the tile that used it has its last write response, and in a color-load pass once the load of the new tile has its last read beat. For the first tile of a pass the gap is counted from the last binner write response, which ends the geometry phase. Memory stall cycles inside the gap are added to ``G``.
+
+Render phase
+~~~~~~~~~~~~
+
+The render phase of a pass runs from its first window open to the last write response of its tile stores, or to its last window close with store off. Number the tiles that the pass renders ``i = 0 .. N-1`` in walk order. Tile i has the allowance ``A_i = 64 + 6*p_i + q_i``, the gap bound ``G_i`` and ``S_i`` store beats (one for every 4 pixels of a row inside the target, 256 for a whole tile, 0 with store off). With ``O_0 = 0``::
+
+    C_i = O_i + A_i                                  window close
+    E_i = max(C_i, E_(i-1)) + T_hand + S_i + L       last store response (E_i = C_i with store off)
+    F_i = E_(i-2)                                    half free (0 for i = 1)
+    O_i = max(C_(i-1), F_i) + G_i                    window open
+
+In a color-load pass ``F_i = E_(i-2) + T_issue``, and ``F_1 = L + T_issue + S_1`` for the load of the second tile. The render phase takes at most ``E_(N-1)`` cycles, plus the memory stall cycles within it and the shading credits of its windows. When every store ends before the tile after next could open, the maxima fall away and the bound is the sum of the allowances and the gaps plus the store of the last tile, ``T_hand + S_(N-1) + L``. A pass of sparse tiles is bound by its stores instead, at ``T_hand + S + L`` a tile.
+
+Setup rate
+~~~~~~~~~~
+
+The setup units take a new triangle every 4 cycles. The binner keeps that rate for records of at most 3 beats with one tile each, also when every record lands on a tile whose open block is not in the binner's cache, so that a record and the eviction it causes take at most 4 beats of the write port. Larger records are bound by the write port at one beat a cycle.

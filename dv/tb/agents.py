@@ -155,7 +155,7 @@ class ShadingAgent(uvm_agent):
 # TILE-BOUND MONITOR
 
 class BoundMonitor(uvm_monitor):
-    """Tile render windows against the bound, when the top brings out the window strobes."""
+    """Tile render windows, the gaps between them and each render phase against the bound."""
 
     def build_phase(self):
         dut = cocotb.top
@@ -167,6 +167,7 @@ class BoundMonitor(uvm_monitor):
     def connect_models(self, memory, shader):
         """The stall counts of both port models are added to every window's allowance."""
         self.bound.memory, self.bound.shader = memory, shader
+        self.bound.attach(memory)
 
     async def run_phase(self):
         if not self.bound.available:

@@ -39,6 +39,7 @@ class AxiMemory:
         self.errors = []
         self.stall_cycles = 0
         self.write_hooks = []
+        self.event_hooks = []         # called with (channel, id, address) on every AW, W, R and B transfer
         self.read_faults = []         # dict(addr, id, whole, left): SLVERR on reads covering addr
         self.faults_hit = []          # (cycle, id, burst address, address)
         self.log = dict(ar=[], aw=[])
@@ -135,6 +136,7 @@ class AxiMemory:
             if self.aw_ready:
                 self._check_addr("aw", *f)
                 self.log["aw"].append((now, f[0], f[1], f[2]))
+                self._event("aw", f[0], f[1])
                 self.writes.append(dict(id=f[0], addr=f[1], beats=f[2] + 1, got=0))
                 if len(self.writes) + len(self.bq) > 16:
                     self.errors.append(f"more than 16 writes outstanding at cycle {now}")
@@ -157,6 +159,7 @@ class AxiMemory:
         # R
         if self.r_cur is not None and sig_int(p["rready"], 1):
             burst = self.r_cur
+            self._event("r", burst["id"], burst["addr"] + 16 * burst["sent"])
             burst["sent"] += 1
             if burst["sent"] == burst["beats"]:
                 self.reads.remove(burst)
@@ -179,6 +182,7 @@ class AxiMemory:
 
         # B
         if self.b_cur is not None and sig_int(p["bready"]):
+            self._event("b", self.b_cur["id"], None)
             self.bq.remove(self.b_cur)
             self.b_cur = None
         if self.b_cur is None:
@@ -201,6 +205,10 @@ class AxiMemory:
         self._drive("wready", self.w_ready)
         if stall:
             self.stall_cycles += 1
+
+    def _event(self, channel, aid, addr):
+        for hook in self.event_hooks:
+            hook(channel, aid, addr)
 
     def _fault_beats(self, now, aid, addr, beats):
         for fault in self.read_faults:
@@ -245,6 +253,7 @@ class AxiMemory:
         w["got"] += 1
         for hook in list(self.write_hooks):
             hook(w["id"], addr, raw, strb)
+        self._event("w", w["id"], addr)
         if last != (w["got"] == w["beats"]):
             self.errors.append(f"wlast {last} on beat {w['got']} of {w['beats']} at {w['addr']:#x}")
         if w["got"] == w["beats"] or last:

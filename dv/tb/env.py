@@ -13,6 +13,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 from agents import (BoundMonitor, EnvConfig, FrameSequence, HostAgent, MemoryAgent, QuadChecker,  # noqa: E402
                     ShadingAgent, input_spans)
 from axi_mem import sig_int  # noqa: E402
+from figures import figure  # noqa: E402
 from mdr_model import Model  # noqa: E402
 from regs import REG_CNT_CULL, REG_CNT_REJECT, REG_IRQ_STATUS, REG_LAST_TILE, REG_PASS_COUNT, REG_STATUS  # noqa: E402
 from ring import Scene  # noqa: E402
@@ -34,6 +35,7 @@ class Env(uvm_env):
         self.log = self.dut._log
         self.clk, self.rst = self.dut.clk_i, self.dut.rst_ni
         self.scene = cfg.scene
+        self.test_name = cfg.name
         self.shade_seed, self.kill_rate = cfg.shade_seed, cfg.kill_rate
         # Reset falls 1 ns in, well before the first rising edge at half a period, so that it has an edge
         # whatever value the block started with, X in four states or random in two.
@@ -49,6 +51,7 @@ class Env(uvm_env):
         self.scoreboard = QuadChecker("scoreboard", self)
 
         self.errors = []
+        self.figures = set()
         self.model = None
         self.fence_seen = {}
         self.frames = []
@@ -135,7 +138,7 @@ class Env(uvm_env):
     def _expect(self, passes):
         for info in passes:
             self.quads.expect(info["quads"])
-            self.bound.expect(info["tile_pq"])
+            self.bound.expect(info["tile_pq"], info)
 
     async def start_frame(self, scene):
         """Hands the commands added since the last frame to the block through the host sequencer."""
@@ -194,24 +197,33 @@ class Env(uvm_env):
         self.log.error(msg)
         self.errors.append(msg)
 
+    def figure(self, key, value, unit, target=None, detail=""):
+        """Logs a figure of this test once, as test.key."""
+        name = f"{self.test_name}.{key}"
+        if name not in self.figures:
+            self.figures.add(name)
+            figure(self.log, name, value, unit, target, detail)
+
     def report_figures(self):
-        b = self.bound
-        if b.first_open is not None and b.last_close and self.model and len(self.model.passes) == 1:
-            q = sum(sum(c[1] for c in info["tile_pq"]) for info in self.model.passes)
-            span = b.last_close - b.first_open
-            if q and span > 0:
-                self.log.info(f"RASTER QUADS PER CLOCK: {q} quads of the model over {span} cycles of tile windows "
-                              f"= {q / span:.3f}")
-        figure = self.quads_per_clock()
-        if figure and figure[0] and len(self.model.passes) == 1:
-            n, cycles = figure
-            self.log.info(f"QUADS PER CLOCK: {n} sh_out quads over {cycles} cycles of tile windows = {n / cycles:.3f}")
-        records = len(self.model.passes[-1]["records"]) if self.model and self.model.passes else 0
-        rate = self.setup_rate(records)
+        rate = self.sustained_rate()
         if rate:
-            self.log.info(f"SETUP RATE: {records} records written over {rate[1]} cycles, {rate[0]:.2f} cycles a record")
+            quads, span = rate
+            self.figure("quads_per_clock", quads / span, "quads/clock", None,
+                        f"{quads} quads of the model from the first window open to the last color write, "
+                        f"{span} cycles")
+        shaded = self.quads_per_clock()
+        if shaded and shaded[0] and self.model and len(self.model.passes) == 1:
+            n, cycles = shaded
+            self.figure("sh_out_quads_per_clock", n / cycles, "quads/clock", None,
+                        f"{n} sh_out quads over the same {cycles} cycles")
+        records = len(self.model.passes[-1]["records"]) if self.model and self.model.passes else 0
+        setup = self.setup_rate(records)
+        if setup:
+            self.figure("setup_cycles_per_record", setup[0], "cycles/record", None,
+                        f"{records} records written over {setup[1]} cycles")
 
     def check_phase(self):
+        self.bound.finish()
         self.report_figures()
         if os.environ.get("MDR_DUMP"):
             with open(os.environ["MDR_DUMP"], "w") as f:
@@ -225,12 +237,23 @@ class Env(uvm_env):
         for pidx, idx, cycles, allowance, p, q, stall, start in self.bound.results:
             self.log.info(f"tile window: pass {pidx} tile {idx} cycles {start}..{start + cycles} = {cycles}, "
                           f"allowance {allowance} (p {p} q {q} stall {stall})")
+        for key, tile, gap, bound in self.bound.gaps:
+            self.log.info(f"gap before window: pass {key[1]} tile {tile} {gap} cycles, bound {bound}")
         for e in errors:
             self.log.error(e)
         if errors:
             raise TestFailure(f"{len(errors)} errors, first: {errors[0]}")
 
     # FIGURES
+
+    def sustained_rate(self):
+        """Model quads over the cycles from the first window open to the last color write of a one-pass test."""
+        b = self.bound
+        if b.first_open is None or b.last_close is None or not self.model or len(self.model.passes) != 1:
+            return None
+        quads = sum(q for _, q in self.model.passes[0]["tile_pq"])
+        span = b.last_close - b.first_open
+        return (quads, span) if quads and span > 0 else None
 
     def quads_per_clock(self):
         b = self.bound

@@ -1,23 +1,107 @@
+from collections import namedtuple
+
 import cocotb
 from cocotb.triggers import RisingEdge
 
 from axi_mem import sig_int
 from known_bound import KNOWN_OVER_BOUND
 
+# TERMS OF THE RENDER-TIME BOUND
+TILE = 32
+MEMORY_LATENCY = 40       # nominal memory model
+ISSUE = 16                # arbitration and registers around one read
+HANDOVER = 24             # passing a tile on, or starting a store
+BLOCK_BEATS = 4           # one 64-byte bin block
+RECORD_BEATS_MAX = 10     # longest setup record
+
+# AXI IDS
+BINNER_ID, STORE_ID, LOAD_ID = 0, 2, 5
+
+Window = namedtuple("Window", "pass_index tile cycles allowance p q stall start")
+
+
+def tile_allowance(p, q):
+    return 64 + 6 * p + q
+
+
+def gap_bound(p):
+    """Longest wait of a window for its tile's first bin block and record."""
+    if p == 0:
+        return HANDOVER
+    return HANDOVER + (MEMORY_LATENCY + ISSUE + BLOCK_BEATS) + (MEMORY_LATENCY + ISSUE + RECORD_BEATS_MAX)
+
+
+def store_beats(layout, tiles_x, tile):
+    tx, ty = tile % tiles_x, tile // tiles_x
+    cols = min(TILE, layout.width - TILE * tx)
+    rows = min(TILE, layout.height - TILE * ty)
+    return rows * -(-cols // 4)
+
+
+def rendered_tiles(info):
+    """Tiles that the pass renders: every tile, except the empty ones of a color-load pass."""
+    return [t for t, bins in enumerate(info["bins"]) if bins or not info["layout"].color_load]
+
+
+def render_phase_bound(tiles, store, color_load):
+    """Latest end of a render phase after its first window opens.
+
+    tiles holds (allowance, gap bound, store beats) per rendered tile in walk order. A store ends with its
+    last write response, and only then is its half free for the tile after next.
+    """
+    close, done = [], []
+    for i, (allowance, gap, beats) in enumerate(tiles):
+        if i == 0:
+            start = 0
+        else:
+            free = done[i - 2] if i >= 2 else 0
+            if color_load:
+                free = free + ISSUE if i >= 2 else MEMORY_LATENCY + ISSUE + beats
+            start = max(close[i - 1], free) + gap
+        close.append(start + allowance)
+        if store:
+            done.append(max(close[i], done[i - 1] if i else 0) + HANDOVER + beats + MEMORY_LATENCY)
+        else:
+            done.append(close[i])
+    return done[-1] if tiles else 0
+
+
+class PassCounts(list):
+    """Expected [p, q] per tile of one pass, with the model's pass information."""
+
+    def __init__(self, tile_pq, info=None):
+        super().__init__(tile_pq)
+        self.info = info
+
 
 class TileBoundMonitor:
-    """Measures each tile's render window against 64 + 6*p + q plus the stall cycles of the models."""
+    """Each tile's render window against 64 + 6*p + q plus the stall credits, the wait before each
+    window, and each complete pass's render phase against the bound's recurrence."""
 
     def __init__(self, dut, clk, rst, memory, shader, log, autostart=True):
         self.dut, self.clk, self.rst = dut, clk, rst
         self.memory, self.shader, self.log = memory, shader, log
         self.test_name = ""
-        self.passes = []           # expected [p, q] per tile, one list per pass
-        self.results = []          # (pass, tile, cycles, allowance, p, q, stalls)
+        self.passes = []           # PassCounts per pass
+        self.results = []          # Window per closed tile window
         self.errors = []
         self.available = hasattr(dut, "tile_win_open") and hasattr(dut, "tile_win_close")
         self.first_open = None
         self.last_close = None
+        self.epoch = 0
+        self.windows = []          # dict per closed window, with its pass key, close and credits
+        self.cut = set()           # pass keys ended by a reset
+        self.load_beats = []       # (epoch, cycle, address) of every tile load beat
+        self.store_requests = {}   # pass key -> store bursts issued
+        self.store_responses = {}  # pass key -> cycles of store write responses
+        self.store_bursts = []     # (pass key, tile) of each store burst awaiting its response
+        self.store_done = {}       # pass key -> tile -> last store write response
+        self.binner_responses = []
+        self.memory_stalls = []    # memory stall count at each cycle
+        self.gaps = []
+        self.phases = []
+        self.finished = False
+        self.cycle = 0
         self.reset_state()
         if self.available and autostart:
             cocotb.start_soon(self._run())
@@ -26,10 +110,9 @@ class TileBoundMonitor:
         self.open = {}
         self.pass_index = 0
         self.prev_open_idx = -1
-        self.cycle = 0
 
-    def expect(self, tile_pq):
-        self.passes.append(tile_pq)
+    def expect(self, tile_pq, info=None):
+        self.passes.append(PassCounts(tile_pq, info))
 
     def resync(self):
         """Starts the next pass's windows on the next expected pass, after a pass that may have opened none."""
@@ -37,8 +120,55 @@ class TileBoundMonitor:
         self.prev_open_idx = 1 << 30
         self.open = {}
 
+    def attach(self, memory):
+        memory.event_hooks.append(self._on_memory)
+
+    def _busy(self):
+        """A window is open, a store has no response yet, or tiles of the pass are still to come."""
+        key = self._key()
+        stored = self.store_requests.get(key, 0) > len(self.store_responses.get(key, []))
+        info = self._info(self.pass_index)
+        seen = sum(1 for w in self.windows if (w["epoch"], w["pass_index"]) == key)
+        return bool(self.open) or stored or bool(seen and info and seen < len(rendered_tiles(info)))
+
     def _stalls(self):
         return self.memory.stall_cycles + self.shader.stall_cycles
+
+    def _key(self):
+        return (self.epoch, self.pass_index)
+
+    def _info(self, pidx):
+        if pidx < len(self.passes):
+            return self.passes[pidx].info
+        return None
+
+    def _tile_of(self, addr, info=None):
+        info = info or self._info(self.pass_index)
+        if info is None:
+            return None
+        layout = info["layout"]
+        off = addr - layout.target_base
+        if off < 0 or off >= layout.stride * layout.height:
+            return None
+        y, x = off // layout.stride, (off % layout.stride) // 4
+        if x >= layout.width:
+            return None
+        return (y // TILE) * info["tiles_x"] + x // TILE
+
+    def _on_memory(self, channel, aid, addr):
+        if channel == "b" and aid == BINNER_ID:
+            self.binner_responses.append((self.epoch, self.cycle))
+        elif channel == "aw" and aid == STORE_ID:
+            self.store_requests[self._key()] = self.store_requests.get(self._key(), 0) + 1
+            self.store_bursts.append((self._key(), self._tile_of(addr)))
+        elif channel == "b" and aid == STORE_ID:
+            self.store_responses.setdefault(self._key(), []).append(self.cycle)
+            if self.store_bursts:
+                key, tile = self.store_bursts.pop(0)
+                if tile is not None:
+                    self.store_done.setdefault(key, {})[tile] = self.cycle
+        elif channel == "r" and aid == LOAD_ID:
+            self.load_beats.append((self.epoch, self.cycle, addr))
 
     async def _run(self):
         while True:
@@ -48,7 +178,12 @@ class TileBoundMonitor:
     def step(self):
         d = self.dut
         self.cycle += 1
+        self.memory_stalls.append(self.memory.stall_cycles)
         if not sig_int(self.rst, 1):
+            if self._busy():
+                self.cut.add(self._key())
+            self.epoch += 1
+            self.first_open = self.last_close = None
             self.reset_state()
             self.passes = []
             return
@@ -57,7 +192,8 @@ class TileBoundMonitor:
             if idx <= self.prev_open_idx:
                 self.pass_index += 1
             self.prev_open_idx = idx
-            self.open[idx] = (self.cycle, self._stalls(), self.pass_index)
+            self.open[idx] = (self.cycle, self._stalls(), self.pass_index, self.shader.behind(),
+                              self.shader.stall_cycles)
             if self.first_open is None:
                 self.first_open = self.cycle
         if sig_int(d.tile_win_close):
@@ -66,16 +202,19 @@ class TileBoundMonitor:
             if idx not in self.open:
                 self.errors.append(f"tile {idx} closed without opening")
                 return
-            start, stalls, pidx = self.open.pop(idx)
+            start, stalls, pidx, backlog, shading_start = self.open.pop(idx)
             cycles = self.cycle - start
-            stall = self._stalls() - stalls
+            stall = self._stalls() - stalls + backlog
             if pidx < len(self.passes) and idx < len(self.passes[pidx]):
                 p, q = self.passes[pidx][idx]
             else:
                 self.errors.append(f"tile {idx} of pass {pidx} has no expected counts")
                 return
-            allowance = 64 + 6 * p + q + stall
-            self.results.append((pidx, idx, cycles, allowance, p, q, stall, start))
+            allowance = tile_allowance(p, q) + stall
+            self.results.append(Window(pidx, idx, cycles, allowance, p, q, stall, start))
+            self.windows.append(dict(epoch=self.epoch, pass_index=pidx, tile=idx, open=start, close=self.cycle,
+                                     p=p, q=q, shading=self.shader.stall_cycles - shading_start + backlog,
+                                     backlog=backlog, info=self._info(pidx)))
             if cycles > allowance:
                 msg = f"tile {idx} pass {pidx}: window {cycles} cycles > {allowance} (p {p} q {q} stall {stall})"
                 if (self.test_name, idx) in KNOWN_OVER_BOUND or (self.test_name, None) in KNOWN_OVER_BOUND:
@@ -83,16 +222,110 @@ class TileBoundMonitor:
                 else:
                     self.errors.append(msg)
 
+    # GAPS AND RENDER PHASES
+
+    def _memory_stalls(self, start, end):
+        if end <= start or not self.memory_stalls:
+            return 0
+        last = len(self.memory_stalls) - 1
+        return self.memory_stalls[min(end, last)] - self.memory_stalls[min(max(start, 0), last)]
+
+    def finish(self):
+        """Checks the gap before every window and the render phase of every complete pass."""
+        if self.finished:
+            return
+        self.finished = True
+        by_pass = {}
+        for w in self.windows:
+            by_pass.setdefault((w["epoch"], w["pass_index"]), []).append(w)
+        for key, wins in by_pass.items():
+            wins.sort(key=lambda w: w["open"])
+            self._check_gaps(key, wins)
+            self._check_phase(key, wins)
+
+    def _loads(self, key, wins, after):
+        """Last load beat of each tile of the pass, from the beats after the previous pass."""
+        info, last, out = wins[0]["info"], wins[-1]["close"], {}
+        if info is None:
+            return out
+        for epoch, cycle, addr in self.load_beats:
+            if epoch == key[0] and after < cycle <= last:
+                tile = self._tile_of(addr, info)
+                if tile is not None:
+                    out[tile] = cycle
+        return out
+
+    def _check_gaps(self, key, wins):
+        earlier = [v["close"] for v in self.windows if v["epoch"] == key[0] and v["open"] < wins[0]["open"]
+                   and v["pass_index"] != key[1]]
+        after = max(earlier) if earlier else 0
+        done, loads = self.store_done.get(key, {}), self._loads(key, wins, after)
+        for i, w in enumerate(wins):
+            if i == 0:
+                before = [c for e, c in self.binner_responses if e == key[0] and after < c < w["open"]]
+                if not before:
+                    self.log.info(f"gap before tile {w['tile']} of pass {key[1]}: not checked, the pass wrote no "
+                                  f"bin list")
+                    continue
+                base, what = max(before), "the last bin write response"
+            else:
+                base, what = wins[i - 1]["close"], "the last window close"
+                if i >= 2 and done.get(wins[i - 2]["tile"], 0) > base:
+                    base, what = done[wins[i - 2]["tile"]], "the store of the tile holding its half"
+            if loads.get(w["tile"], 0) > base:
+                base, what = loads[w["tile"]], "its load"
+            gap = w["open"] - base
+            stall = self._memory_stalls(base, w["open"])
+            bound = gap_bound(w["p"]) + stall
+            self.gaps.append((key, w["tile"], gap, bound))
+            if gap > bound:
+                self.errors.append(f"tile {w['tile']} pass {key[1]}: window opens {gap} cycles after {what}, "
+                                   f"bound {bound} (p {w['p']}, memory stall {stall})")
+
+    def _check_phase(self, key, wins):
+        info = wins[0]["info"]
+        name = f"render phase of pass {key[1]}"
+        if info is None:
+            self.errors.append(f"{name}: no pass information from the model")
+            return
+        if info.get("abort") or key in self.cut:
+            self.log.info(f"{name}: not checked, the pass was {'aborted' if info.get('abort') else 'cut by reset'}")
+            return
+        layout, tiles_x = info["layout"], info["tiles_x"]
+        rendered = rendered_tiles(info)
+        seen = [w["tile"] for w in wins]
+        if seen != rendered:
+            self.errors.append(f"{name}: windows of tiles {seen}, expected {rendered}")
+            return
+        start = wins[0]["open"]
+        if layout.store:
+            responses = [c for c in self.store_responses.get(key, []) if c >= start]
+            if not responses:
+                self.errors.append(f"{name}: no store write response")
+                return
+            end = max(responses)
+        else:
+            end = max(w["close"] for w in wins)
+        terms = [(tile_allowance(w["p"], w["q"]) + w["shading"], gap_bound(w["p"]),
+                  store_beats(layout, tiles_x, w["tile"]) if layout.store else 0) for w in wins]
+        stall = self._memory_stalls(start, end)
+        bound = render_phase_bound(terms, layout.store, layout.color_load) + stall
+        self.phases.append((key, end - start, bound))
+        self.log.info(f"{name}: {end - start} cycles from the first window open to the last store response, "
+                      f"bound {bound} (memory stall {stall})")
+        if end - start > bound:
+            self.errors.append(f"{name}: {end - start} cycles, bound {bound}")
+
     def summary(self):
         if not self.results:
             return "no tile windows seen"
         worst = max(self.results, key=lambda r: r[2] - r[3])
-        # the same windows, each started no earlier than the previous tile's close
-        margins, prev_close = [], None
-        for pidx, idx, cycles, allowance, p, q, stall, start in sorted(self.results, key=lambda r: r[7] + r[2]):
-            begin = start if prev_close is None else max(start, prev_close)
-            margins.append(allowance - (start + cycles - begin))
-            prev_close = start + cycles
-        return (f"{len(self.results)} tile windows, worst margin {worst[3] - worst[2]} cycles "
-                f"(tile {worst[1]}: {worst[2]} of {worst[3]}, p {worst[4]} q {worst[5]}); "
-                f"from the previous tile's close, worst margin {min(margins)} cycles")
+        text = (f"{len(self.results)} tile windows, worst margin {worst[3] - worst[2]} cycles "
+                f"(tile {worst[1]}: {worst[2]} of {worst[3]}, p {worst[4]} q {worst[5]})")
+        if self.gaps:
+            g = max(self.gaps, key=lambda r: r[2] - r[3])
+            text += f"; worst gap margin {g[3] - g[2]} cycles (tile {g[1]}: {g[2]} of {g[3]})"
+        if self.phases:
+            r = max(self.phases, key=lambda r: r[1] - r[2])
+            text += f"; worst render-phase margin {r[2] - r[1]} cycles (pass {r[0][1]}: {r[1]} of {r[2]})"
+        return text

@@ -27,6 +27,7 @@ class ShadingStage:
         self.returned = 0
         self.ret_waits = 0          # cycles a returned quad waited for sh_ret_ready
         self.max_outstanding = 0
+        self.nominal_returned = 0   # quads a nominal stage would have handed back by now
         self.cycle = 0
         self.accept_cycles = []
         self.reset_state()
@@ -41,6 +42,8 @@ class ShadingStage:
     def reset_state(self):
         self.driven = {}
         self.queue = deque()
+        self.nominal_due = deque()
+        self.nominal_returned = self.returned
         self.out_ready = 0
         self.presenting = False
         self._drive("sh_out_ready", 0)
@@ -68,6 +71,11 @@ class ShadingStage:
         now = self.cycle
         stall = False
 
+        # the nominal stage presents each quad 16 cycles after it and hands it back on the same ready
+        if self.nominal_due and self.nominal_due[0] < now and sig_int(d.sh_ret_ready):
+            self.nominal_due.popleft()
+            self.nominal_returned += 1
+
         # returned quad taken
         if self.presenting:
             if sig_int(d.sh_ret_ready):
@@ -90,6 +98,7 @@ class ShadingStage:
                                          quad["draw"])
                 lat = self.rng.randint(self.min_latency, self.max_latency)
                 self.queue.append(dict(due=now + lat, nominal=now + NOMINAL_LATENCY, color=color, kill=kill))
+                self.nominal_due.append(now + NOMINAL_LATENCY)
                 self.max_outstanding = max(self.max_outstanding, len(self.queue))
             else:
                 stall = True
@@ -111,3 +120,7 @@ class ShadingStage:
         self._drive("sh_out_ready", self.out_ready)
         if stall:
             self.stall_cycles += 1
+
+    def behind(self):
+        """Quads that a nominal stage would already have handed back and this one still holds."""
+        return max(0, self.nominal_returned - self.returned)

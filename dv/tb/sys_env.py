@@ -56,7 +56,7 @@ class SysEnv(Env):
     def _expect(self, passes):
         for info in passes:
             self.quads.expect(info["quads"], partial=bool(info.get("abort")))
-            self.bound.expect(info["tile_pq"])
+            self.bound.expect(info["tile_pq"], info)
 
     async def resume(self, scene, rptr):
         """Host restart of a halted ring at rptr."""
