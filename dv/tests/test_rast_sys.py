@@ -764,47 +764,143 @@ class test_sys_setup_rate_strip(SysTest):
             env._fail(f"{len(starts)} record beats written for {n} records")
         else:
             span = rec_starts[n - 1] - rec_starts[0]
-            env.log.info(f"SETUP RATE (strip): {n} triangles, first record beats {span} cycles apart, "
-                         f"{span / (n - 1):.2f} cycles per triangle (target 4)")
+            env.figure("setup_cycles_per_record", span / (n - 1), "cycles/record", 4,
+                       f"{n} triangles of a strip inside one tile, first record beats {span} cycles apart")
             # a few cycles of slack for write arbitration over the whole strip
             if span > 4 * (n - 1) + 8:
                 env._fail(f"setup rate {span / (n - 1):.2f} cycles per triangle, the spec gives 4")
         env.check_bins(passes[0])
 
 
-# 15. QUADS PER CLOCK
-
 @pyuvm.test()
-class test_sys_quads_per_clock(SysTest):
-    # full-coverage layers, 4x with depth test and blending
-    seed = 20
+class test_sys_setup_rate_scattered(SysTest):
+    # indexed strips of three constant-color triangles, each strip on a tile that the 15 strips before it
+    # left alone, so that the first record of every strip misses the binner's open blocks
+    seed = 24
+    strips = 64
+    restart = 0xFFFF
 
     def make_scene(self):
+        rng = random.Random(1024)
+        layout = PassLayout(width=128, height=128, clear_color=0xFF000000)
+        order = list(range(16))
+        rng.shuffle(order)
+        verts, indices = [], []
+        for k in range(self.strips):
+            tile = order[k % 16]
+            x0, y0 = 32 * (tile % 4) + rng.uniform(4, 8), 32 * (tile // 4) + rng.uniform(4, 8)
+            c = color(k)
+            z = rng.randrange(1 << 24)
+            strip = [(0, 0), (4, 14), (8, 1), (12, 16), (18, 3)]
+            if indices:
+                indices.append(self.restart)
+            indices += [len(verts) + n for n in range(len(strip))]
+            verts += [Vtx(x0 + dx, y0 + dy, z=z, attrs=c) for dx, dy in strip]
+        sc = Scene()
+        sc.begin_pass(layout)
+        sc.set_state(DrawState(depth_en=1, depth_func=1, depth_write=1))
+        sc.draw(TOPO_TRI_STRIP, verts, indices=indices, restart=self.restart)
+        sc.end_pass()
+        sc.fence(0x1B01)
+        self.layout = layout
+        return sc
+
+    async def scenario(self, env):
+        layout = self.layout
+        passes = await env.run_frame(self.scene)
+        records = passes[0]["records"]
+        n = len(records)
+        if n != 3 * self.strips or any(len(r.tiles) != 1 for r in records):
+            env._fail(f"{n} records, expected {3 * self.strips} of one tile each")
+        mid = (layout.pool_base + layout.pool_end) // 2
+        beats = sorted((c, a) for c, wid, a in env.beats if wid == 0 and layout.pool_base <= a < mid)
+        firsts = {}
+        for c, a in beats:
+            firsts.setdefault(a, c)
+        starts = sorted(firsts)
+        if n < 2 or len(starts) != 3 * n:
+            env._fail(f"{len(starts)} record beats written for {n} records of 3 beats")
+            return
+        times = [firsts[a] for a in starts[::3]]
+        span = times[-1] - times[0]
+        reads = sum(length + 1 for c, aid, _, length in env.memory.log["ar"] if aid in (1, 2))
+        bin_beats = sum(1 for _, wid, a in env.beats if wid == 0 and not layout.pool_base <= a < mid)
+        env.figure("setup_cycles_per_record", span / (n - 1), "cycles/record", 4,
+                   f"{n} records on scattered tiles, first beats {span} cycles apart; {reads / n:.2f} index and "
+                   f"vertex beats and {bin_beats / n:.2f} bin-list beats a record")
+        if span > 4 * (n - 1) + 8:
+            env._fail(f"setup rate {span / (n - 1):.2f} cycles per record on scattered tiles, the spec gives 4")
+        env.check_bins(passes[0])
+
+
+# 15. QUADS PER CLOCK
+
+class QuadRateTest(SysTest):
+    """Full-coverage layers over a 128x128 target, 4x with depth test and blending.
+
+    The rate is counted from the first tile's window open to the last tile's last color write, so it
+    holds the tile turnover, the stores and the gaps between windows.
+    """
+
+    layers = 3
+    shaded = False
+
+    def make_scene(self):
+        rng = random.Random(1020 + self.layers + 10 * self.shaded)
         sc = Scene()
         sc.begin_pass(PassLayout(width=128, height=128, clear_color=0xFF000000))
         sc.set_state(DrawState(msaa4=1, sample_pos=POS4, depth_en=1, depth_func=3, depth_write=1, blend_en=1,
-                               blend_src_rgb=6, blend_dst_rgb=7, blend_src_a=1, blend_dst_a=7))
+                               blend_src_rgb=6, blend_dst_rgb=7, blend_src_a=1, blend_dst_a=7,
+                               shade_ext=int(self.shaded), attr_count=2 if self.shaded else 4))
         verts = []
-        for k in range(3):
+        for k in range(self.layers):
             z = 0xC00000 - 0x100000 * k
-            c = color(k)[:3] + (0.5,)
-            verts += [Vtx(0, 0, z=z, attrs=c), Vtx(128, 0, z=z, attrs=c), Vtx(0, 128, z=z, attrs=c),
-                      Vtx(128, 0, z=z, attrs=c), Vtx(128, 128, z=z, attrs=c), Vtx(0, 128, z=z, attrs=c)]
+            corners = ((0, 0), (128, 0), (0, 128), (128, 0), (128, 128), (0, 128))
+            if self.shaded:
+                verts += [ext_vertex(rng, x, y, 2, z) for x, y in corners]
+            else:
+                c = color(k)[:3] + (0.5,)
+                verts += [Vtx(x, y, z=z, attrs=c) for x, y in corners]
         sc.draw(TOPO_TRIS, verts)
         sc.end_pass()
         sc.fence(0x1A01)
         return sc
 
     async def scenario(self, env):
-        sc = self.scene
-        passes = await env.run_frame(sc)
-        quads = sum(q for _, q in passes[0]["tile_pq"])
-        windows = sum(r[2] for r in env.bound.results)
-        if windows:
-            span = max(r[7] + r[2] for r in env.bound.results) - min(r[7] for r in env.bound.results)
-            env.log.info(f"QUADS PER CLOCK: {quads} quads over {windows} cycles of tile windows = "
-                         f"{quads / windows:.3f}, over the {span}-cycle render span = {quads / span:.3f} (target 0.9)")
-            if quads < 0.9 * windows:
-                env._fail(f"{quads / windows:.3f} quads per clock over the tile windows, target 0.9")
-        else:
+        await env.run_frame(self.scene)
+        rate = env.sustained_rate()
+        if rate is None:
             env._fail("no tile windows seen")
+            return
+        quads, span = rate
+        shading = "external shading" if self.shaded else "Gouraud bypass"
+        env.figure("quads_per_clock", quads / span, "quads/clock", 0.9,
+                   f"{quads} quads in {span} cycles from the first window open to the last color write, "
+                   f"depth complexity {self.layers}, {shading}")
+        if quads < 0.9 * span:
+            env._fail(f"{quads / span:.3f} quads per clock from the first window open to the last color write, "
+                      f"target 0.9")
+
+
+@pyuvm.test()
+class test_sys_quads_per_clock(QuadRateTest):
+    seed = 20
+
+
+@pyuvm.test()
+class test_sys_quads_per_clock_depth1(QuadRateTest):
+    seed = 21
+    layers = 1
+
+
+@pyuvm.test()
+class test_sys_quads_per_clock_shaded(QuadRateTest):
+    seed = 22
+    shaded = True
+
+
+@pyuvm.test()
+class test_sys_quads_per_clock_shaded_depth1(QuadRateTest):
+    seed = 23
+    layers = 1
+    shaded = True
