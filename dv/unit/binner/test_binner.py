@@ -566,6 +566,35 @@ async def test_rate_scattered_tiles(dut):
 
 
 @cocotb.test()
+async def test_rate_scattered_misses(dut):
+    """Single-tile 3-beat records that each miss the open blocks: one record every 4 cycles."""
+    bench = Bench(dut, 23, ready_prob=1.0, b_latency=(40, 40))
+    await bench.start()
+    await bench.begin_pass(512, 512)
+
+    # Two rounds over all 256 tiles in one shuffled order. The first round opens every tile, the second
+    # reopens each one after the other 255 have passed through the cache.
+    order = list(range(256))
+    bench.rng.shuffle(order)
+    recs = []
+    for tile in order + order:
+        x0 = 32 * (tile % 16) + bench.rng.randrange(4, 20)
+        y0 = 32 * (tile // 16) + bench.rng.randrange(4, 20)
+        recs.append(bm.box_record(bench.rng, (x0, x0 + 6, y0, y0 + 6)))
+    bursts_before = len(bench.mem.bursts)
+    for rec in recs:
+        await bench.send_record(rec)
+    cycles = bench.accept_times[-1] - bench.accept_times[0]
+    rate = cycles / (len(recs) - 1)
+    await finish_and_check(bench, [(POOL_BASE, POOL_END)], exact_pool=POOL_BASE)
+    beats = sum(length for _, length in bench.mem.bursts[bursts_before:])
+    dut._log.info(f"FIGURE test_binner.test_rate_scattered_misses.cycles_per_record {rate:.3f} cycles/record "
+                  f"target 4 | {len(recs)} records in {cycles} cycles, {beats / len(recs):.2f} W beats a record "
+                  f"counting the flush at the end of the pass")
+    assert cycles <= 4 * (len(recs) - 1) + 8, f"rate {rate:.2f} cycles a record on tiles that miss the cache"
+
+
+@cocotb.test()
 async def test_backpressure(dut):
     """A slow port and long responses: the outstanding limit and full write buffers."""
     bench = Bench(dut, 20, ready_prob=0.3, b_latency=(20, 150))
