@@ -11,16 +11,18 @@ Each row is a failing test, a missed target or a feature not yet built, with its
      - reason
    * - ``test_rast_flow.test_shading_nominal``
      - The render-time bound is missed on one tile by about 5 % (290 cycles against 275 for 5 primitives and 181 quads). The scene mixes late-depth and early-depth draws with external shading. Late depth reads take priority on the single depth read port of the tile buffer, so the early lane and the rasterizer behind it stall. A second depth read and write port would remove the stall.
-   * - ``test_rast_sys.test_sys_time_limit``
-     - The same depth-port stall as above puts one tile of the external-shading scene a few cycles over its allowance. The abort itself (status, stored tiles, returned quads, the next pass) is correct.
    * - ``test_rast_sys.test_sys_bus_error_vertex``
      - The same depth-port stall puts one tile of the clean pass after the abort 3 cycles over its allowance. The bus-error abort is correct.
-   * - ``test_rast_sys.test_sys_shading_window_full``
-     - A tile without quads opens its window while 64 slow quads of the tile before are still in the shading stage and closes only after they return. The testbench credits stall cycles only while the shading stage holds a quad of the tile itself, so the backlog is charged to the empty tile. No hang, and the image is bit-exact.
-   * - quads per clock with external shading
-     - ``test_rast_flow.test_dense_msaa_blend`` reaches 0.85 quads per clock (0.73 counting only quads sent to the shading stage) against the target of 0.9. The tile store of 256 beats and the pipeline drain separate tiles whose render takes less than about 310 cycles. A third tile-buffer half or a store staging buffer would hide it. ``test_rast_sys.test_sys_quads_per_clock`` meets the target (0.94).
-   * - setup rate on scattered triangle lists
-     - ``test_rast_flow.test_setup_rate`` reports 8.6 cycles per record for a triangle list spread over 16 tiles with separate 32-byte vertices. Every record misses the binner's 8-line block cache and the 16-byte read port needs 6 cycles for the vertices of a triangle. The measured case of the requirement, a strip inside one tile, takes 3.98 cycles (``test_rast_sys.test_sys_setup_rate_strip``).
+   * - ``test_rast_sys.test_sys_quads_per_clock_depth1``
+     - 0.862 quads per clock against 0.9 on full-coverage 4x triangles at depth complexity one with Gouraud bypass. A tile window holds 256 quads in about 300 cycles, and the windows open every 304 cycles, the period of the tile stores. Each 256-beat store starts 46 cycles after the last beat of the store before it, so a tile waits for its free half. Resolving a beat a cycle right behind the render or a store staging buffer would let the stores run back to back.
+   * - ``test_rast_sys.test_sys_quads_per_clock_shaded_depth1``
+     - 0.856 quads per clock against 0.9 for the same scene with external shading at the nominal 16-cycle latency, for the same reason. At depth complexity three both shading modes meet the target (0.986 and 0.985), and ``test_rast_flow.test_dense_msaa_blend`` reaches 0.847 (0.732 counting only quads sent to the shading stage).
+   * - ``test_rast_sys.test_sys_setup_rate_scattered``
+     - 6.04 cycles a record against 4 for indexed strips of three constant-color triangles, each strip on a tile that the 15 strips before it did not touch. Index and vertex reads take 3.58 beats a record and do not bind. The first record of each strip evicts an open block, and the eviction writes the whole 4-beat block.
+   * - ``test_binner.test_rate_scattered_misses``
+     - 8.50 cycles a record against 4 for single-tile 3-beat records that all miss the binner's cache, with 7 write beats a record (the 3 record beats and the whole 4-beat block of the eviction). An eviction that writes only its new entry in one strobed beat, and record writes in long bursts, fit 4 beats a record. ``test_binner.test_rate_scattered_tiles`` keeps the earlier limit of 9 cycles.
+   * - setup rate on triangle lists with separate vertices
+     - ``test_rast_flow.test_setup_rate`` reports 8.58 cycles a record for a triangle list spread over 16 tiles with separate 32-byte vertices. The 16-byte read port needs 6 cycles for the vertices of each triangle, and every record misses the binner's cache.
    * - early access after a late access on the same quad
      - An early depth access to a quad with a late access outstanding waits for it instead of being demoted (design review R2-5). The wait is up to one shading round trip where late and early draws meet on a quad.
    * - eight-attribute small triangles

@@ -8,9 +8,34 @@ The method follows "Testing Geometric Primitive Shaders" (Dunnett, White, Lister
 Testbench
 ---------
 
-The top-level testbench is cocotb with pyuvm and cocotbext-axi. A ``uvm_env`` holds the host agent (an AXI4-Lite driver and a sequencer of frames), the memory agent (an AXI4 memory with 40 cycles of latency, reordering across IDs, backpressure knobs and a checker of the AXI rules on every transaction), the shading-stage agent (in-order return with variable latency, backpressure and kill masks), the tile-bound monitor and the quad scoreboard. Every test checks the final memory image bit for bit, every ``sh_out`` quad, and the bound of every tile. The block starts each top-level test from a random state, and all assertions are on. A cycle watchdog ends a hung test.
+The top-level testbench is cocotb with pyuvm and cocotbext-axi. A ``uvm_env`` holds the host agent (an AXI4-Lite driver and a sequencer of frames), the memory agent (an AXI4 memory with 40 cycles of latency, reordering across IDs, backpressure knobs and a checker of the AXI rules on every transaction), the shading-stage agent (in-order return with variable latency, backpressure and kill masks), the tile-bound monitor and the quad scoreboard. Every test checks the final memory image bit for bit, every ``sh_out`` quad, the bound of every tile, the gap before every window and the render phase of every complete pass. The block starts each top-level test from a random state, and all assertions are on. A cycle watchdog ends a hung test.
 
 The hardest units have their own testbenches (rasterizer, tile buffer, binner), and every other unit has one as well, under ``dv/unit``.
+
+Render-time checks
+------------------
+
+The tile-bound monitor reads the tile-window events of ``mdr_rast`` and the transfers on ``m_axi``. It checks each window against its allowance, each gap against ``G`` of the specification and each render phase against the recurrence there, using the model's p and q for every tile. A tile's half counts as free at the last write response of the store of the tile two before it, found by the store's burst addresses, and in a color-load pass at the last read beat of the tile's own load. The memory model counts its stall cycles. The shading-stage model counts its own and also runs a nominal stage beside it on the same ``sh_ret_ready``, so that the quads a nominal stage would already have returned when a window opens are known. We do not check the gap before the first window of a pass that wrote no bin list, since no binner response marks the end of its geometry phase, nor the render phase of a pass that was aborted or cut by a reset.
+
+Frame time
+----------
+
+The worst-case time of a frame follows from its bin counts and quad counts. For every tile of every pass the model gives p, the primitives binned to it, and q, the quads it covers, and no record is longer than 10 beats. Each tile then has its allowance ``64 + 6*p + q``, its gap bound ``G`` and, when stored, a store of ``S`` beats. The recurrence in the specification's render-phase bound turns these into the longest render phase, and the monitor compares it with the measured phase on every complete pass. Before the first window comes the geometry phase and a gap of at most ``G`` from the last binner write response. The geometry phase is bounded by the setup rate of 4 cycles a triangle for records of at most 3 beats with one tile, by the write port at one beat a cycle for larger records, and by the index and vertex reads. We measure it in the setup-rate tests but no check bounds it on every pass. The sum of the geometry phase, the first gap and the render phase is the frame time, with every memory stall beyond the nominal model added.
+
+Measured targets
+----------------
+
+Each target figure is printed by its test on one line of the form ``FIGURE <test>.<figure> <value> <unit> target <target> | <how it was measured>``, which the README's results table quotes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - tests
+   * - 0.9 quads per clock from the first window open to the last color write, 128x128, full-coverage triangles, 4x, depth test and blending
+     - ``test_rast_sys.test_sys_quads_per_clock`` (Gouraud bypass, depth complexity 3), ``test_sys_quads_per_clock_depth1``, ``test_sys_quads_per_clock_shaded`` (external shading at 16 cycles), ``test_sys_quads_per_clock_shaded_depth1``
+   * - a triangle every 4 cycles into the binner
+     - ``test_rast_sys.test_sys_setup_rate_strip`` (a strip inside one tile), ``test_sys_setup_rate_scattered`` (indexed strips of three triangles on scattered tiles), ``test_binner.test_rate_scattered_misses`` (single-tile 3-beat records that all miss the binner's cache)
 
 Test classes
 ------------

@@ -53,14 +53,19 @@ CI runs `bash .ci/run`, which installs the Python packages of `dv/requirements.t
 
 ## Measured results
 
-Targets are the customer's. Each figure names the make target that measured it.
+Targets are the customer's. Each figure names the make target that measured it, and its test prints it on a line that starts with `FIGURE`.
 
 | target | measured | make target (test) |
 |---|---|---|
 | coverage, depth and Gouraud color bit for bit against the model | every memory image of every test matches | `make test` |
-| every tile within 64 + 6 per primitive + 1 per covered quad | met on every tile except one tile in each of four tests with late depth and external shading, listed in the known issues (at worst 290 cycles against 275) | `make test` |
-| 0.9 quads per clock, 4x, depth test and blending | 0.94 | `make test` (`test_rast_sys.test_sys_quads_per_clock`) |
-| a triangle every 4 cycles into the binner | 3.98 cycles on a strip inside one tile | `make test` (`test_rast_sys.test_sys_setup_rate_strip`) |
+| every tile within 64 + 6 per primitive + 1 per covered quad | met on every tile except one tile in each of two tests with late depth and external shading, listed in the known issues (at worst 290 cycles against 275) | `make test` |
+| a frame time that can be computed: the gap before every window and every render phase within the specification's bound | met before every window of every top-level test (worst margin 17 cycles, 133 of 150 before the first window of a pass) and on every complete pass (worst margin 56 cycles, 1379 of 1435) | `make test` |
+| 0.9 quads per clock, 4x, depth test and blending, from the first window open to the last color write | 0.986 at depth complexity 3 with Gouraud bypass | `make test` (`test_rast_sys.test_sys_quads_per_clock`) |
+| the same with external shading at 16 cycles | 0.985 at depth complexity 3 | `make test` (`test_rast_sys.test_sys_quads_per_clock_shaded`) |
+| the same at depth complexity 1 | missed, 0.862 with Gouraud bypass and 0.856 with external shading (listed in the known issues) | `make test` (`test_rast_sys.test_sys_quads_per_clock_depth1`, `test_sys_quads_per_clock_shaded_depth1`) |
+| the same on 120 random 4x triangles with external shading, which do not cover their tiles | 0.847 | `make test` (`test_rast_flow.test_dense_msaa_blend`) |
+| a triangle every 4 cycles into the binner | 3.99 cycles on a strip inside one tile | `make test` (`test_rast_sys.test_sys_setup_rate_strip`) |
+| the same on scattered tiles | missed, 6.04 cycles on indexed strips of three triangles on scattered tiles, and 8.50 cycles in the binner's own testbench when every record misses its cache (listed in the known issues) | `make test` (`test_rast_sys.test_sys_setup_rate_scattered`, `test_binner.test_rate_scattered_misses`) |
 | anti-aliased line coverage within 1/16 of the exact area | largest error 0.0125 | `make test` (`test_raster.test_smooth_lines`) |
 | 90 % of lines and branches, every cover point of the test plan | 90.4 % of lines, 94.0 % of branches, all 12 cover points hit | `make coverage` |
 | proofs of ordering and bin-chain integrity | 8 of 8 pass: two unbounded proofs, four bounded (depths in `formal/README.rst`) and two cover checks | `make formal` |
