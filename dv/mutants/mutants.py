@@ -10,6 +10,7 @@ import re
 import shutil
 import subprocess
 import sys
+import xml.etree.ElementTree as ET
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -118,6 +119,24 @@ def draw(count, seed):
         writer.writerows(rows)
 
 
+def known_failures():
+    """Tests that the known-issues list names as failing on the unmutated design."""
+    text = (ROOT / "doc" / "known_issues.rst").read_text()
+    return set(re.findall(r"^\s*\* - ``(test_\w+\.\w+)``\s*$", text, re.M))
+
+
+def failures(results):
+    """Failed test cases of a mutant's run, leaving out the known failures, which fail without the fault."""
+    known = known_failures()
+    failed = []
+    for path in results:
+        for case in ET.parse(path).getroot().iter("testcase"):
+            name = f"{case.get('classname')}.{case.get('name')}"
+            if (case.find("failure") is not None or case.find("error") is not None) and name not in known:
+                failed.append(name)
+    return failed
+
+
 def run_one(row, build):
     work = build / f"m{row['id']}"
     if work.exists():
@@ -155,10 +174,9 @@ def run_one(row, build):
     (build / f"m{row['id']}.log").write_text(log)
     sim_logs = "".join(path.read_text(errors="replace") for path in (work / "build" / "test").rglob("*.log"))
     results = list((work / "build" / "test").rglob("results_*.xml"))
-    text = "".join(path.read_text() for path in results)
     if "cocotb.regression" not in sim_logs:
         verdict = "build error"
-    elif re.search(r"<failure|<error", text):
+    elif failures(results):
         verdict = "killed"
     elif results:
         verdict = "survived"
