@@ -15,6 +15,8 @@ Each row is a failing test, a missed target or a feature not yet built, with its
      - The same depth-port stall puts one tile of the clean pass after the abort 3 cycles over its allowance. The bus-error abort is correct.
    * - ``test_rast_sys.test_sys_bus_error_record``
      - The same depth-port stall puts one tile of the clean pass after the abort 3 cycles over its allowance (317 against 314 for 8 primitives and 202 quads) once the port slices add a cycle each way on the memory port. The bus-error abort is correct.
+   * - ``test_rast_order.test_order_abort_late``
+     - The pass that follows a host abort is not bit-exact. The abort lands 7 cycles after the first shaded quad of the pass comes back, with 7 late-depth quads of the first primitive back and 60 still at the shading stage, all in tile 0. In the next pass over the same primitives 11 pixels in the corner of tile 0 are wrong, and 10 of them match the model with the first four ``sh_out`` quads of that pass (the first primitive, late depth) left out. The render-time abort earlier in the same test is followed by a bit-exact pass.
    * - ``test_rast_sys.test_sys_quads_per_clock_depth1``
      - 0.862 quads per clock against 0.9 on full-coverage 4x triangles at depth complexity one with Gouraud bypass. A tile window holds 256 quads in about 300 cycles, and the windows open every 304 cycles, the period of the tile stores. Each 256-beat store starts 46 cycles after the last beat of the store before it, so a tile waits for its free half. Resolving a beat a cycle right behind the render or a store staging buffer would let the stores run back to back.
    * - ``test_rast_sys.test_sys_quads_per_clock_shaded_depth1``

@@ -71,6 +71,8 @@ Test classes
      - ``test_rast_flow.test_reset_mid_traffic``, ``test_rast_sys.test_sys_reset_between_frames``
    * - aborts, pool exhaustion, errors, color load, page crossings
      - ``test_rast_sys``
+   * - draw-state changes, early-depth removal, late depth across tiles, aborts with late quads in flight, one-quad primitives, centroid with eight attributes and binned tiles without quads, each while quads of earlier draws are at the shading stage, as seen on ``sh_out`` and ``sh_ret``
+     - ``test_rast_order``
 
 Cover points
 ------------
