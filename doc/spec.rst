@@ -215,3 +215,59 @@ Each tile's render window opens when the rasterizer starts the tile, which is wh
 A triangle with five to eight external attributes has a record of 8 to 10 beats. The 16-byte read port carries it in 8 to 10 cycles, so a tile of small such triangles can exceed 6 cycles a primitive.
 
 The setup units take a new triangle every 4 cycles. The binner keeps that rate for records of at most 3 beats with one tile each. Larger records are bound by the write port at one beat a cycle.
+
+Render pipeline
+---------------
+
+The render units pass a stream of tokens: tile begin, draw state, primitive, quad and tile end. A stream carries one kind at a time in a payload sized to the largest kind at that boundary. Draw state and primitive data pass once per primitive as their own tokens, and each unit keeps the fields it uses in registers that change only when such a token passes the stage that uses them. A quad carries only its own data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - boundary
+     - type
+     - a quad carries
+     - other tokens carry
+   * - rasterizer to interpolator
+     - ``mdr_rtok_t``, 256-bit payload
+     - position, sample coverage, anti-aliased coverage (``mdr_quad_t``, 56 bits)
+     - tile info, draw state, record header and geometry
+   * - interpolator to depth
+     - ``mdr_ftok_t``, 569-bit payload
+     - the quad, 16 sample depths, four Gouraud colors, the external-shading flag
+     - tile info, draw state, primitive info (sequence number, draw slot, facing, record kind)
+   * - interpolator to shading dispatch
+     - ``mdr_attr_quad_t``, 1024 bits
+     - eight binary32 attributes per pixel, one entry per quad of an external-shading draw, in stream order
+     - none
+   * - depth to color
+     - ``mdr_dtok_t``, 256-bit payload
+     - the quad with its coverage after the early access, four colors, the external-shading and late flags (``mdr_depth_quad_t``)
+     - tile info, draw state, primitive info
+   * - color to depth, late request
+     - 16-bit kill mask
+     - one per late quad, in stream order
+     -
+   * - depth to color, late response
+     - 16-bit coverage
+     - the coverage after the late test, one per late request
+     -
+
+Attributes end at the shading dispatch. A late quad's depths, address and coverage and its draw's depth and stencil state stay in the depth unit's late queue, which the late requests take in order, so the queues behind ``sh_out`` hold only colors, coverage and addresses.
+
+Pipelines that do not stall
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each long pipeline (the rasterizer's front end and fine stage, the interpolator with its perspective stage, the depth and stencil read-modify-write, the color blend and write) advances every cycle. Its head admits a token only against a credit of the queue at its tail, which holds at least as many entries as the pipeline has stages, so no ready signal from the next unit reaches a stage register. Each unit boundary has a two-entry register slice with a registered ready, and so has every channel of the block's ports (AXI4-Lite, AXI4, ``sh_out`` and ``sh_ret``).
+
+Every queue or table over 4,096 bits is a single-port RAM wrapper (``mdr_ram_sp``), which maps to SRAM macros, with its read latency designed into the pipeline around it. The interpolator's attribute queue, the depth unit's late queue and the color unit's pending and bypass queues are such RAMs.
+
+Depth plane access
+~~~~~~~~~~~~~~~~~~
+
+The depth plane of a half is four banks of 64 quads, selected by ``(qx + 2*qy) mod 4``. The depth unit has two lanes, early and late, each with its own read and write port to the plane. Accesses of the two lanes proceed in the same cycle when they fall in different banks. When they meet in one bank the late lane goes first, and the early lane's access waits one cycle. An early access to a quad with a late access outstanding waits for it, so every sample is written in primitive order. The write history that merges recent writes over read data is one module used by the depth and the color write paths.
+
+Perspective stage
+~~~~~~~~~~~~~~~~~
+
+The perspective stage evaluates each plane once per quad at the quad's origin and reaches the four pixels by adding gradients scaled once per primitive by the pixel and sample offsets. It takes one reciprocal of ``rhw`` per pixel and multiplies it into each attribute, at one quad a clock with eight attributes, within the error bound above.

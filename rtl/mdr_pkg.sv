@@ -577,6 +577,73 @@ package mdr_pkg;
     mdr_frag_t        frag;
   } mdr_frag_tok_t;
 
+  // RENDER STREAMS
+  // A stream between two render units carries one token kind at a time in a
+  // payload sized to the largest kind at that boundary, low-aligned. Draw
+  // state and primitive data pass once as their own tokens, and each unit
+  // keeps what it uses in its own registers. Quads carry per-quad data only.
+  localparam int unsigned RastPayloadW = 256;
+
+  typedef struct packed {
+    logic [DataW-1:0] geom;   // mdr_tri_geom_t or mdr_line_geom_t
+    logic [DataW-1:0] hdr;    // mdr_rec_hdr_t
+  } mdr_prim_data_t;
+
+  // Rasterizer to interpolator: tile info, draw state, primitive data or quad
+  typedef struct packed {
+    logic [2:0]              kind;
+    logic [RastPayloadW-1:0] data;
+  } mdr_rtok_t;
+
+  // What the back end keeps of a primitive
+  typedef struct packed {
+    logic [1:0]          rec_kind;
+    logic                front;
+    logic [DrawIdxW-1:0] draw_idx;
+    logic [SeqW-1:0]     seq;
+  } mdr_prim_info_t;
+
+  // Quad after interpolation. Attributes leave by their own stream.
+  typedef struct packed {
+    logic                ext;    // external shading, one attribute entry per quad
+    logic [3:0][31:0]    color;  // Gouraud RGBA8 per pixel
+    logic [15:0][ZW-1:0] z;      // per sample
+    mdr_quad_t           quad;
+  } mdr_frag_quad_t;
+
+  localparam int unsigned FragPayloadW = $bits(mdr_frag_quad_t);
+
+  // Interpolator to depth: tile info, draw state, primitive info or quad
+  typedef struct packed {
+    logic [2:0]              kind;
+    logic [FragPayloadW-1:0] data;
+  } mdr_ftok_t;
+
+  // Quad after the early depth access. A late quad keeps its depth in the
+  // depth unit, which takes it up again on the late request.
+  typedef struct packed {
+    logic             ext;
+    logic             late;   // depth and stencil wait for the shading return
+    logic [3:0][31:0] color;
+    mdr_quad_t        quad;
+  } mdr_depth_quad_t;
+
+  localparam int unsigned DepthPayloadW = $bits(mdr_draw_state_t);
+
+  // Depth to color: tile info, draw state, primitive info or quad
+  typedef struct packed {
+    logic [2:0]               kind;
+    logic [DepthPayloadW-1:0] data;
+  } mdr_dtok_t;
+
+  // Per-pixel binary32 attributes of one quad, interpolator to shading dispatch
+  typedef logic [3:0][MaxAttrs-1:0][31:0] mdr_attr_quad_t;
+
+  // Late depth lanes of the depth plane
+  localparam int unsigned LaneEarly = 0;
+  localparam int unsigned LaneLate  = 1;
+  localparam int unsigned NumDepthLanes = 2;
+
   // Shading stage payloads
   typedef struct packed {
     logic [3:0][MaxAttrs-1:0][31:0] attr;

@@ -718,18 +718,18 @@ module mdr_rast
   );
 
   // RASTERIZER
-  logic            rtok_valid_s;
-  logic            rtok_ready_s;
-  mdr_raster_tok_t rtok_s;
-  logic            rtok_valid;
-  logic            rtok_ready;
-  mdr_raster_tok_t rtok;
+  logic      rtok_valid_s;
+  logic      rtok_ready_s;
+  mdr_rtok_t rtok_s;
+  logic      rtok_valid;
+  logic      rtok_ready;
+  mdr_rtok_t rtok;
   // verilator lint_off UNUSEDSIGNAL
   // Tile window events are read by the testbench only
-  logic            tile_win_open;
+  logic                tile_win_open;
   logic [TileIdxW-1:0] tile_win_open_idx;
   // verilator lint_on UNUSEDSIGNAL
-  logic            rast_idle;
+  logic      rast_idle;
 
   mdr_raster #(
     .Cfg(Cfg)
@@ -750,7 +750,7 @@ module mdr_rast
   );
 
   mdr_skid #(
-    .data_t(mdr_raster_tok_t)
+    .data_t(mdr_rtok_t)
   ) u_skid_raster (
     .clk_i      (clk_i),
     .rst_ni     (rst_n),
@@ -763,13 +763,19 @@ module mdr_rast
   );
 
   // INTERPOLATOR
-  logic          itok_valid_s;
-  logic          itok_ready_s;
-  mdr_frag_tok_t itok_s;
-  logic          itok_valid;
-  logic          itok_ready;
-  mdr_frag_tok_t itok;
-  logic          interp_idle;
+  logic           ftok_valid_s;
+  logic           ftok_ready_s;
+  mdr_ftok_t      ftok_s;
+  logic           ftok_valid;
+  logic           ftok_ready;
+  mdr_ftok_t      ftok;
+  logic           attr_valid_s;
+  logic           attr_ready_s;
+  mdr_attr_quad_t attr_s;
+  logic           attr_valid;
+  logic           attr_ready;
+  mdr_attr_quad_t attr;
+  logic           interp_idle;
 
   mdr_interp #(
     .Cfg(Cfg)
@@ -782,43 +788,65 @@ module mdr_rast
     .plane_valid_i(plane_valid),
     .plane_ready_o(plane_ready),
     .plane_i      (plane),
-    .out_valid_o  (itok_valid_s),
-    .out_ready_i  (itok_ready_s),
-    .out_o        (itok_s),
+    .out_valid_o  (ftok_valid_s),
+    .out_ready_i  (ftok_ready_s),
+    .out_o        (ftok_s),
+    .attr_valid_o (attr_valid_s),
+    .attr_ready_i (attr_ready_s),
+    .attr_o       (attr_s),
     .idle_o       (interp_idle)
   );
 
   mdr_skid #(
-    .data_t(mdr_frag_tok_t)
+    .data_t(mdr_ftok_t)
   ) u_skid_interp (
     .clk_i      (clk_i),
     .rst_ni     (rst_n),
-    .in_valid_i (itok_valid_s),
-    .in_ready_o (itok_ready_s),
-    .in_data_i  (itok_s),
-    .out_valid_o(itok_valid),
-    .out_ready_i(itok_ready),
-    .out_data_o (itok)
+    .in_valid_i (ftok_valid_s),
+    .in_ready_o (ftok_ready_s),
+    .in_data_i  (ftok_s),
+    .out_valid_o(ftok_valid),
+    .out_ready_i(ftok_ready),
+    .out_data_o (ftok)
+  );
+
+  mdr_skid #(
+    .data_t(mdr_attr_quad_t)
+  ) u_skid_attr (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .in_valid_i (attr_valid_s),
+    .in_ready_o (attr_ready_s),
+    .in_data_i  (attr_s),
+    .out_valid_o(attr_valid),
+    .out_ready_i(attr_ready),
+    .out_data_o (attr)
   );
 
   // DEPTH AND STENCIL
-  logic           dtok_valid_s;
-  logic           dtok_ready_s;
-  mdr_frag_tok_t  dtok_s;
-  logic           dtok_valid;
-  logic           dtok_ready;
-  mdr_frag_tok_t  dtok;
-  logic           late_req_valid;
-  logic           late_req_ready;
-  mdr_frag_tok_t  late_req;
-  logic           late_rsp_valid;
-  logic           late_rsp_ready;
-  mdr_frag_tok_t  late_rsp;
-  mdr_tb_rd_req_t zb_rd_req;
-  mdr_tb_rd_rsp_t zb_rd_rsp;
-  mdr_tb_wr_req_t zb_wr_req;
-  mdr_tb_wr_rsp_t zb_wr_rsp;
-  logic           depth_idle;
+  logic                                  dtok_valid_s;
+  logic                                  dtok_ready_s;
+  mdr_dtok_t                             dtok_s;
+  logic                                  dtok_valid;
+  logic                                  dtok_ready;
+  mdr_dtok_t                             dtok;
+  logic                                  late_req_valid_s;
+  logic                                  late_req_ready_s;
+  logic [SamplesPerQuad-1:0]             late_req_kill_s;
+  logic                                  late_req_valid;
+  logic                                  late_req_ready;
+  logic [SamplesPerQuad-1:0]             late_req_kill;
+  logic                                  late_rsp_valid_s;
+  logic                                  late_rsp_ready_s;
+  logic [SamplesPerQuad-1:0]             late_rsp_cov_s;
+  logic                                  late_rsp_valid;
+  logic                                  late_rsp_ready;
+  logic [SamplesPerQuad-1:0]             late_rsp_cov;
+  mdr_tb_rd_req_t [NumDepthLanes-1:0]    zb_rd_req;
+  mdr_tb_rd_rsp_t [NumDepthLanes-1:0]    zb_rd_rsp;
+  mdr_tb_wr_req_t [NumDepthLanes-1:0]    zb_wr_req;
+  mdr_tb_wr_rsp_t [NumDepthLanes-1:0]    zb_wr_rsp;
+  logic                                  depth_idle;
 
   mdr_depth #(
     .Cfg(Cfg)
@@ -827,18 +855,18 @@ module mdr_rast
     .rst_ni          (rst_n),
     .abort_i         (abort),
     .pass_i          (pass),
-    .tok_valid_i     (itok_valid),
-    .tok_ready_o     (itok_ready),
-    .tok_i           (itok),
+    .tok_valid_i     (ftok_valid),
+    .tok_ready_o     (ftok_ready),
+    .tok_i           (ftok),
     .out_valid_o     (dtok_valid_s),
     .out_ready_i     (dtok_ready_s),
     .out_o           (dtok_s),
     .late_valid_i    (late_req_valid),
     .late_ready_o    (late_req_ready),
-    .late_i          (late_req),
-    .late_out_valid_o(late_rsp_valid),
-    .late_out_ready_i(late_rsp_ready),
-    .late_out_o      (late_rsp),
+    .late_kill_i     (late_req_kill),
+    .late_out_valid_o(late_rsp_valid_s),
+    .late_out_ready_i(late_rsp_ready_s),
+    .late_out_cov_o  (late_rsp_cov_s),
     .tb_rd_req_o     (zb_rd_req),
     .tb_rd_rsp_i     (zb_rd_rsp),
     .tb_wr_req_o     (zb_wr_req),
@@ -847,7 +875,7 @@ module mdr_rast
   );
 
   mdr_skid #(
-    .data_t(mdr_frag_tok_t)
+    .data_t(mdr_dtok_t)
   ) u_skid_depth (
     .clk_i      (clk_i),
     .rst_ni     (rst_n),
@@ -857,6 +885,32 @@ module mdr_rast
     .out_valid_o(dtok_valid),
     .out_ready_i(dtok_ready),
     .out_data_o (dtok)
+  );
+
+  mdr_skid #(
+    .data_t(logic [SamplesPerQuad-1:0])
+  ) u_skid_late_req (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .in_valid_i (late_req_valid_s),
+    .in_ready_o (late_req_ready_s),
+    .in_data_i  (late_req_kill_s),
+    .out_valid_o(late_req_valid),
+    .out_ready_i(late_req_ready),
+    .out_data_o (late_req_kill)
+  );
+
+  mdr_skid #(
+    .data_t(logic [SamplesPerQuad-1:0])
+  ) u_skid_late_rsp (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .in_valid_i (late_rsp_valid_s),
+    .in_ready_o (late_rsp_ready_s),
+    .in_data_i  (late_rsp_cov_s),
+    .out_valid_o(late_rsp_valid),
+    .out_ready_i(late_rsp_ready),
+    .out_data_o (late_rsp_cov)
   );
 
   // COLOR BACK END
@@ -879,18 +933,21 @@ module mdr_rast
     .tok_valid_i     (dtok_valid),
     .tok_ready_o     (dtok_ready),
     .tok_i           (dtok),
+    .attr_valid_i    (attr_valid),
+    .attr_ready_o    (attr_ready),
+    .attr_i          (attr),
     .sh_out_valid_o  (sh_out_valid_c),
     .sh_out_ready_i  (sh_out_ready_c),
     .sh_out_o        (sh_out_c),
     .sh_ret_valid_i  (sh_ret_valid_c),
     .sh_ret_ready_o  (sh_ret_ready_c),
     .sh_ret_i        (sh_ret_c),
-    .late_valid_o    (late_req_valid),
-    .late_ready_i    (late_req_ready),
-    .late_o          (late_req),
+    .late_valid_o    (late_req_valid_s),
+    .late_ready_i    (late_req_ready_s),
+    .late_kill_o     (late_req_kill_s),
     .late_in_valid_i (late_rsp_valid),
     .late_in_ready_o (late_rsp_ready),
-    .late_in_i       (late_rsp),
+    .late_in_cov_i   (late_rsp_cov),
     .tb_rd_req_o     (cb_rd_req),
     .tb_rd_rsp_i     (cb_rd_rsp),
     .tb_wr_req_o     (cb_wr_req),
@@ -953,8 +1010,9 @@ module mdr_rast
 
   assign units_idle = arb_idle && pa_idle && route_idle && ts_idle && ls_idle && bin_idle &&
                       sched_idle && rast_idle && interp_idle && depth_idle && color_idle &&
-                      tb_idle && ports_idle && !stok_valid && !plane_valid && !rtok_valid && !itok_valid &&
-                      !dtok_valid;
+                      tb_idle && ports_idle && !stok_valid && !plane_valid && !rtok_valid &&
+                      !ftok_valid && !attr_valid && !dtok_valid && !late_req_valid &&
+                      !late_rsp_valid;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
