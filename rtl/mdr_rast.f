@@ -62,3 +62,4 @@ mdr_tri_persp.sv
 mdr_tri_planes.sv
 mdr_tri_setup.sv
 mdr_vertex_fetch.sv
+mdr_wr_history.sv
