@@ -3,7 +3,7 @@ module mdr_wr_history
   import mdr_pkg::*;
 #(
   parameter int unsigned  Depth  = 4,
-  parameter int unsigned  AddrW  = 1 + 2 * QuadCoordW,
+  parameter int unsigned  QuadAddrW = 1 + 2 * QuadCoordW,
   localparam int unsigned ByteW  = QuadBits / 8
 ) (
   input  logic                clk_i,
@@ -11,18 +11,18 @@ module mdr_wr_history
 
   // Write entering the plane's queue
   input  logic                push_i,
-  input  logic [AddrW-1:0]    push_addr_i,
+  input  logic [QuadAddrW-1:0]    push_addr_i,
   input  logic [QuadBits-1:0] push_data_i,
   input  logic [ByteW-1:0]    push_be_i,
 
   // Read data of a quad and the same data with every recorded write applied
-  input  logic [AddrW-1:0]    rd_addr_i,
+  input  logic [QuadAddrW-1:0]    rd_addr_i,
   input  logic [QuadBits-1:0] rd_data_i,
   output logic [QuadBits-1:0] merged_o
 );
 
   typedef struct packed {
-    logic [AddrW-1:0]    addr;
+    logic [QuadAddrW-1:0]    addr;
     logic [QuadBits-1:0] data;
     logic [ByteW-1:0]    be;
   } entry_t;
