@@ -19,7 +19,7 @@ module mdr_raster
   input  mdr_sched_tok_t      tok_i,
   output logic                out_valid_o,
   input  logic                out_ready_i,
-  output mdr_raster_tok_t     out_o,
+  output mdr_rtok_t           out_o,
   output logic                tile_begin_o,
   output logic [TileIdxW-1:0] tile_begin_idx_o,
   output logic                idle_o
@@ -27,6 +27,8 @@ module mdr_raster
 
   localparam int unsigned EdgeW      = 36;
   localparam int unsigned CoefW      = 22;
+  localparam int unsigned BoundW     = 6;
+  localparam int unsigned BlockW     = 32;
   localparam int unsigned NumEdges   = 4;
   localparam int unsigned NumSamples = 4;
   localparam int unsigned NumRects   = 8;
@@ -34,210 +36,378 @@ module mdr_raster
   localparam int unsigned BlockPix   = 8;
   localparam int unsigned BlockQuads = 16;
   localparam int unsigned BlkW       = 2;
-  localparam int unsigned EmitDepth  = 4;
+  localparam int unsigned PrimDepth  = 4;   // front end: three stages and the queue head
+  localparam int unsigned BlockDepth = 4;   // fine stage: one stage and room to run ahead
+  localparam int unsigned OutDepth   = 8;   // quad walk and smooth stages: five stages
+  localparam int unsigned TokDepth   = 8;   // tokens between the input and the output
+  localparam int unsigned TokPtrW    = $clog2(TokDepth);
+  localparam int unsigned TokCountW  = $clog2(TokDepth + 1);
 
-  typedef logic [NumEdges-1:0][CoefW-1:0]                  coef_vec_t;
-  typedef logic [NumEdges-1:0][EdgeW-1:0]                  edge_vec_t;
-  typedef logic [NumEdges-1:0][NumSamples-1:0][EdgeW-1:0]  sample_vec_t;
+  // ADMISSION
+  // A primitive whose draw slot differs from the last draw-state token of the tile
+  // is preceded by one, made from its own draw state while the primitive waits. The
+  // scheduler's draw-state tokens are taken and dropped.
+  logic                alive_q;
+  logic                draw_known_q;
+  logic [DrawIdxW-1:0] draw_slot_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the draw slot of the header is read at admission
+  mdr_rec_hdr_t        in_hdr;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                in_drop;
+  logic                need_draw;
+  logic                room;
+  logic                admit;
+  logic [2:0]          admit_kind;
+  logic                front_credit;
+  logic [TokCountW-1:0] tok_count_q;
 
-  // The tile window opens when the tile starts: its begin token leaves behind the last quad of the tile before
-  assign tile_begin_o     = out_valid_o && out_ready_i && (out_o.kind == TokTileBegin);
-  assign tile_begin_idx_o = out_o.tile.index;
+  assign in_hdr     = mdr_rec_hdr_t'(tok_i.hdr);
+  assign in_drop    = (tok_i.kind == TokDraw);
+  assign need_draw  = (tok_i.kind == TokPrim) &&
+                      (!draw_known_q || (in_hdr.draw_idx != draw_slot_q));
+  assign room       = front_credit && (tok_count_q != TokCountW'(TokDepth));
+  assign admit      = alive_q && tok_valid_i && !in_drop && room;
+  assign admit_kind = need_draw ? 3'(TokDraw) : tok_i.kind;
+  assign tok_ready_o = alive_q && (in_drop || (room && !need_draw));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q      <= 1'b0;
+      draw_known_q <= 1'b0;
+      draw_slot_q  <= '0;
+    end else begin
+      alive_q <= 1'b1;
+      if (admit && (admit_kind == TokTileBegin)) begin
+        draw_known_q <= 1'b0;
+      end else if (admit && (admit_kind == TokDraw)) begin
+        draw_known_q <= 1'b1;
+        draw_slot_q  <= in_hdr.draw_idx;
+      end
+    end
+  end
+
+  // TOKEN PAYLOADS
+  // Tokens other than quads leave their payload here at admission, in order. The
+  // smooth stage reads each one as its token passes, the output as it leaves.
+  logic [RastPayloadW-1:0] tok_q [TokDepth];
+  logic [RastPayloadW-1:0] tok_next;
+  logic [TokPtrW-1:0]      tok_wr_q;
+  logic [TokPtrW-1:0]      tok_rd_q;
+  logic [TokPtrW-1:0]      tok_smooth_addr;
+  logic                    tok_pop;
+
+  always_comb begin
+    tok_next = '0;
+    if (need_draw) begin
+      tok_next[$bits(mdr_draw_state_t)-1:0] = tok_i.draw;
+    end else if (tok_i.kind == TokPrim) begin
+      tok_next[$bits(mdr_prim_data_t)-1:0] = {tok_i.geom, tok_i.hdr};
+    end else begin
+      tok_next[$bits(mdr_tile_info_t)-1:0] = tok_i.tile;
+    end
+  end
+
+  function automatic logic [TokPtrW-1:0] next_tok(input logic [TokPtrW-1:0] ptr);
+    if (ptr == TokPtrW'(TokDepth - 1)) begin
+      return '0;
+    end
+    return ptr + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tok_wr_q    <= '0;
+      tok_rd_q    <= '0;
+      tok_count_q <= '0;
+    end else begin
+      if (admit) begin
+        tok_wr_q <= next_tok(tok_wr_q);
+      end
+      if (tok_pop) begin
+        tok_rd_q <= next_tok(tok_rd_q);
+      end
+      if (admit && !tok_pop) begin
+        tok_count_q <= tok_count_q + 1'b1;
+      end else if (tok_pop && !admit) begin
+        tok_count_q <= tok_count_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (admit) begin
+      tok_q[tok_wr_q] <= tok_next;
+    end
+  end
 
   // FRONT END
-  logic                             front_valid;
-  logic                             front_ready;
-  mdr_raster_tok_t                  front_tok;
-  logic                             front_prim;
-  logic [NumEdges-1:0]              front_en;
-  coef_vec_t                        front_a;
-  coef_vec_t                        front_b;
-  edge_vec_t                        front_e0;
-  sample_vec_t                      front_es;
-  logic [TilePix-1:0]               front_box_col;
-  logic [TilePix-1:0]               front_box_row;
-  logic [NumRects-1:0][TilePix-1:0] front_clip_col;
-  logic [NumRects-1:0][TilePix-1:0] front_clip_row;
-  logic [NumRects-1:0]              front_incl;
-  logic [NumRects-1:0]              front_excl;
-  logic [TilePix-1:0]               front_stip_bits;
-  logic [4:0]                       front_stip_base;
-  logic                             front_stip_reverse;
-  logic                             front_stip_columns;
-  logic                             front_stip_en;
+  logic                             prim_valid;
+  logic                             prim_pop;
+  logic [2:0]                       prim_kind;
+  logic [TileCoordW-1:0]            prim_tx;
+  logic [TileCoordW-1:0]            prim_ty;
+  logic [NumEdges-1:0]              prim_en;
+  logic [NumEdges-1:0][CoefW-1:0]   prim_a;
+  logic [NumEdges-1:0][CoefW-1:0]   prim_b;
+  logic [NumEdges-1:0][EdgeW-1:0]   prim_e0;
+  logic                             prim_pixel;
+  logic                             prim_msaa4;
+  logic [NumSamples-1:0][7:0]       prim_samples;
+  logic [BoundW-1:0]                prim_x0;
+  logic [BoundW-1:0]                prim_x1;
+  logic [BoundW-1:0]                prim_y0;
+  logic [BoundW-1:0]                prim_y1;
+  logic [NumRects-1:0]              prim_incl;
+  logic [NumRects-1:0]              prim_excl;
+  logic [TilePix-1:0]               prim_stip_bits;
+  logic [4:0]                       prim_stip_base;
+  logic                             prim_stip_reverse;
+  logic                             prim_stip_columns;
+  logic                             prim_stip_en;
   logic                             front_idle;
 
   mdr_raster_front #(
-    .EdgeW(EdgeW),
-    .CoefW(CoefW)
+    .EdgeW (EdgeW),
+    .CoefW (CoefW),
+    .BoundW(BoundW),
+    .Depth (PrimDepth)
   ) u_front (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .pass_i        (pass_i),
-    .in_valid_i    (tok_valid_i),
-    .in_ready_o    (tok_ready_o),
-    .in_i          (tok_i),
-    .out_valid_o   (front_valid),
-    .out_ready_i   (front_ready),
-    .out_tok_o     (front_tok),
-    .out_prim_o    (front_prim),
-    .out_edge_en_o (front_en),
-    .out_a_o       (front_a),
-    .out_b_o       (front_b),
-    .out_e0_o      (front_e0),
-    .out_es_o      (front_es),
-    .out_box_col_o (front_box_col),
-    .out_box_row_o (front_box_row),
-    .out_clip_col_o(front_clip_col),
-    .out_clip_row_o(front_clip_row),
-    .out_incl_o    (front_incl),
-    .out_excl_o    (front_excl),
-    .out_stip_bits_o   (front_stip_bits),
-    .out_stip_base_o   (front_stip_base),
-    .out_stip_reverse_o(front_stip_reverse),
-    .out_stip_columns_o(front_stip_columns),
-    .out_stip_en_o     (front_stip_en),
-    .idle_o        (front_idle)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .in_valid_i        (admit),
+    .in_kind_i         (admit_kind),
+    .in_i              (tok_i),
+    .credit_o          (front_credit),
+    .out_valid_o       (prim_valid),
+    .out_pop_i         (prim_pop),
+    .out_kind_o        (prim_kind),
+    .out_tx_o          (prim_tx),
+    .out_ty_o          (prim_ty),
+    .out_edge_en_o     (prim_en),
+    .out_a_o           (prim_a),
+    .out_b_o           (prim_b),
+    .out_e0_o          (prim_e0),
+    .out_pixel_o       (prim_pixel),
+    .out_msaa4_o       (prim_msaa4),
+    .out_samples_o     (prim_samples),
+    .out_x0_o          (prim_x0),
+    .out_x1_o          (prim_x1),
+    .out_y0_o          (prim_y0),
+    .out_y1_o          (prim_y1),
+    .out_incl_o        (prim_incl),
+    .out_excl_o        (prim_excl),
+    .out_stip_bits_o   (prim_stip_bits),
+    .out_stip_base_o   (prim_stip_base),
+    .out_stip_reverse_o(prim_stip_reverse),
+    .out_stip_columns_o(prim_stip_columns),
+    .out_stip_en_o     (prim_stip_en),
+    .idle_o            (front_idle)
   );
 
   // COARSE
-  logic                         coarse_valid;
-  logic                         coarse_ready;
-  mdr_raster_tok_t              coarse_tok;
-  logic                         coarse_block;
-  logic [BlkW-1:0]              coarse_bx;
-  logic [BlkW-1:0]              coarse_by;
-  logic [NumEdges-1:0]          coarse_en;
-  coef_vec_t                    coarse_a;
-  coef_vec_t                    coarse_b;
-  sample_vec_t                  coarse_es;
-  logic [BlockPix*BlockPix-1:0] coarse_pix;
-  logic                         coarse_idle;
+  logic                                            issue_valid;
+  logic                                            issue_block;
+  logic [2:0]                                      issue_kind;
+  logic [BlkW-1:0]                                 issue_bx;
+  logic [BlkW-1:0]                                 issue_by;
+  logic [NumEdges-1:0]                             issue_en;
+  logic [NumEdges-1:0][CoefW-1:0]                  issue_a;
+  logic [NumEdges-1:0][CoefW-1:0]                  issue_b;
+  logic [NumEdges-1:0][NumSamples-1:0][BlockW-1:0] issue_be;
+  logic [BlockPix*BlockPix-1:0]                    issue_pix;
+  logic                                            block_credit;
+  logic                                            coarse_idle;
 
   mdr_raster_coarse #(
-    .EdgeW(EdgeW),
-    .CoefW(CoefW)
+    .EdgeW (EdgeW),
+    .CoefW (CoefW),
+    .BoundW(BoundW),
+    .BlockW(BlockW)
   ) u_coarse (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .abort_i      (abort_i),
-    .in_valid_i   (front_valid),
-    .in_ready_o   (front_ready),
-    .in_tok_i     (front_tok),
-    .in_prim_i    (front_prim),
-    .in_edge_en_i (front_en),
-    .in_a_i       (front_a),
-    .in_b_i       (front_b),
-    .in_e0_i      (front_e0),
-    .in_es_i      (front_es),
-    .in_box_col_i (front_box_col),
-    .in_box_row_i (front_box_row),
-    .in_clip_col_i(front_clip_col),
-    .in_clip_row_i(front_clip_row),
-    .in_incl_i    (front_incl),
-    .in_excl_i    (front_excl),
-    .in_stip_bits_i   (front_stip_bits),
-    .in_stip_base_i   (front_stip_base),
-    .in_stip_reverse_i(front_stip_reverse),
-    .in_stip_columns_i(front_stip_columns),
-    .in_stip_en_i     (front_stip_en),
-    .out_valid_o  (coarse_valid),
-    .out_ready_i  (coarse_ready),
-    .out_tok_o    (coarse_tok),
-    .out_block_o  (coarse_block),
-    .out_bx_o     (coarse_bx),
-    .out_by_o     (coarse_by),
-    .out_edge_en_o(coarse_en),
-    .out_a_o      (coarse_a),
-    .out_b_o      (coarse_b),
-    .out_es_o     (coarse_es),
-    .out_pix_o    (coarse_pix),
-    .idle_o       (coarse_idle)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .abort_i          (abort_i),
+    .pass_i           (pass_i),
+    .in_valid_i       (prim_valid),
+    .in_pop_o         (prim_pop),
+    .in_kind_i        (prim_kind),
+    .in_tx_i          (prim_tx),
+    .in_ty_i          (prim_ty),
+    .in_edge_en_i     (prim_en),
+    .in_a_i           (prim_a),
+    .in_b_i           (prim_b),
+    .in_e0_i          (prim_e0),
+    .in_pixel_i       (prim_pixel),
+    .in_msaa4_i       (prim_msaa4),
+    .in_samples_i     (prim_samples),
+    .in_x0_i          (prim_x0),
+    .in_x1_i          (prim_x1),
+    .in_y0_i          (prim_y0),
+    .in_y1_i          (prim_y1),
+    .in_incl_i        (prim_incl),
+    .in_excl_i        (prim_excl),
+    .in_stip_bits_i   (prim_stip_bits),
+    .in_stip_base_i   (prim_stip_base),
+    .in_stip_reverse_i(prim_stip_reverse),
+    .in_stip_columns_i(prim_stip_columns),
+    .in_stip_en_i     (prim_stip_en),
+    .credit_i         (block_credit),
+    .out_valid_o      (issue_valid),
+    .out_block_o      (issue_block),
+    .out_kind_o       (issue_kind),
+    .out_bx_o         (issue_bx),
+    .out_by_o         (issue_by),
+    .out_edge_en_o    (issue_en),
+    .out_a_o          (issue_a),
+    .out_b_o          (issue_b),
+    .out_be_o         (issue_be),
+    .out_pix_o        (issue_pix),
+    .idle_o           (coarse_idle)
   );
 
   // FINE
-  logic                                      fine_valid;
-  logic                                      fine_ready;
-  mdr_raster_tok_t                           fine_tok;
-  logic                                      fine_block;
-  logic [BlkW-1:0]                           fine_bx;
-  logic [BlkW-1:0]                           fine_by;
-  logic [BlockQuads-1:0]                     fine_quads;
-  logic [BlockQuads-1:0][SamplesPerQuad-1:0] fine_cov;
+  logic                                      block_valid;
+  logic                                      block_pop;
+  logic                                      block_is_block;
+  logic [2:0]                                block_kind;
+  logic [BlkW-1:0]                           block_bx;
+  logic [BlkW-1:0]                           block_by;
+  logic [BlockQuads-1:0]                     block_quads;
+  logic [BlockQuads-1:0][SamplesPerQuad-1:0] block_cov;
   logic                                      fine_idle;
 
   mdr_raster_fine #(
-    .EdgeW(EdgeW),
-    .CoefW(CoefW)
+    .CoefW (CoefW),
+    .BlockW(BlockW),
+    .Depth (BlockDepth)
   ) u_fine (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .abort_i     (abort_i),
-    .in_valid_i  (coarse_valid),
-    .in_ready_o  (coarse_ready),
-    .in_tok_i    (coarse_tok),
-    .in_block_i  (coarse_block),
-    .in_bx_i     (coarse_bx),
-    .in_by_i     (coarse_by),
-    .in_edge_en_i(coarse_en),
-    .in_a_i      (coarse_a),
-    .in_b_i      (coarse_b),
-    .in_es_i     (coarse_es),
-    .in_pix_i    (coarse_pix),
-    .out_valid_o (fine_valid),
-    .out_ready_i (fine_ready),
-    .out_tok_o   (fine_tok),
-    .out_block_o (fine_block),
-    .out_bx_o    (fine_bx),
-    .out_by_o    (fine_by),
-    .out_quads_o (fine_quads),
-    .out_cov_o   (fine_cov),
+    .in_valid_i  (issue_valid),
+    .in_block_i  (issue_block),
+    .in_kind_i   (issue_kind),
+    .in_bx_i     (issue_bx),
+    .in_by_i     (issue_by),
+    .in_edge_en_i(issue_en),
+    .in_a_i      (issue_a),
+    .in_b_i      (issue_b),
+    .in_be_i     (issue_be),
+    .in_pix_i    (issue_pix),
+    .credit_o    (block_credit),
+    .out_valid_o (block_valid),
+    .out_pop_i   (block_pop),
+    .out_block_o (block_is_block),
+    .out_kind_o  (block_kind),
+    .out_bx_o    (block_bx),
+    .out_by_o    (block_by),
+    .out_quads_o (block_quads),
+    .out_cov_o   (block_cov),
     .idle_o      (fine_idle)
   );
 
-  // EMIT
-  logic            emit_valid;
-  logic            emit_ready;
-  mdr_raster_tok_t emit_tok;
-  logic            emit_idle;
+  // QUAD WALK
+  logic                      walk_valid;
+  logic [2:0]                walk_kind;
+  logic [QuadCoordW-1:0]     walk_qx;
+  logic [QuadCoordW-1:0]     walk_qy;
+  logic [SamplesPerQuad-1:0] walk_cov;
+  logic                      out_credit;
+  logic                      emit_idle;
 
-  mdr_raster_emit #(
-    .Depth(EmitDepth)
-  ) u_emit (
+  mdr_raster_emit u_emit (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .abort_i    (abort_i),
-    .in_valid_i (fine_valid),
-    .in_ready_o (fine_ready),
-    .in_tok_i   (fine_tok),
-    .in_block_i (fine_block),
-    .in_bx_i    (fine_bx),
-    .in_by_i    (fine_by),
-    .in_quads_i (fine_quads),
-    .in_cov_i   (fine_cov),
-    .out_valid_o(emit_valid),
-    .out_ready_i(emit_ready),
-    .out_o      (emit_tok),
+    .in_valid_i (block_valid),
+    .in_pop_o   (block_pop),
+    .in_block_i (block_is_block),
+    .in_kind_i  (block_kind),
+    .in_bx_i    (block_bx),
+    .in_by_i    (block_by),
+    .in_quads_i (block_quads),
+    .in_cov_i   (block_cov),
+    .credit_i   (out_credit),
+    .out_valid_o(walk_valid),
+    .out_kind_o (walk_kind),
+    .out_qx_o   (walk_qx),
+    .out_qy_o   (walk_qy),
+    .out_cov_o  (walk_cov),
     .idle_o     (emit_idle)
   );
 
-  // SMOOTH COVERAGE
-  logic smooth_idle;
+  // SMOOTH COVERAGE AND OUTPUT QUEUE
+  logic       head_valid;
+  logic       head_pop;
+  logic [2:0] head_kind;
+  mdr_quad_t  head_quad;
+  logic       smooth_idle;
 
-  mdr_raster_smooth u_smooth (
+  mdr_raster_smooth #(
+    .TokDepth(TokDepth),
+    .Depth   (OutDepth)
+  ) u_smooth (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .abort_i    (abort_i),
-    .in_valid_i (emit_valid),
-    .in_ready_o (emit_ready),
-    .in_i       (emit_tok),
-    .out_valid_o(out_valid_o),
-    .out_ready_i(out_ready_i),
-    .out_o      (out_o),
+    .in_valid_i (walk_valid),
+    .in_kind_i  (walk_kind),
+    .in_qx_i    (walk_qx),
+    .in_qy_i    (walk_qy),
+    .in_cov_i   (walk_cov),
+    .tok_addr_o (tok_smooth_addr),
+    .tok_data_i (tok_q[tok_smooth_addr]),
+    .credit_o   (out_credit),
+    .out_valid_o(head_valid),
+    .out_pop_i  (head_pop),
+    .out_kind_o (head_kind),
+    .out_quad_o (head_quad),
     .idle_o     (smooth_idle)
   );
 
-  assign idle_o = front_idle && coarse_idle && fine_idle && emit_idle && smooth_idle;
+  // OUTPUT
+  // The output ready moves only the read side of the output queue and the payload
+  // table. During abort a quad not yet offered is dropped at the head.
+  logic           head_token;
+  logic           head_drop;
+  logic           hold_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // The tile window event reports the index only
+  mdr_tile_info_t head_tile;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign head_token  = (head_kind != TokQuad);
+  assign head_drop   = head_valid && !head_token && abort_i && !hold_q;
+  assign out_valid_o = head_valid && !head_drop;
+  assign head_pop    = (out_valid_o && out_ready_i) || head_drop;
+  assign tok_pop     = out_valid_o && out_ready_i && head_token;
+  assign head_tile   = mdr_tile_info_t'(tok_q[tok_rd_q][$bits(mdr_tile_info_t)-1:0]);
+
+  always_comb begin
+    out_o.kind = head_kind;
+    out_o.data = '0;
+    if (head_token) begin
+      out_o.data = tok_q[tok_rd_q];
+    end else begin
+      out_o.data[$bits(mdr_quad_t)-1:0] = head_quad;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= out_valid_o && !out_ready_i;
+    end
+  end
+
+  // The tile window opens when the tile starts: its begin token leaves behind the last quad of the tile before
+  assign tile_begin_o     = out_valid_o && out_ready_i && (head_kind == TokTileBegin);
+  assign tile_begin_idx_o = head_tile.index;
+
+  assign idle_o = front_idle && coarse_idle && fine_idle && emit_idle && smooth_idle &&
+                  (tok_count_q == '0);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -251,8 +421,16 @@ module mdr_raster
     tok_valid_i && !tok_ready_o |=> tok_valid_i && $stable(tok_i));
   a_begin_pulse : assert property (@(posedge clk_i) disable iff (!rst_ni)
     tile_begin_o |-> out_valid_o && out_ready_i);
-  a_quad_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    out_valid_o && (out_o.kind == TokQuad) |-> (out_o.quad.cov != '0));
+  a_quad_covered : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o && !head_token |-> (head_quad.cov != '0));
+  a_token_count : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tok_count_q <= TokCountW'(TokDepth));
+  a_token_present : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_valid && head_token |-> (tok_count_q != '0));
+  a_draw_before_prim : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    admit && (admit_kind == TokPrim) |-> draw_known_q && (in_hdr.draw_idx == draw_slot_q));
+  a_admit_in_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    admit |-> front_credit);
 `endif
 
 endmodule

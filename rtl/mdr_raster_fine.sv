@@ -1,76 +1,62 @@
-// Fine rasterizer: sample coverage of a whole 8x8 block, a block a cycle, empty blocks dropped.
+// Fine rasterizer: sample coverage of a whole 8x8 block in one cycle, queued for the quad walk.
 module mdr_raster_fine
   import mdr_pkg::*;
 #(
-  parameter int unsigned EdgeW = 36,
-  parameter int unsigned CoefW = 22,
+  parameter int unsigned CoefW  = 22,
+  parameter int unsigned BlockW = 32,
+  parameter int unsigned Depth  = 4,   // block queue entries
   localparam int unsigned NumEdges   = 4,
   localparam int unsigned NumSamples = 4,
   localparam int unsigned BlockPix   = 8,
   localparam int unsigned BlockQuads = 16,
   localparam int unsigned BlkW       = 2
 ) (
-  input  logic                                              clk_i,
+  input  logic                                            clk_i,
   // verilator lint_off SYNCASYNCNET
   // The assertions sample the reset on the clock, the flops use it asynchronously
-  input  logic                                              rst_ni,
+  input  logic                                            rst_ni,
   // verilator lint_on SYNCASYNCNET
-  input  logic                                              abort_i,
-  input  logic                                              in_valid_i,
-  output logic                                              in_ready_o,
-  input  mdr_raster_tok_t                                   in_tok_i,
-  input  logic                                              in_block_i,
-  input  logic [BlkW-1:0]                                   in_bx_i,
-  input  logic [BlkW-1:0]                                   in_by_i,
-  input  logic [NumEdges-1:0]                               in_edge_en_i,
-  input  logic [NumEdges-1:0][CoefW-1:0]                    in_a_i,
-  input  logic [NumEdges-1:0][CoefW-1:0]                    in_b_i,
-  input  logic [NumEdges-1:0][NumSamples-1:0][EdgeW-1:0]    in_es_i,
-  input  logic [BlockPix*BlockPix-1:0]                      in_pix_i,
-  output logic                                              out_valid_o,
-  input  logic                                              out_ready_i,
-  output mdr_raster_tok_t                                   out_tok_o,
-  output logic                                              out_block_o,
-  output logic [BlkW-1:0]                                   out_bx_o,
-  output logic [BlkW-1:0]                                   out_by_o,
-  output logic [BlockQuads-1:0]                             out_quads_o,  // quads with coverage
-  output logic [BlockQuads-1:0][SamplesPerQuad-1:0]         out_cov_o,
-  output logic                                              idle_o
+  input  logic                                            abort_i,
+  input  logic                                            in_valid_i,
+  input  logic                                            in_block_i,
+  input  logic [2:0]                                      in_kind_i,
+  input  logic [BlkW-1:0]                                 in_bx_i,
+  input  logic [BlkW-1:0]                                 in_by_i,
+  input  logic [NumEdges-1:0]                             in_edge_en_i,
+  input  logic [NumEdges-1:0][CoefW-1:0]                  in_a_i,
+  input  logic [NumEdges-1:0][CoefW-1:0]                  in_b_i,
+  input  logic [NumEdges-1:0][NumSamples-1:0][BlockW-1:0] in_be_i,
+  input  logic [BlockPix*BlockPix-1:0]                    in_pix_i,
+  output logic                                            credit_o,
+  output logic                                            out_valid_o,
+  input  logic                                            out_pop_i,
+  output logic                                            out_block_o,
+  output logic [2:0]                                      out_kind_o,
+  output logic [BlkW-1:0]                                 out_bx_o,
+  output logic [BlkW-1:0]                                 out_by_o,
+  output logic [BlockQuads-1:0]                           out_quads_o,  // quads with coverage
+  output logic [BlockQuads-1:0][SamplesPerQuad-1:0]       out_cov_o,
+  output logic                                            idle_o
 );
 
-  typedef logic [NumEdges-1:0][BlockPix-1:0][EdgeW-1:0] step_t;
+  localparam int unsigned PtrW   = $clog2(Depth);
+  localparam int unsigned CountW = $clog2(Depth + 1);
 
-  // PIPELINE CONTROL
-  logic alive_q;
-  logic row_valid_q;
-  logic row_free;
-  logic out_free;
-  logic take;
+  typedef struct packed {
+    logic                                      block;
+    logic [2:0]                                kind;
+    logic [BlkW-1:0]                           bx;
+    logic [BlkW-1:0]                           by;
+    logic [BlockQuads-1:0]                     quads;
+    logic [BlockQuads-1:0][SamplesPerQuad-1:0] cov;
+  } entry_t;
 
-  assign out_free   = !out_valid_o || out_ready_i;
-  assign row_free   = !row_valid_q || out_free;
-  assign in_ready_o = alive_q && row_free;
-  assign take       = in_valid_i && in_ready_o;
-  assign idle_o     = !row_valid_q && !out_valid_o;
-
-  // STAGE 1: ROW VALUES AND COLUMN STEPS
-  // Pixel (i, j) of block (bx, by) has E = es + 128*(A*bx + B*by) + 16*(B*j + A*i).
-  // The rows are summed here and the column term is compared against in the next stage.
-  function automatic logic [EdgeW-1:0] times_block(input logic [CoefW-1:0] coef,
-                                                   input logic [BlkW-1:0]  k);
-    logic [EdgeW-1:0] wide;
-    wide = EdgeW'($signed(coef)) <<< 7;
-    case (k)
-      2'd1:    return wide;
-      2'd2:    return wide <<< 1;
-      2'd3:    return (wide <<< 1) + wide;
-      default: return '0;
-    endcase
-  endfunction
-
-  function automatic logic [EdgeW-1:0] times_pixel(input logic [CoefW-1:0] coef, input int k);
-    logic [EdgeW-1:0] wide;
-    wide = EdgeW'($signed(coef)) <<< 4;
+  // SAMPLE TESTS
+  // Sample s of pixel (i, j) passes edge e when be + 16*B*j >= -16*A*i. The row sums
+  // and the column terms are formed side by side and compared.
+  function automatic logic [BlockW-1:0] times_pixel(input logic [CoefW-1:0] coef, input int k);
+    logic [BlockW-1:0] wide;
+    wide = BlockW'($signed(coef)) <<< 4;
     case (k)
       1:       return wide;
       2:       return wide <<< 1;
@@ -83,53 +69,21 @@ module mdr_raster_fine
     endcase
   endfunction
 
-  logic [NumEdges-1:0][NumSamples-1:0][BlockPix-1:0][EdgeW-1:0] row_q;
-  step_t                                                         col_q;   // -16*A*i
-  logic [NumEdges-1:0]                                           row_en_q;
-  logic [BlockPix*BlockPix-1:0]                                  row_pix_q;
-  logic                                                          row_block_q;
-  logic [BlkW-1:0]                                               row_bx_q;
-  logic [BlkW-1:0]                                               row_by_q;
-  mdr_raster_tok_t                                               row_tok_q;
+  logic [NumEdges-1:0][NumSamples-1:0][BlockPix-1:0][BlockW-1:0] row;
+  logic [NumEdges-1:0][BlockPix-1:0][BlockW-1:0]                 col;
+  logic [BlockQuads-1:0][SamplesPerQuad-1:0]                     cov;
+  logic [BlockQuads-1:0]                                         quads;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alive_q     <= 1'b0;
-      row_valid_q <= 1'b0;
-    end else begin
-      alive_q <= 1'b1;
-      if (row_free) begin
-        row_valid_q <= take;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (take) begin
-      row_block_q <= in_block_i;
-      row_bx_q    <= in_bx_i;
-      row_by_q    <= in_by_i;
-      row_en_q    <= in_edge_en_i;
-      row_pix_q   <= in_pix_i;
-      if (!in_block_i) begin
-        row_tok_q <= in_tok_i;
-      end
-      for (int e = 0; e < NumEdges; e++) begin
-        for (int k = 0; k < BlockPix; k++) begin
-          col_q[e][k] <= ~times_pixel(in_a_i[e], k) + 1'b1;
-          for (int s = 0; s < NumSamples; s++) begin
-            row_q[e][s][k] <= in_es_i[e][s] + times_block(in_a_i[e], in_bx_i) +
-                              times_block(in_b_i[e], in_by_i) + times_pixel(in_b_i[e], k);
-          end
+  always_comb begin
+    for (int e = 0; e < NumEdges; e++) begin
+      for (int k = 0; k < BlockPix; k++) begin
+        col[e][k] = ~times_pixel(in_a_i[e], k) + 1'b1;
+        for (int s = 0; s < NumSamples; s++) begin
+          row[e][s][k] = in_be_i[e][s] + times_pixel(in_b_i[e], k);
         end
       end
     end
   end
-
-  // STAGE 2: SAMPLE TESTS
-  logic [BlockQuads-1:0][SamplesPerQuad-1:0] cov;
-  logic [BlockQuads-1:0]                     quads;
-  logic                                      keep;
 
   always_comb begin
     cov = '0;
@@ -137,9 +91,9 @@ module mdr_raster_fine
       for (int i = 0; i < BlockPix; i++) begin
         for (int s = 0; s < NumSamples; s++) begin
           logic hit;
-          hit = row_pix_q[j*BlockPix+i];
+          hit = in_pix_i[j*BlockPix+i];
           for (int e = 0; e < NumEdges; e++) begin
-            if (row_en_q[e] && ($signed(row_q[e][s][j]) < $signed(col_q[e][i]))) begin
+            if (in_edge_en_i[e] && ($signed(row[e][s][j]) < $signed(col[e][i]))) begin
               hit = 1'b0;
             end
           end
@@ -152,39 +106,84 @@ module mdr_raster_fine
     end
   end
 
-  // A block without coverage, or any block during abort, goes no further
-  assign keep = !row_block_q || ((quads != '0) && !abort_i);
+  // BLOCK QUEUE
+  // Every issued item is written at the write pointer. A block without coverage, or
+  // any block during abort, is left there uncounted, so only the pointer sees the test.
+  entry_t            entry_q [Depth];
+  entry_t            entry_next;
+  logic [PtrW-1:0]   wr_ptr_q;
+  logic [PtrW-1:0]   rd_ptr_q;
+  logic [CountW-1:0] count_q;
+  logic              keep;
+  logic              push;
+  logic              pop;
+
+  function automatic logic [PtrW-1:0] next_ptr(input logic [PtrW-1:0] ptr);
+    if (ptr == PtrW'(Depth - 1)) begin
+      return '0;
+    end
+    return ptr + 1'b1;
+  endfunction
+
+  assign entry_next.block = in_block_i;
+  assign entry_next.kind  = in_kind_i;
+  assign entry_next.bx    = in_bx_i;
+  assign entry_next.by    = in_by_i;
+  assign entry_next.quads = in_block_i ? quads : '0;
+  assign entry_next.cov   = cov;
+
+  assign keep        = !in_block_i || ((quads != '0) && !abort_i);
+  assign push        = in_valid_i && keep;
+  assign pop         = out_pop_i && out_valid_o;
+  assign out_valid_o = (count_q != '0);
+  assign credit_o    = ((CountW + 1)'(count_q) + (CountW + 1)'(in_valid_i)) < (CountW + 1)'(Depth);
+  assign idle_o      = (count_q == '0) && !in_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_o <= 1'b0;
-    end else if (out_free) begin
-      out_valid_o <= row_valid_q && keep;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (out_free && row_valid_q) begin
-      out_block_o <= row_block_q;
-      out_bx_o    <= row_bx_q;
-      out_by_o    <= row_by_q;
-      out_quads_o <= quads;
-      out_cov_o   <= cov;
-      if (!row_block_q) begin
-        out_tok_o <= row_tok_q;
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else begin
+      if (push) begin
+        wr_ptr_q <= next_ptr(wr_ptr_q);
+      end
+      if (pop) begin
+        rd_ptr_q <= next_ptr(rd_ptr_q);
+      end
+      if (push && !pop) begin
+        count_q <= count_q + 1'b1;
+      end else if (pop && !push) begin
+        count_q <= count_q - 1'b1;
       end
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i) begin
+      entry_q[wr_ptr_q] <= entry_next;
+    end
+  end
+
+  assign out_block_o = entry_q[rd_ptr_q].block;
+  assign out_kind_o  = entry_q[rd_ptr_q].kind;
+  assign out_bx_o    = entry_q[rd_ptr_q].bx;
+  assign out_by_o    = entry_q[rd_ptr_q].by;
+  assign out_quads_o = entry_q[rd_ptr_q].quads;
+  assign out_cov_o   = entry_q[rd_ptr_q].cov;
+
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // From the second edge in reset, since a random start without a reset edge clears at the first clock
-  a_in_reset : assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !in_ready_o && !out_valid_o);
-  a_out_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_block_o) && $stable(out_cov_o) &&
-                                    $stable(out_tok_o));
+  a_no_overflow : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push |-> (count_q != CountW'(Depth)) || pop);
+  a_count_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    count_q <= CountW'(Depth));
+  a_pop_valid : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_pop_i |-> out_valid_o);
   a_block_nonempty : assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_valid_o && out_block_o |-> out_quads_o != '0);
+  a_head_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o |-> !$isunknown({out_block_o, out_kind_o, out_quads_o}));
 `endif
 
 endmodule

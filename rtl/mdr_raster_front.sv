@@ -1,144 +1,121 @@
-// Rasterizer front end: edge functions of a record rebased to the tile and samples.
+// Rasterizer front end: edge functions of a record rebased to the tile, queued for the coarse stage.
 module mdr_raster_front
   import mdr_pkg::*;
 #(
-  parameter int unsigned EdgeW = 36,  // tile-local edge value, saturated
-  parameter int unsigned CoefW = 22,  // edge coefficients A and B
+  parameter int unsigned EdgeW  = 36,  // tile-local edge value, saturated
+  parameter int unsigned CoefW  = 22,  // edge coefficients A and B
+  parameter int unsigned BoundW = 6,   // tile-local pixel bound, 0 to 32
+  parameter int unsigned Depth  = 4,   // primitive queue entries
   localparam int unsigned NumEdges   = 4,
   localparam int unsigned NumSamples = 4,
   localparam int unsigned NumRects   = 8,
   localparam int unsigned TilePix    = 32
 ) (
-  input  logic                                              clk_i,
+  input  logic                                clk_i,
   // verilator lint_off SYNCASYNCNET
   // The assertions sample the reset on the clock, the flops use it asynchronously
-  input  logic                                              rst_ni,
+  input  logic                                rst_ni,
   // verilator lint_on SYNCASYNCNET
+  input  logic                                in_valid_i,     // admitted against credit_o
+  input  logic [2:0]                          in_kind_i,
   // verilator lint_off UNUSEDSIGNAL
-  // Only the clip rectangles of the pass layout are used here
-  input  mdr_pass_t                                         pass_i,
+  // The kind comes from admission, which turns a primitive into its draw-state token first
+  input  mdr_sched_tok_t                      in_i,
   // verilator lint_on UNUSEDSIGNAL
-  input  logic                                              in_valid_i,
-  output logic                                              in_ready_o,
-  input  mdr_sched_tok_t                                    in_i,
-  output logic                                              out_valid_o,
-  input  logic                                              out_ready_i,
-  output mdr_raster_tok_t                                   out_tok_o,
-  output logic                                              out_prim_o,
-  output logic [NumEdges-1:0]                               out_edge_en_o,
-  output logic [NumEdges-1:0][CoefW-1:0]                    out_a_o,
-  output logic [NumEdges-1:0][CoefW-1:0]                    out_b_o,
-  output logic [NumEdges-1:0][EdgeW-1:0]                    out_e0_o,
-  output logic [NumEdges-1:0][NumSamples-1:0][EdgeW-1:0]    out_es_o,
-  output logic [TilePix-1:0]                                out_box_col_o,
-  output logic [TilePix-1:0]                                out_box_row_o,
-  output logic [NumRects-1:0][TilePix-1:0]                  out_clip_col_o,
-  output logic [NumRects-1:0][TilePix-1:0]                  out_clip_row_o,
-  output logic [NumRects-1:0]                               out_incl_o,
-  output logic [NumRects-1:0]                               out_excl_o,
-  output logic [TilePix-1:0]                                out_stip_bits_o,
-  output logic [4:0]                                        out_stip_base_o,
-  output logic                                              out_stip_reverse_o,
-  output logic                                              out_stip_columns_o,
-  output logic                                              out_stip_en_o,
-  output logic                                              idle_o
+  output logic                                credit_o,
+  output logic                                out_valid_o,
+  input  logic                                out_pop_i,
+  output logic [2:0]                          out_kind_o,
+  output logic [TileCoordW-1:0]               out_tx_o,
+  output logic [TileCoordW-1:0]               out_ty_o,
+  output logic [NumEdges-1:0]                 out_edge_en_o,
+  output logic [NumEdges-1:0][CoefW-1:0]      out_a_o,
+  output logic [NumEdges-1:0][CoefW-1:0]      out_b_o,
+  output logic [NumEdges-1:0][EdgeW-1:0]      out_e0_o,
+  output logic                                out_pixel_o,    // one corner test per pixel and edge
+  output logic                                out_msaa4_o,
+  output logic [NumSamples-1:0][7:0]          out_samples_o,
+  output logic [BoundW-1:0]                   out_x0_o,       // box, tile-local pixels x0 <= p < x1
+  output logic [BoundW-1:0]                   out_x1_o,
+  output logic [BoundW-1:0]                   out_y0_o,
+  output logic [BoundW-1:0]                   out_y1_o,
+  output logic [NumRects-1:0]                 out_incl_o,
+  output logic [NumRects-1:0]                 out_excl_o,
+  output logic [TilePix-1:0]                  out_stip_bits_o,
+  output logic [4:0]                          out_stip_base_o,
+  output logic                                out_stip_reverse_o,
+  output logic                                out_stip_columns_o,
+  output logic                                out_stip_en_o,
+  output logic                                idle_o
 );
 
   localparam int unsigned ProdW  = 2 * CoefW;
   localparam int unsigned HalfW  = 16;   // line width of a smooth line, else half width
-  localparam int unsigned OffW   = CoefW + 7;
   localparam int unsigned SumW   = ProdW + 2;
   localparam int unsigned SatW   = EdgeW - 2;   // saturation range of the tile-origin value
   localparam int unsigned LocW   = 14;          // tile-local pixel coordinate, signed
-  localparam int unsigned SampW  = 5;           // sample offset 0..16
+  localparam int unsigned ExtW   = SubW + 4;
+  localparam int unsigned PtrW   = $clog2(Depth);
+  localparam int unsigned CountW = $clog2(Depth + 1);
+  localparam int unsigned Stages = 3;           // register stages ahead of the queue
 
   typedef logic [NumEdges-1:0][CoefW-1:0] coef_vec_t;
-  typedef logic [NumEdges-1:0][NumSamples-1:0][SampW-1:0] samp_vec_t;
 
-  // PIPELINE CONTROL
-  // Stage 0 holds the accepted token, stage 4 drives the outputs.
-  localparam int unsigned Stages = 5;
+  typedef struct packed {
+    logic [2:0]                     kind;
+    logic [TileCoordW-1:0]          tx;
+    logic [TileCoordW-1:0]          ty;
+    logic [NumEdges-1:0]            en;
+    coef_vec_t                      a;
+    coef_vec_t                      b;
+    logic [NumEdges-1:0][EdgeW-1:0] e0;
+    logic                           pixel;
+    logic                           msaa4;
+    logic [NumSamples-1:0][7:0]     samples;
+    logic [BoundW-1:0]              x0;
+    logic [BoundW-1:0]              x1;
+    logic [BoundW-1:0]              y0;
+    logic [BoundW-1:0]              y1;
+    logic [NumRects-1:0]            incl;
+    logic [NumRects-1:0]            excl;
+  } edge_entry_t;
 
-  logic [Stages-1:0] valid_q;
-  logic [Stages:0]   advance;
-  logic              alive_q;
+  typedef struct packed {
+    logic [TilePix-1:0] bits;
+    logic [4:0]         base;
+    logic               reverse;
+    logic               columns;
+    logic               enable;
+  } stip_entry_t;
 
-  assign advance[Stages] = out_ready_i;
-  for (genvar k = 0; k < Stages; k++) begin : g_advance
-    assign advance[k] = !valid_q[k] || advance[k+1];
-  end
-
-  assign in_ready_o  = alive_q && advance[0];
-  assign out_valid_o = valid_q[Stages-1];
-  assign idle_o      = (valid_q == '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alive_q <= 1'b0;
-      valid_q <= '0;
-    end else begin
-      alive_q <= 1'b1;
-      if (advance[0]) begin
-        valid_q[0] <= in_valid_i && alive_q;
-      end
-      for (int k = 1; k < Stages; k++) begin
-        if (advance[k]) begin
-          valid_q[k] <= valid_q[k-1];
-        end
-      end
-    end
-  end
-
-  // TILE AND DRAW STATE
-  mdr_tile_info_t  tile_q;
-  mdr_draw_state_t draw_q;
-  logic            take;
-
-  assign take = in_valid_i && in_ready_o;
+  // TILE
+  logic [TileCoordW-1:0] tile_tx_q;
+  logic [TileCoordW-1:0] tile_ty_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tile_q <= '0;
-      draw_q <= '0;
-    end else if (take) begin
-      if (in_i.kind == TokTileBegin) begin
-        tile_q <= in_i.tile;
-      end
-      if (in_i.kind == TokDraw) begin
-        draw_q <= in_i.draw;
-      end
-    end
-  end
-
-  // STAGE 0: ACCEPTED TOKEN
-  mdr_raster_tok_t s0_tok;
-  logic            s0_prim;
-
-  always_ff @(posedge clk_i) begin
-    if (take) begin
-      s0_tok.kind <= in_i.kind;
-      s0_tok.tile <= (in_i.kind == TokTileBegin) ? in_i.tile : tile_q;
-      s0_tok.draw <= (in_i.kind == TokDraw) ? in_i.draw : draw_q;
-      s0_tok.hdr  <= in_i.hdr;
-      s0_tok.geom <= in_i.geom;
-      s0_tok.quad <= '0;
-      s0_prim     <= (in_i.kind == TokPrim);
+      tile_tx_q <= '0;
+      tile_ty_q <= '0;
+    end else if (in_valid_i && (in_kind_i == TokTileBegin)) begin
+      tile_tx_q <= in_i.tile.tx;
+      tile_ty_q <= in_i.tile.ty;
     end
   end
 
   // EDGE DERIVATION
   // Every edge is E = A*(X - Xr) + B*(Y - Yr) + K, covered when E - bias >= 0.
   // verilator lint_off UNUSEDSIGNAL
-  // Records are decoded whole, the rasterizer needs only the box and geometry
-  mdr_rec_hdr_t   hdr;
-  mdr_tri_geom_t  tri_geom;
-  mdr_line_geom_t line_geom;
+  // Records and draw state are decoded whole, the front end needs only the box, geometry and some draw fields
+  mdr_rec_hdr_t     hdr;
+  mdr_tri_geom_t    tri_geom;
+  mdr_line_geom_t   line_geom;
+  mdr_draw_state_t  draw;
   // verilator lint_on UNUSEDSIGNAL
-  logic           is_tri;
-  logic           conservative;
-  logic           smooth;
-  logic           pixel_mode;   // one corner test per pixel and edge
-  logic           line_neg;
+  logic             is_prim;
+  logic             is_tri;
+  logic             conservative;
+  logic             smooth;
+  logic             line_neg;
   logic [CoefW-1:0] line_dx;
   logic [CoefW-1:0] line_dy;
   logic [CoefW-1:0] major_mag;
@@ -147,26 +124,25 @@ module mdr_raster_front
   logic [CoefW-1:0] origin_x;
   logic [CoefW-1:0] origin_y;
 
-  coef_vec_t                          d_a;
-  coef_vec_t                          d_b;
-  logic [NumEdges-1:0][CoefW-1:0]     d_ref_x;
-  logic [NumEdges-1:0][CoefW-1:0]     d_ref_y;
-  logic [NumEdges-1:0][HalfW-1:0]     d_k_half;
-  logic [NumEdges-1:0][CoefW-1:0]     d_k_mag;
-  logic [NumEdges-1:0]                d_bias;
-  logic [NumEdges-1:0]                d_en;
-  samp_vec_t                          d_sx;
-  samp_vec_t                          d_sy;
+  coef_vec_t                      d_a;
+  coef_vec_t                      d_b;
+  coef_vec_t                      d_ref_x;
+  coef_vec_t                      d_ref_y;
+  logic [NumEdges-1:0][HalfW-1:0] d_k_half;
+  coef_vec_t                      d_k_mag;
+  logic [NumEdges-1:0]            d_bias;
+  logic [NumEdges-1:0]            d_en;
 
-  assign hdr          = mdr_rec_hdr_t'(s0_tok.hdr);
-  assign tri_geom          = mdr_tri_geom_t'(s0_tok.geom);
-  assign line_geom         = mdr_line_geom_t'(s0_tok.geom);
+  assign hdr          = mdr_rec_hdr_t'(in_i.hdr);
+  assign tri_geom     = mdr_tri_geom_t'(in_i.geom);
+  assign line_geom    = mdr_line_geom_t'(in_i.geom);
+  assign draw         = in_i.draw;
+  assign is_prim      = (in_kind_i == TokPrim);
   assign is_tri       = (hdr.kind == RecTri);
-  assign conservative = is_tri && (s0_tok.draw.fill == FillConservative);
+  assign conservative = is_tri && (draw.fill == FillConservative);
   assign smooth       = (hdr.kind == RecSmooth) && !line_geom.point;
-  assign pixel_mode   = conservative || smooth;
-  assign origin_x     = CoefW'({s0_tok.tile.tx, 9'd0});
-  assign origin_y     = CoefW'({s0_tok.tile.ty, 9'd0});
+  assign origin_x     = CoefW'({tile_tx_q, 9'd0});
+  assign origin_y     = CoefW'({tile_ty_q, 9'd0});
   assign line_dx      = CoefW'(line_geom.x1) - CoefW'(line_geom.x0);
   assign line_dy      = CoefW'(line_geom.y1) - CoefW'(line_geom.y0);
 
@@ -175,7 +151,7 @@ module mdr_raster_front
   endfunction
 
   always_comb begin
-    // Major-axis sign and magnitude of a line_geom
+    // Major-axis sign and magnitude of a line
     line_neg     = line_geom.x_major ? line_dx[CoefW-1] : line_dy[CoefW-1];
     major_mag    = negate(line_geom.x_major ? line_dx : line_dy, line_neg);
     minor_signed = negate(line_geom.x_major ? line_dy : line_dx, line_neg);
@@ -231,8 +207,8 @@ module mdr_raster_front
         d_ref_x[e] = CoefW'(line_geom.x0);
         d_ref_y[e] = CoefW'(line_geom.y0);
       end
-      d_ref_x[3] = CoefW'(line_geom.x1);
-      d_ref_y[3] = CoefW'(line_geom.y1);
+      d_ref_x[3]  = CoefW'(line_geom.x1);
+      d_ref_y[3]  = CoefW'(line_geom.y1);
       d_k_half[0] = HalfW'(line_geom.half_width);
       d_k_half[1] = HalfW'(line_geom.half_width);
       d_k_mag[0]  = major_mag;
@@ -261,38 +237,14 @@ module mdr_raster_front
           d_a[e] = d_a[e] << 1;
           d_b[e] = d_b[e] << 1;
         end
-        d_k_half[0] = s0_tok.draw.line_width;
-        d_k_half[1] = s0_tok.draw.line_width;
+        d_k_half[0] = draw.line_width;
+        d_k_half[1] = draw.line_width;
         d_bias      = 4'b1111;
       end
     end
   end
 
-  // Sample offsets: four positions, sample 0 alone in 1x, pixel corner in conservative mode
-  always_comb begin
-    for (int e = 0; e < NumEdges; e++) begin
-      for (int s = 0; s < NumSamples; s++) begin
-        if (pixel_mode) begin
-          d_sx[e][s] = (!d_a[e][CoefW-1] && (d_a[e] != '0)) ? SampW'(16) : '0;
-          d_sy[e][s] = (!d_b[e][CoefW-1] && (d_b[e] != '0)) ? SampW'(16) : '0;
-        end else if (s0_tok.draw.msaa4) begin
-          d_sx[e][s] = SampW'(s0_tok.draw.sample_pos[s][3:0]);
-          d_sy[e][s] = SampW'(s0_tok.draw.sample_pos[s][7:4]);
-        end else begin
-          d_sx[e][s] = SampW'(s0_tok.draw.sample_pos[0][3:0]);
-          d_sy[e][s] = SampW'(s0_tok.draw.sample_pos[0][7:4]);
-        end
-      end
-    end
-  end
-
-  // Tile-local box and clip ranges, in pixels
-  logic [LocW-1:0] tile_px;
-  logic [LocW-1:0] tile_py;
-
-  // Pixel rows (x-major) or columns of a smooth line that meet the band's minor extent
-  localparam int unsigned ExtW = SubW + 4;
-
+  // Box in tile-local pixels, narrowed for a smooth line to the rows or columns that meet its band
   logic signed [ExtW-1:0] minor_lo;
   logic signed [ExtW-1:0] minor_hi;
   logic signed [ExtW-1:0] ext_lo;
@@ -301,6 +253,8 @@ module mdr_raster_front
   logic [LocW-1:0]        box_x1;
   logic [LocW-1:0]        box_y0;
   logic [LocW-1:0]        box_y1;
+  logic [LocW-1:0]        tile_px;
+  logic [LocW-1:0]        tile_py;
 
   function automatic logic [LocW-1:0] to_pixel(input logic signed [ExtW-1:0] value);
     if (value < -ExtW'(1)) begin
@@ -312,6 +266,16 @@ module mdr_raster_front
     return LocW'(value);
   endfunction
 
+  function automatic logic [BoundW-1:0] to_bound(input logic [LocW-1:0] value);
+    if ($signed(value) < 0) begin
+      return '0;
+    end
+    if ($signed(value) > $signed(LocW'(TilePix))) begin
+      return BoundW'(TilePix);
+    end
+    return BoundW'(value);
+  endfunction
+
   always_comb begin
     logic signed [ExtW-1:0] v0;
     logic signed [ExtW-1:0] v1;
@@ -319,8 +283,8 @@ module mdr_raster_front
     v1 = line_geom.x_major ? ExtW'(line_geom.y1) : ExtW'(line_geom.x1);
     minor_lo = (v0 < v1) ? v0 : v1;
     minor_hi = (v0 < v1) ? v1 : v0;
-    ext_lo = (((minor_lo <<< 1) - ExtW'(s0_tok.draw.line_width) - ExtW'(32)) >>> 5) + 1'b1;
-    ext_hi = ((minor_hi <<< 1) + ExtW'(s0_tok.draw.line_width) + ExtW'(31)) >>> 5;
+    ext_lo = (((minor_lo <<< 1) - ExtW'(draw.line_width) - ExtW'(32)) >>> 5) + 1'b1;
+    ext_hi = ((minor_hi <<< 1) + ExtW'(draw.line_width) + ExtW'(31)) >>> 5;
     box_x0 = LocW'(hdr.xmin);
     box_x1 = LocW'(hdr.xmax) + 1'b1;
     box_y0 = LocW'(hdr.ymin);
@@ -342,159 +306,72 @@ module mdr_raster_front
     end
   end
 
-  assign tile_px = LocW'({s0_tok.tile.tx, 5'd0});
-  assign tile_py = LocW'({s0_tok.tile.ty, 5'd0});
-
-  // STIPPLE
-  logic [3:0] stage_load;
-
-  for (genvar k = 1; k < Stages; k++) begin : g_stage_load
-    assign stage_load[k-1] = advance[k] && valid_q[k-1];
-  end
-
-  mdr_raster_stipple u_stipple (
-    .clk_i    (clk_i),
-    .step_i   (stage_load),
-    .enable_i (s0_prim && !is_tri && !line_geom.point && s0_tok.draw.stipple_en),
-    .pattern_i(s0_tok.draw.stipple_pattern),
-    .factor_i (s0_tok.draw.stipple_factor),
-    .start_i  (hdr.aux[15:0]),
-    .x_major_i(line_geom.x_major),
-    .x0_i     (line_geom.x0),
-    .y0_i     (line_geom.y0),
-    .x1_i     (line_geom.x1),
-    .y1_i     (line_geom.y1),
-    .tx_i     (s0_tok.tile.tx),
-    .ty_i     (s0_tok.tile.ty),
-    .bits_o   (out_stip_bits_o),
-    .base_o   (out_stip_base_o),
-    .reverse_o(out_stip_reverse_o),
-    .columns_o(out_stip_columns_o),
-    .enable_o (out_stip_en_o)
-  );
+  assign tile_px = LocW'({tile_tx_q, 5'd0});
+  assign tile_py = LocW'({tile_ty_q, 5'd0});
 
   // STAGE 1: COEFFICIENTS
-  coef_vec_t                       s1_a;
-  coef_vec_t                       s1_b;
-  coef_vec_t                       s1_dx;
-  coef_vec_t                       s1_dy;
-  logic [NumEdges-1:0][HalfW-1:0]  s1_k_half;
-  coef_vec_t                       s1_k_mag;
-  logic [NumEdges-1:0]             s1_bias;
-  logic [NumEdges-1:0]             s1_en;
-  samp_vec_t                       s1_sx;
-  samp_vec_t                       s1_sy;
-  logic [LocW-1:0]                 s1_box_x0;
-  logic [LocW-1:0]                 s1_box_x1;
-  logic [LocW-1:0]                 s1_box_y0;
-  logic [LocW-1:0]                 s1_box_y1;
-  logic [NumRects-1:0][LocW-1:0]   s1_clip_x0;
-  logic [NumRects-1:0][LocW-1:0]   s1_clip_x1;
-  logic [NumRects-1:0][LocW-1:0]   s1_clip_y0;
-  logic [NumRects-1:0][LocW-1:0]   s1_clip_y1;
-  logic [NumRects-1:0]             s1_incl;
-  logic [NumRects-1:0]             s1_excl;
-  mdr_raster_tok_t                 s1_tok;
-  logic                            s1_prim;
+  logic [Stages-1:0]              valid_q;
+  logic [2:0]                     s1_kind;
+  logic [TileCoordW-1:0]          s1_tx;
+  logic [TileCoordW-1:0]          s1_ty;
+  coef_vec_t                      s1_a;
+  coef_vec_t                      s1_b;
+  coef_vec_t                      s1_dx;
+  coef_vec_t                      s1_dy;
+  logic [NumEdges-1:0][HalfW-1:0] s1_k_half;
+  coef_vec_t                      s1_k_mag;
+  logic [NumEdges-1:0]            s1_bias;
+  logic [NumEdges-1:0]            s1_en;
+  logic                           s1_pixel;
+  logic                           s1_msaa4;
+  logic [NumSamples-1:0][7:0]     s1_samples;
+  logic [BoundW-1:0]              s1_x0;
+  logic [BoundW-1:0]              s1_x1;
+  logic [BoundW-1:0]              s1_y0;
+  logic [BoundW-1:0]              s1_y1;
+  logic [NumRects-1:0]            s1_incl;
+  logic [NumRects-1:0]            s1_excl;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Stages-2:0], in_valid_i};
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    if (advance[1] && valid_q[0]) begin
-      s1_tok  <= s0_tok;
-      s1_prim <= s0_prim;
+    if (in_valid_i) begin
+      s1_kind <= in_kind_i;
+      s1_tx   <= in_i.tile.tx;
+      s1_ty   <= in_i.tile.ty;
       s1_a    <= d_a;
       s1_b    <= d_b;
       for (int e = 0; e < NumEdges; e++) begin
         s1_dx[e] <= origin_x - d_ref_x[e];
         s1_dy[e] <= origin_y - d_ref_y[e];
       end
-      s1_k_half <= d_k_half;
-      s1_k_mag  <= d_k_mag;
-      s1_bias   <= d_bias;
-      s1_en     <= s0_prim ? d_en : '0;
-      s1_sx     <= d_sx;
-      s1_sy     <= d_sy;
-      s1_box_x0 <= box_x0 - tile_px;
-      s1_box_x1 <= box_x1 - tile_px;
-      s1_box_y0 <= box_y0 - tile_py;
-      s1_box_y1 <= box_y1 - tile_py;
-      for (int r = 0; r < NumRects; r++) begin
-        s1_clip_x0[r] <= LocW'(pass_i.clip[r].x0) - tile_px;
-        s1_clip_x1[r] <= LocW'(pass_i.clip[r].x1) - tile_px;
-        s1_clip_y0[r] <= LocW'(pass_i.clip[r].y0) - tile_py;
-        s1_clip_y1[r] <= LocW'(pass_i.clip[r].y1) - tile_py;
-      end
-      s1_incl <= s0_tok.draw.clip_en & ~s0_tok.draw.clip_excl;
-      s1_excl <= s0_tok.draw.clip_en & s0_tok.draw.clip_excl;
+      s1_k_half  <= d_k_half;
+      s1_k_mag   <= d_k_mag;
+      s1_bias    <= d_bias;
+      s1_en      <= is_prim ? d_en : '0;
+      s1_pixel   <= conservative || smooth;
+      s1_msaa4   <= draw.msaa4;
+      s1_samples <= draw.sample_pos;
+      s1_x0      <= to_bound(box_x0 - tile_px);
+      s1_x1      <= to_bound(box_x1 - tile_px);
+      s1_y0      <= to_bound(box_y0 - tile_py);
+      s1_y1      <= to_bound(box_y1 - tile_py);
+      s1_incl    <= draw.clip_en & ~draw.clip_excl;
+      s1_excl    <= draw.clip_en & draw.clip_excl;
     end
   end
 
-  // Pixels lo <= p < hi of the tile as a bit mask
-  function automatic logic [TilePix-1:0] range_mask(input logic [LocW-1:0] lo,
-                                                    input logic [LocW-1:0] hi);
-    logic [TilePix-1:0] mask;
-    for (int p = 0; p < TilePix; p++) begin
-      mask[p] = ($signed(lo) <= $signed(LocW'(p))) && ($signed(LocW'(p)) < $signed(hi));
-    end
-    return mask;
-  endfunction
-
-  // STAGE 2: PRODUCTS
-  logic [NumEdges-1:0][ProdW-1:0]                    s2_pa;
-  logic [NumEdges-1:0][ProdW-1:0]                    s2_pb;
-  logic [NumEdges-1:0][ProdW-1:0]                    s2_pk;
-  logic [NumEdges-1:0][NumSamples-1:0][OffW-1:0]     s2_off;
-  coef_vec_t                                         s2_a;
-  coef_vec_t                                         s2_b;
-  logic [NumEdges-1:0]                               s2_bias;
-  logic [NumEdges-1:0]                               s2_en;
-  logic [TilePix-1:0]                                s2_box_col;
-  logic [TilePix-1:0]                                s2_box_row;
-  logic [NumRects-1:0][TilePix-1:0]                  s2_clip_col;
-  logic [NumRects-1:0][TilePix-1:0]                  s2_clip_row;
-  logic [NumRects-1:0]                               s2_incl;
-  logic [NumRects-1:0]                               s2_excl;
-  mdr_raster_tok_t                                   s2_tok;
-  logic                                              s2_prim;
-
-  always_ff @(posedge clk_i) begin
-    if (advance[2] && valid_q[1]) begin
-      s2_tok  <= s1_tok;
-      s2_prim <= s1_prim;
-      s2_a    <= s1_a;
-      s2_b    <= s1_b;
-      s2_bias <= s1_bias;
-      s2_en   <= s1_en;
-      for (int e = 0; e < NumEdges; e++) begin
-        s2_pa[e] <= ProdW'($signed(s1_a[e]) * $signed(s1_dx[e]));
-        s2_pb[e] <= ProdW'($signed(s1_b[e]) * $signed(s1_dy[e]));
-        s2_pk[e] <= ProdW'($signed({1'b0, s1_k_half[e]}) * $signed(s1_k_mag[e]));
-        for (int s = 0; s < NumSamples; s++) begin
-          s2_off[e][s] <= OffW'($signed(s1_a[e]) * $signed({1'b0, s1_sx[e][s]})) +
-                          OffW'($signed(s1_b[e]) * $signed({1'b0, s1_sy[e][s]}));
-        end
-      end
-      s2_box_col <= range_mask(s1_box_x0, s1_box_x1);
-      s2_box_row <= range_mask(s1_box_y0, s1_box_y1);
-      for (int r = 0; r < NumRects; r++) begin
-        s2_clip_col[r] <= range_mask(s1_clip_x0[r], s1_clip_x1[r]);
-        s2_clip_row[r] <= range_mask(s1_clip_y0[r], s1_clip_y1[r]);
-      end
-      s2_incl <= s1_incl;
-      s2_excl <= s1_excl;
-    end
-  end
-
-  // STAGE 3: TILE-ORIGIN VALUE, SATURATED
+  // TILE-ORIGIN VALUE, SATURATED
   // The value moves by less than 2^30 across a tile, so clamping it to SatW bits
   // keeps every sign inside the tile and lets the later adders stay narrow.
-  logic [NumEdges-1:0][SumW-1:0] e_full;
-
-  always_comb begin
-    for (int e = 0; e < NumEdges; e++) begin
-      e_full[e] = SumW'($signed(s2_pa[e])) + SumW'($signed(s2_pb[e])) +
-                  SumW'($signed(s2_pk[e])) - SumW'(s2_bias[e]);
-    end
-  end
+  logic [NumEdges-1:0][SumW-1:0]  e_full;
+  logic [NumEdges-1:0][EdgeW-1:0] e0;
 
   function automatic logic [EdgeW-1:0] saturate(input logic [SumW-1:0] value);
     logic signed [SumW-1:0] hi;
@@ -510,71 +387,166 @@ module mdr_raster_front
     return EdgeW'(value);
   endfunction
 
-  logic [NumEdges-1:0][EdgeW-1:0]                    s3_e0;
-  logic [NumEdges-1:0][NumSamples-1:0][OffW-1:0]     s3_off;
-  coef_vec_t                                         s3_a;
-  coef_vec_t                                         s3_b;
-  logic [NumEdges-1:0]                               s3_en;
-  logic [TilePix-1:0]                                s3_box_col;
-  logic [TilePix-1:0]                                s3_box_row;
-  logic [NumRects-1:0][TilePix-1:0]                  s3_clip_col;
-  logic [NumRects-1:0][TilePix-1:0]                  s3_clip_row;
-  logic [NumRects-1:0]                               s3_incl;
-  logic [NumRects-1:0]                               s3_excl;
-  mdr_raster_tok_t                                   s3_tok;
-  logic                                              s3_prim;
+  always_comb begin
+    for (int e = 0; e < NumEdges; e++) begin
+      e_full[e] = SumW'($signed(s1_a[e]) * $signed(s1_dx[e])) +
+                  SumW'($signed(s1_b[e]) * $signed(s1_dy[e])) +
+                  SumW'($signed({1'b0, s1_k_half[e]}) * $signed(s1_k_mag[e])) -
+                  SumW'(s1_bias[e]);
+      e0[e] = saturate(e_full[e]);
+    end
+  end
 
-  always_ff @(posedge clk_i) begin
-    if (advance[3] && valid_q[2]) begin
-      s3_tok      <= s2_tok;
-      s3_prim     <= s2_prim;
-      s3_a        <= s2_a;
-      s3_b        <= s2_b;
-      s3_en       <= s2_en;
-      s3_off      <= s2_off;
-      s3_box_col  <= s2_box_col;
-      s3_box_row  <= s2_box_row;
-      s3_clip_col <= s2_clip_col;
-      s3_clip_row <= s2_clip_row;
-      s3_incl     <= s2_incl;
-      s3_excl     <= s2_excl;
-      for (int e = 0; e < NumEdges; e++) begin
-        s3_e0[e] <= saturate(e_full[e]);
+  // STIPPLE
+  logic stip_valid;
+  logic stip_enable;
+
+  assign stip_enable = is_prim && !is_tri && !line_geom.point && draw.stipple_en;
+
+  stip_entry_t stip_next;
+
+  mdr_raster_stipple u_stipple (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .valid_i  (in_valid_i),
+    .enable_i (stip_enable),
+    .pattern_i(draw.stipple_pattern),
+    .factor_i (draw.stipple_factor),
+    .start_i  (hdr.aux[15:0]),
+    .x_major_i(line_geom.x_major),
+    .x0_i     (line_geom.x0),
+    .y0_i     (line_geom.y0),
+    .x1_i     (line_geom.x1),
+    .y1_i     (line_geom.y1),
+    .tx_i     (tile_tx_q),
+    .ty_i     (tile_ty_q),
+    .valid_o  (stip_valid),
+    .bits_o   (stip_next.bits),
+    .base_o   (stip_next.base),
+    .reverse_o(stip_next.reverse),
+    .columns_o(stip_next.columns),
+    .enable_o (stip_next.enable)
+  );
+
+  // PRIMITIVE QUEUE
+  // The edge half of an entry is written two cycles before its stipple half. An
+  // entry counts for the coarse stage once both are in.
+  edge_entry_t       edge_q [Depth];
+  stip_entry_t       stip_q [Depth];
+  edge_entry_t       edge_next;
+  logic [PtrW-1:0]   edge_ptr_q;
+  logic [PtrW-1:0]   stip_ptr_q;
+  logic [PtrW-1:0]   rd_ptr_q;
+  logic [CountW-1:0] count_q;
+  logic              pop;
+  logic [CountW:0]   reserved;
+
+  function automatic logic [PtrW-1:0] next_ptr(input logic [PtrW-1:0] ptr);
+    if (ptr == PtrW'(Depth - 1)) begin
+      return '0;
+    end
+    return ptr + 1'b1;
+  endfunction
+
+  assign edge_next.kind    = s1_kind;
+  assign edge_next.tx      = s1_tx;
+  assign edge_next.ty      = s1_ty;
+  assign edge_next.en      = s1_en;
+  assign edge_next.a       = s1_a;
+  assign edge_next.b       = s1_b;
+  assign edge_next.e0      = e0;
+  assign edge_next.pixel   = s1_pixel;
+  assign edge_next.msaa4   = s1_msaa4;
+  assign edge_next.samples = s1_samples;
+  assign edge_next.x0      = s1_x0;
+  assign edge_next.x1      = s1_x1;
+  assign edge_next.y0      = s1_y0;
+  assign edge_next.y1      = s1_y1;
+  assign edge_next.incl    = s1_incl;
+  assign edge_next.excl    = s1_excl;
+
+  assign pop         = out_pop_i && out_valid_o;
+  assign reserved    = (CountW + 1)'(count_q) + (CountW + 1)'(valid_q[0]) +
+                       (CountW + 1)'(valid_q[1]) + (CountW + 1)'(valid_q[2]);
+  assign credit_o    = reserved < (CountW + 1)'(Depth);
+  assign out_valid_o = (count_q != '0);
+  assign idle_o      = (reserved == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edge_ptr_q <= '0;
+      stip_ptr_q <= '0;
+      rd_ptr_q   <= '0;
+      count_q    <= '0;
+    end else begin
+      if (valid_q[0]) begin
+        edge_ptr_q <= next_ptr(edge_ptr_q);
+      end
+      if (stip_valid) begin
+        stip_ptr_q <= next_ptr(stip_ptr_q);
+      end
+      if (pop) begin
+        rd_ptr_q <= next_ptr(rd_ptr_q);
+      end
+      if (stip_valid && !pop) begin
+        count_q <= count_q + 1'b1;
+      end else if (pop && !stip_valid) begin
+        count_q <= count_q - 1'b1;
       end
     end
   end
 
-  // STAGE 4: PER-SAMPLE VALUES
   always_ff @(posedge clk_i) begin
-    if (advance[4] && valid_q[3]) begin
-      out_tok_o      <= s3_tok;
-      out_prim_o     <= s3_prim;
-      out_edge_en_o  <= s3_en;
-      out_a_o        <= s3_a;
-      out_b_o        <= s3_b;
-      out_e0_o       <= s3_e0;
-      out_box_col_o  <= s3_box_col;
-      out_box_row_o  <= s3_box_row;
-      out_clip_col_o <= s3_clip_col;
-      out_clip_row_o <= s3_clip_row;
-      out_incl_o     <= s3_incl;
-      out_excl_o     <= s3_excl;
-      for (int e = 0; e < NumEdges; e++) begin
-        for (int s = 0; s < NumSamples; s++) begin
-          out_es_o[e][s] <= s3_e0[e] + EdgeW'($signed(s3_off[e][s]));
-        end
-      end
+    if (valid_q[0]) begin
+      edge_q[edge_ptr_q] <= edge_next;
+    end
+    if (stip_valid) begin
+      stip_q[stip_ptr_q] <= stip_next;
     end
   end
+
+  // QUEUE HEAD
+  edge_entry_t head_edge;
+  stip_entry_t head_stip;
+
+  assign head_edge          = edge_q[rd_ptr_q];
+  assign head_stip          = stip_q[rd_ptr_q];
+  assign out_kind_o         = head_edge.kind;
+  assign out_tx_o           = head_edge.tx;
+  assign out_ty_o           = head_edge.ty;
+  assign out_edge_en_o      = head_edge.en;
+  assign out_a_o            = head_edge.a;
+  assign out_b_o            = head_edge.b;
+  assign out_e0_o           = head_edge.e0;
+  assign out_pixel_o        = head_edge.pixel;
+  assign out_msaa4_o        = head_edge.msaa4;
+  assign out_samples_o      = head_edge.samples;
+  assign out_x0_o           = head_edge.x0;
+  assign out_x1_o           = head_edge.x1;
+  assign out_y0_o           = head_edge.y0;
+  assign out_y1_o           = head_edge.y1;
+  assign out_incl_o         = head_edge.incl;
+  assign out_excl_o         = head_edge.excl;
+  assign out_stip_bits_o    = head_stip.bits;
+  assign out_stip_base_o    = head_stip.base;
+  assign out_stip_reverse_o = head_stip.reverse;
+  assign out_stip_columns_o = head_stip.columns;
+  assign out_stip_en_o      = head_stip.enable;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // From the second edge in reset, since a random start without a reset edge clears at the first clock
-  a_in_reset : assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !in_ready_o && !out_valid_o);
-  a_out_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_tok_o) && $stable(out_es_o));
-  a_prim_kind : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    out_valid_o && out_prim_o |-> out_tok_o.kind == TokPrim);
+  a_in_credit : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_valid_i |-> credit_o);
+  a_reserved_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    reserved <= (CountW + 1)'(Depth));
+  a_stipple_in_step : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stip_valid == valid_q[Stages-1]);
+  a_halves_in_step : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    int'(edge_ptr_q) == (int'(stip_ptr_q) + int'(valid_q[1]) + int'(valid_q[2])) % Depth);
+  a_pop_valid : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_pop_i |-> out_valid_o);
+  a_head_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o |-> !$isunknown({head_edge.kind, head_edge.en}));
 `endif
 
 endmodule

@@ -1,20 +1,30 @@
 // Anti-aliased line coverage: area of each pixel of a quad inside the line's band.
 module mdr_raster_smooth
   import mdr_pkg::*;
-(
-  input  logic            clk_i,
+#(
+  parameter int unsigned TokDepth = 8,   // token payload table entries
+  parameter int unsigned Depth    = 8,   // output queue entries
+  localparam int unsigned TokPtrW = $clog2(TokDepth)
+) (
+  input  logic                      clk_i,
   // verilator lint_off SYNCASYNCNET
   // The assertions sample the reset on the clock, the flops use it asynchronously
-  input  logic            rst_ni,
+  input  logic                      rst_ni,
   // verilator lint_on SYNCASYNCNET
-  input  logic            abort_i,
-  input  logic            in_valid_i,
-  output logic            in_ready_o,
-  input  mdr_raster_tok_t in_i,
-  output logic            out_valid_o,
-  input  logic            out_ready_i,
-  output mdr_raster_tok_t out_o,
-  output logic            idle_o
+  input  logic                      abort_i,
+  input  logic                      in_valid_i,
+  input  logic [2:0]                in_kind_i,
+  input  logic [QuadCoordW-1:0]     in_qx_i,
+  input  logic [QuadCoordW-1:0]     in_qy_i,
+  input  logic [SamplesPerQuad-1:0] in_cov_i,
+  output logic [TokPtrW-1:0]        tok_addr_o,   // payload of the token in the first stage
+  input  logic [RastPayloadW-1:0]   tok_data_i,
+  output logic                      credit_o,
+  output logic                      out_valid_o,
+  input  logic                      out_pop_i,
+  output logic [2:0]                out_kind_o,
+  output mdr_quad_t                 out_quad_o,
+  output logic                      idle_o
 );
 
   localparam int unsigned CoefW   = 22;
@@ -23,166 +33,184 @@ module mdr_raster_smooth
   localparam int unsigned AreaW   = 31;
   localparam int unsigned RelW    = 8;
   localparam int unsigned OffW    = CoefW + 7;
+  localparam int unsigned ProdW   = CoefW + 16;
   localparam int unsigned Strips  = 4;
   localparam int unsigned Pixels  = 4;
-  localparam int unsigned LeadW   = 5;
-  localparam int unsigned RcpW    = 8;
-  localparam int unsigned Stages  = 6;
+  localparam int unsigned SecW    = 11;   // secant in 1.10 fixed point
+  localparam int unsigned KW      = 11;
+  localparam int unsigned FactorW = 16 + SecW;
+  localparam int unsigned ShiftW  = 8;
+  localparam int unsigned CosMin  = 180;  // 256 * cos(45 degrees), rounded down
+  localparam int unsigned SecSize = 256 - CosMin + 1;
+  localparam int unsigned SecIdxW = $clog2(SecSize);
+  localparam int unsigned PtrW    = $clog2(Depth);
+  localparam int unsigned CountW  = $clog2(Depth + 1);
   localparam logic [7:0]  FullCoverage = 8'd255;
 
   // The band is |t| <= w/2 with t the minor-axis distance from the line centre times
-  // |D|, the major-axis length. Areas stay scaled by 2*|D| until the last stage.
-  typedef struct packed {
-    logic                    smooth;
-    logic                    x_major;
-    logic [CoefW-1:0]        x0;
-    logic [CoefW-1:0]        y0;
-    logic [CoefW-1:0]        coef_a;     // cs = coef_a*(X - X0) + coef_b*(Y - Y0)
-    logic [CoefW-1:0]        coef_b;
-    logic [CoefW-1:0]        major_lo;   // caps on the major axis
-    logic [CoefW-1:0]        major_hi;
-    logic [WideW-1:0]        band;       // line_width * |D|
-    logic [ClampW-1:0]       pixel;      // 32 * |D|
-    logic [LeadW-1:0]        lead;       // leading one of |D|
-    logic [RcpW-1:0]         rcp;
-  } params_t;
-
+  // |D|, the major-axis length. Areas stay scaled by 2*|D| until the last stage, which
+  // divides by |D| as the header's inverse length times the secant of the line's angle.
   typedef logic [Pixels-1:0][Strips-1:0][2:0] width_t;
 
-  // RECIPROCAL TABLE
-  // 2^15 / (2*m + 1) for the seven leading bits m of |D|, good to 1 %.
-  typedef logic [RcpW-1:0] rcp_table_t [64];
+  typedef struct packed {
+    logic [2:0]                kind;
+    logic [QuadCoordW-1:0]     qx;
+    logic [QuadCoordW-1:0]     qy;
+    logic [SamplesPerQuad-1:0] cov;
+  } quad_t;
 
-  function automatic rcp_table_t make_rcp();
-    rcp_table_t table_out;
-    for (int i = 0; i < 64; i++) begin
-      table_out[i] = RcpW'((32768 + (2 * (64 + i) + 1) / 2) / (2 * (64 + i) + 1));
+  typedef struct packed {
+    logic [2:0] kind;
+    mdr_quad_t  quad;
+  } entry_t;
+
+  // SECANT TABLE
+  // 1024 / c for c = (i + CosMin + 1/2) / 256, the cosine of a line within 45 degrees of its
+  // major axis.
+  typedef logic [SecW-1:0] sec_table_t [SecSize];
+
+  function automatic sec_table_t make_sec();
+    sec_table_t table_out;
+    for (int i = 0; i < SecSize; i++) begin
+      int unsigned twice;
+      twice = 2 * (CosMin + i) + 1;
+      table_out[i] = (i == SecSize - 1) ? SecW'(1024) : SecW'(((1 << 19) + twice / 2) / twice);
     end
     return table_out;
   endfunction
 
-  localparam rcp_table_t Rcp = make_rcp();
+  localparam sec_table_t SecTable = make_sec();
 
-  // PIPELINE CONTROL
-  mdr_raster_tok_t   s5_tok;   // checked for quads under abort
-  logic [Stages-1:0] valid_q;
-  logic [Stages:0]   advance;
-  logic              alive_q;
+  // STAGE VALIDS
+  logic [5:2] valid_q;
+  quad_t      s1;
+  quad_t      s2;
+  quad_t      s3;
+  quad_t      s4;
+  quad_t      s5;
 
-  assign advance[Stages] = out_ready_i;
-  for (genvar k = 0; k < Stages; k++) begin : g_advance
-    assign advance[k] = !valid_q[k] || advance[k+1];
-  end
-
-  assign in_ready_o  = alive_q && advance[0];
-  assign out_valid_o = valid_q[Stages-1];
-  assign idle_o      = (valid_q == '0);
+  assign s1.kind = in_kind_i;
+  assign s1.qx   = in_qx_i;
+  assign s1.qy   = in_qy_i;
+  assign s1.cov  = in_cov_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alive_q <= 1'b0;
       valid_q <= '0;
     end else begin
-      alive_q <= 1'b1;
-      if (advance[0]) begin
-        valid_q[0] <= in_valid_i && alive_q;
-      end
-      for (int k = 1; k < Stages - 1; k++) begin
-        if (advance[k]) begin
-          valid_q[k] <= valid_q[k-1];
-        end
-      end
-      // Quads still in flight are dropped at the last stage once abort is seen
-      if (advance[Stages-1]) begin
-        valid_q[Stages-1] <= valid_q[Stages-2] && !(abort_i && (s5_tok.kind == TokQuad));
-      end
+      valid_q <= {valid_q[4:2], in_valid_i};
     end
   end
 
-  // STAGE 1: ACCEPTED TOKEN
-  mdr_raster_tok_t s1_tok;
-
-  always_ff @(posedge clk_i) begin
-    if (in_valid_i && in_ready_o) begin
-      s1_tok <= in_i;
-    end
-  end
-
-  // Primitive parameters, taken when its token moves on
+  // TOKEN STATE
+  // Every token in the first stage takes the next payload of the table in order.
+  logic [TokPtrW-1:0]    tok_ptr_q;
+  logic                  s1_token;
+  logic [TileCoordW-1:0] tile_tx_q;
+  logic [TileCoordW-1:0] tile_ty_q;
+  logic [15:0]           line_width_q;
   // verilator lint_off UNUSEDSIGNAL
-  // Only the kind of the header and the line fields of the geometry are used here
+  // A token payload is decoded whole, this stage keeps the tile position and the line width
+  mdr_tile_info_t        tok_tile;
+  mdr_draw_state_t       tok_draw;
+  // verilator lint_on UNUSEDSIGNAL
+  mdr_prim_data_t        tok_prim;
+
+  assign s1_token   = in_valid_i && (in_kind_i != TokQuad);
+  assign tok_addr_o = tok_ptr_q;
+  assign tok_tile   = mdr_tile_info_t'(tok_data_i[$bits(mdr_tile_info_t)-1:0]);
+  assign tok_draw   = mdr_draw_state_t'(tok_data_i[$bits(mdr_draw_state_t)-1:0]);
+  assign tok_prim   = mdr_prim_data_t'(tok_data_i[$bits(mdr_prim_data_t)-1:0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tok_ptr_q    <= '0;
+      tile_tx_q    <= '0;
+      tile_ty_q    <= '0;
+      line_width_q <= '0;
+    end else if (s1_token) begin
+      tok_ptr_q <= (tok_ptr_q == TokPtrW'(TokDepth - 1)) ? '0 : tok_ptr_q + 1'b1;
+      if (in_kind_i == TokTileBegin) begin
+        tile_tx_q <= tok_tile.tx;
+        tile_ty_q <= tok_tile.ty;
+      end
+      if (in_kind_i == TokDraw) begin
+        line_width_q <= tok_draw.line_width;
+      end
+    end
+  end
+
+  // PRIMITIVE PARAMETERS OF STAGE 1
+  // Each stage keeps the parameters its quads use, taken from the stage before when
+  // the primitive token passes, so a primitive's quads never see the next one's.
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the kind and the inverse length of the header and the line fields of the geometry are used
   mdr_rec_hdr_t   hdr;
   mdr_line_geom_t line_geom;
   // verilator lint_on UNUSEDSIGNAL
-  params_t        next_params;
-  params_t        params_q;
+  logic           p1_smooth;
+  logic           p1_x_major;
+  logic [CoefW-1:0] p1_x0;
+  logic [CoefW-1:0] p1_y0;
+  logic [CoefW-1:0] p1_coef_a;   // cs = coef_a*(X - X0) + coef_b*(Y - Y0)
+  logic [CoefW-1:0] p1_coef_b;
+  logic [CoefW-1:0] p1_major_lo; // caps on the major axis
+  logic [CoefW-1:0] p1_major_hi;
+  logic [CoefW-1:0] p1_magnitude;
+  logic [15:0]      p1_mant;     // inverse length m * 2^-s
+  logic [ShiftW-1:0] p1_shift;
+  logic [15:0]      p1_width;
 
-  assign hdr       = mdr_rec_hdr_t'(s1_tok.hdr);
-  assign line_geom = mdr_line_geom_t'(s1_tok.geom);
+  assign hdr       = mdr_rec_hdr_t'(tok_prim.hdr);
+  assign line_geom = mdr_line_geom_t'(tok_prim.geom);
 
-  always_comb begin
-    logic [CoefW-1:0] delta_x;
-    logic [CoefW-1:0] delta_y;
-    logic [CoefW-1:0] major;
-    logic [CoefW-1:0] minor;
-    logic             negative;
-    logic [CoefW-1:0] magnitude;
-    logic [CoefW-1:0] minor_signed;
-    logic [CoefW-1:0] u0;
-    logic [CoefW-1:0] u1;
-    // verilator lint_off UNUSEDSIGNAL
-    // The table takes the six bits under the leading one
-    logic [CoefW-1:0] normalized;
-    // verilator lint_on UNUSEDSIGNAL
-    delta_x   = CoefW'(line_geom.x1) - CoefW'(line_geom.x0);
-    delta_y   = CoefW'(line_geom.y1) - CoefW'(line_geom.y0);
-    major     = line_geom.x_major ? delta_x : delta_y;
-    minor     = line_geom.x_major ? delta_y : delta_x;
-    negative  = major[CoefW-1];
-    magnitude = negative ? (~major + 1'b1) : major;
-    minor_signed = negative ? (~minor + 1'b1) : minor;
-    u0 = line_geom.x_major ? CoefW'(line_geom.x0) : CoefW'(line_geom.y0);
-    u1 = line_geom.x_major ? CoefW'(line_geom.x1) : CoefW'(line_geom.y1);
+  logic [CoefW-1:0] delta_x;
+  logic [CoefW-1:0] delta_y;
+  logic [CoefW-1:0] major;
+  logic [CoefW-1:0] minor;
+  logic             negative;
+  logic [CoefW-1:0] magnitude;
+  logic [CoefW-1:0] minor_signed;
+  logic [CoefW-1:0] u0;
+  logic [CoefW-1:0] u1;
 
-    next_params.smooth   = (hdr.kind == RecSmooth) && !line_geom.point;
-    next_params.x_major  = line_geom.x_major;
-    next_params.x0       = CoefW'(line_geom.x0);
-    next_params.y0       = CoefW'(line_geom.y0);
-    next_params.coef_a   = line_geom.x_major ? minor_signed : (~magnitude + 1'b1);
-    next_params.coef_b   = line_geom.x_major ? (~magnitude + 1'b1) : minor_signed;
-    next_params.major_lo = ($signed(u0) < $signed(u1)) ? u0 : u1;
-    next_params.major_hi = ($signed(u0) < $signed(u1)) ? u1 : u0;
-    next_params.band     = WideW'(s1_tok.draw.line_width) * WideW'(magnitude);
-    next_params.pixel    = ClampW'(magnitude) << 5;
+  assign delta_x      = CoefW'(line_geom.x1) - CoefW'(line_geom.x0);
+  assign delta_y      = CoefW'(line_geom.y1) - CoefW'(line_geom.y0);
+  assign major        = line_geom.x_major ? delta_x : delta_y;
+  assign minor        = line_geom.x_major ? delta_y : delta_x;
+  assign negative     = major[CoefW-1];
+  assign magnitude    = negative ? (~major + 1'b1) : major;
+  assign minor_signed = negative ? (~minor + 1'b1) : minor;
+  assign u0           = line_geom.x_major ? CoefW'(line_geom.x0) : CoefW'(line_geom.y0);
+  assign u1           = line_geom.x_major ? CoefW'(line_geom.x1) : CoefW'(line_geom.y1);
 
-    next_params.lead = '0;
-    for (int b = 0; b < CoefW; b++) begin
-      if (magnitude[b]) begin
-        next_params.lead = LeadW'(b);
-      end
-    end
-    normalized      = magnitude << (LeadW'(CoefW - 1) - next_params.lead);
-    next_params.rcp = Rcp[normalized[CoefW-2-:6]];
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      params_q <= '0;
-    end else if (advance[1] && valid_q[0] && (s1_tok.kind == TokPrim)) begin
-      params_q <= next_params;
+  always_ff @(posedge clk_i) begin
+    if (s1_token && (in_kind_i == TokPrim)) begin
+      p1_smooth    <= (hdr.kind == RecSmooth) && !line_geom.point;
+      p1_x_major   <= line_geom.x_major;
+      p1_x0        <= CoefW'(line_geom.x0);
+      p1_y0        <= CoefW'(line_geom.y0);
+      p1_coef_a    <= line_geom.x_major ? minor_signed : (~magnitude + 1'b1);
+      p1_coef_b    <= line_geom.x_major ? (~magnitude + 1'b1) : minor_signed;
+      p1_major_lo  <= ($signed(u0) < $signed(u1)) ? u0 : u1;
+      p1_major_hi  <= ($signed(u0) < $signed(u1)) ? u1 : u0;
+      p1_magnitude <= magnitude;
+      p1_mant      <= hdr.aux[31:16];
+      p1_shift     <= hdr.aux[39:32];
+      p1_width     <= line_width_q;
     end
   end
 
-  // Quad origin against the line start and the caps
-  logic [CoefW-1:0]         quad_x;
-  logic [CoefW-1:0]         quad_y;
-  logic [CoefW-1:0]         rel_lo;
-  logic [CoefW-1:0]         rel_hi;
+  // STAGE 2: QUAD OFFSETS
+  logic [CoefW-1:0] quad_x;
+  logic [CoefW-1:0] quad_y;
+  logic [CoefW-1:0] rel_lo;
+  logic [CoefW-1:0] rel_hi;
 
-  assign quad_x = CoefW'({s1_tok.tile.tx, 9'd0}) + CoefW'({s1_tok.quad.qx, 5'd0});
-  assign quad_y = CoefW'({s1_tok.tile.ty, 9'd0}) + CoefW'({s1_tok.quad.qy, 5'd0});
-  assign rel_lo = params_q.major_lo - (params_q.x_major ? quad_x : quad_y);
-  assign rel_hi = params_q.major_hi - (params_q.x_major ? quad_x : quad_y);
+  assign quad_x = CoefW'({tile_tx_q, 9'd0}) + CoefW'({s1.qx, 5'd0});
+  assign quad_y = CoefW'({tile_ty_q, 9'd0}) + CoefW'({s1.qy, 5'd0});
+  assign rel_lo = p1_major_lo - (p1_x_major ? quad_x : quad_y);
+  assign rel_hi = p1_major_hi - (p1_x_major ? quad_x : quad_y);
 
   function automatic logic [RelW-1:0] limit(input logic [CoefW-1:0] value);
     if ($signed(value) < -CoefW'(1)) begin
@@ -194,25 +222,43 @@ module mdr_raster_smooth
     return RelW'(value);
   endfunction
 
-  // STAGE 2: QUAD OFFSETS
-  mdr_raster_tok_t  s2_tok;
-  // verilator lint_off UNUSEDSIGNAL
-  // The line start and caps have been used by stage 1
-  params_t          s2_params;
-  // verilator lint_on UNUSEDSIGNAL
   logic [CoefW-1:0] s2_dx;
   logic [CoefW-1:0] s2_dy;
   logic [RelW-1:0]  s2_lo;
   logic [RelW-1:0]  s2_hi;
 
   always_ff @(posedge clk_i) begin
-    if (advance[1] && valid_q[0]) begin
-      s2_tok    <= s1_tok;
-      s2_params <= params_q;
-      s2_dx     <= quad_x - params_q.x0;
-      s2_dy     <= quad_y - params_q.y0;
-      s2_lo     <= limit(rel_lo);
-      s2_hi     <= limit(rel_hi);
+    if (in_valid_i) begin
+      s2    <= s1;
+      s2_dx <= quad_x - p1_x0;
+      s2_dy <= quad_y - p1_y0;
+      s2_lo <= limit(rel_lo);
+      s2_hi <= limit(rel_hi);
+    end
+  end
+
+  // Parameters of stage 2: band and pixel scaled by |D|, and |D| times the inverse length
+  logic              p2_smooth;
+  logic              p2_x_major;
+  logic [CoefW-1:0]  p2_coef_a;
+  logic [CoefW-1:0]  p2_coef_b;
+  logic [WideW-1:0]  p2_band;    // line_width * |D|
+  logic [ClampW-1:0] p2_pixel;   // 32 * |D|
+  logic [ProdW-1:0]  p2_cosine;  // |D| * m, the cosine scaled by 2^s
+  logic [15:0]       p2_mant;
+  logic [ShiftW-1:0] p2_shift;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[2] && (s2.kind == TokPrim)) begin
+      p2_smooth  <= p1_smooth;
+      p2_x_major <= p1_x_major;
+      p2_coef_a  <= p1_coef_a;
+      p2_coef_b  <= p1_coef_b;
+      p2_band    <= WideW'(p1_width) * WideW'(p1_magnitude);
+      p2_pixel   <= ClampW'(p1_magnitude) << 5;
+      p2_cosine  <= ProdW'(p1_magnitude) * ProdW'(p1_mant);
+      p2_mant    <= p1_mant;
+      p2_shift   <= p1_shift;
     end
   end
 
@@ -220,8 +266,8 @@ module mdr_raster_smooth
   logic [WideW-1:0] quad_value;
   width_t           widths;
 
-  assign quad_value = WideW'($signed(s2_params.coef_a) * $signed(s2_dx)) +
-                      WideW'($signed(s2_params.coef_b) * $signed(s2_dy));
+  assign quad_value = WideW'($signed(p2_coef_a) * $signed(s2_dx)) +
+                      WideW'($signed(p2_coef_b) * $signed(s2_dy));
 
   always_comb begin
     for (int p = 0; p < Pixels; p++) begin
@@ -230,7 +276,7 @@ module mdr_raster_smooth
         logic signed [RelW-1:0] stop;
         logic signed [RelW-1:0] lo;
         logic signed [RelW-1:0] hi;
-        start = RelW'(16 * (s2_params.x_major ? (p % 2) : (p / 2)) + 4 * k);
+        start = RelW'(16 * (p2_x_major ? (p % 2) : (p / 2)) + 4 * k);
         stop  = start + RelW'(4);
         lo    = ($signed(s2_lo) > start) ? $signed(s2_lo) : start;
         hi    = ($signed(s2_hi) < stop) ? $signed(s2_hi) : stop;
@@ -239,54 +285,75 @@ module mdr_raster_smooth
     end
   end
 
-  // Band offsets of the strip centres from the quad origin
-  logic [Pixels-1:0][Strips-1:0][OffW-1:0] offsets;
-
-  function automatic logic [OffW-1:0] scale(input logic [CoefW-1:0] coef,
-                                            input logic [5:0]       factor);
-    return OffW'($signed(coef)) * OffW'(factor);
-  endfunction
-
-  always_comb begin
-    for (int p = 0; p < Pixels; p++) begin
-      for (int k = 0; k < Strips; k++) begin
-        if (s2_params.x_major) begin
-          offsets[p][k] = scale(s2_params.coef_a, 6'(16 * (p % 2) + 4 * k + 2)) +
-                          scale(s2_params.coef_b, 6'(16 * (p / 2)));
-        end else begin
-          offsets[p][k] = scale(s2_params.coef_a, 6'(16 * (p % 2))) +
-                          scale(s2_params.coef_b, 6'(16 * (p / 2) + 4 * k + 2));
-        end
-      end
-    end
-  end
-
-  mdr_raster_tok_t                         s3_tok;
-  logic                                    s3_smooth;
-  logic [LeadW-1:0]                        s3_lead;
-  logic [RcpW-1:0]                         s3_rcp;
-  logic [ClampW-1:0]                       s3_pixel;
-  logic [Pixels-1:0][Strips-1:0][OffW-1:0] s3_offsets;
   logic [WideW-1:0] s3_upper;   // 2*cs + band
   logic [WideW-1:0] s3_lower;   // 2*cs - band
   width_t           s3_widths;
 
   always_ff @(posedge clk_i) begin
-    if (advance[2] && valid_q[1]) begin
-      s3_tok    <= s2_tok;
-      s3_smooth <= s2_params.smooth;
-      s3_lead   <= s2_params.lead;
-      s3_rcp    <= s2_params.rcp;
-      s3_pixel  <= s2_params.pixel;
-      s3_upper  <= (quad_value <<< 1) + s2_params.band;
-      s3_lower  <= (quad_value <<< 1) - s2_params.band;
+    if (valid_q[2]) begin
+      s3        <= s2;
+      s3_upper  <= (quad_value <<< 1) + p2_band;
+      s3_lower  <= (quad_value <<< 1) - p2_band;
       s3_widths <= widths;
-      s3_offsets <= offsets;
+    end
+  end
+
+  // Parameters of stage 3: band offsets of the strip centres from the quad origin, and
+  // the secant of the line's angle from the cosine |D| * m * 2^-s
+  function automatic logic [OffW-1:0] scale(input logic [CoefW-1:0] coef,
+                                            input logic [5:0]       factor);
+    return OffW'($signed(coef)) * OffW'(factor);
+  endfunction
+
+  logic [Pixels-1:0][Strips-1:0][OffW-1:0] offsets;
+  logic [ShiftW-1:0]                       cos_shift;
+  logic [ProdW-1:0]                        cos_scaled;
+  logic [SecIdxW-1:0]                      cos_index;
+
+  always_comb begin
+    for (int p = 0; p < Pixels; p++) begin
+      for (int k = 0; k < Strips; k++) begin
+        if (p2_x_major) begin
+          offsets[p][k] = scale(p2_coef_a, 6'(16 * (p % 2) + 4 * k + 2)) +
+                          scale(p2_coef_b, 6'(16 * (p / 2)));
+        end else begin
+          offsets[p][k] = scale(p2_coef_a, 6'(16 * (p % 2))) +
+                          scale(p2_coef_b, 6'(16 * (p / 2) + 4 * k + 2));
+        end
+      end
+    end
+    // The shift is below 8 only for a header that is not a smooth line's
+    cos_shift  = (p2_shift < ShiftW'(8)) ? '0 : p2_shift - ShiftW'(8);
+    cos_scaled = p2_cosine >> cos_shift;
+    if (cos_scaled >= ProdW'(256)) begin
+      cos_index = SecIdxW'(SecSize - 1);
+    end else if (cos_scaled < ProdW'(CosMin)) begin
+      cos_index = '0;
+    end else begin
+      cos_index = SecIdxW'(cos_scaled - ProdW'(CosMin));
+    end
+  end
+
+  logic                                    p3_smooth;
+  logic [ClampW-1:0]                       p3_pixel;
+  logic [Pixels-1:0][Strips-1:0][OffW-1:0] p3_offsets;
+  logic [SecW-1:0]                         p3_secant;
+  logic [15:0]                             p3_mant;
+  logic [ShiftW-1:0]                       p3_shift;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[3] && (s3.kind == TokPrim)) begin
+      p3_smooth  <= p2_smooth;
+      p3_pixel   <= p2_pixel;
+      p3_offsets <= offsets;
+      p3_secant  <= SecTable[cos_index];
+      p3_mant    <= p2_mant;
+      p3_shift   <= p2_shift;
     end
   end
 
   // STAGE 4: CLAMPED BAND EDGES PER STRIP
-  function automatic logic [ClampW-1:0] clamp_pixel(input logic [WideW-1:0] value,
+  function automatic logic [ClampW-1:0] clamp_pixel(input logic [WideW-1:0]  value,
                                                     input logic [ClampW-1:0] top);
     if ($signed(value) < 0) begin
       return '0;
@@ -297,37 +364,40 @@ module mdr_raster_smooth
     return ClampW'(value);
   endfunction
 
-  logic [Pixels-1:0][Strips-1:0][ClampW-1:0] upper_clamp;
-  logic [Pixels-1:0][Strips-1:0][ClampW-1:0] lower_clamp;
+  logic [Pixels-1:0][Strips-1:0][ClampW-1:0] extent;
 
   always_comb begin
     for (int p = 0; p < Pixels; p++) begin
       for (int k = 0; k < Strips; k++) begin
         logic [WideW-1:0] offset;
-        offset = WideW'($signed(s3_offsets[p][k])) <<< 1;
-        upper_clamp[p][k] = clamp_pixel(s3_upper + offset, s3_pixel);
-        lower_clamp[p][k] = clamp_pixel(s3_lower + offset, s3_pixel);
+        offset = WideW'($signed(p3_offsets[p][k])) <<< 1;
+        extent[p][k] = clamp_pixel(s3_upper + offset, p3_pixel) -
+                       clamp_pixel(s3_lower + offset, p3_pixel);
       end
     end
   end
 
-  mdr_raster_tok_t                           s4_tok;
-  logic                                      s4_smooth;
-  logic [LeadW-1:0]                          s4_lead;
-  logic [RcpW-1:0]                           s4_rcp;
-  logic [Pixels-1:0][Strips-1:0][ClampW-1:0] s4_upper;
-  logic [Pixels-1:0][Strips-1:0][ClampW-1:0] s4_lower;
+  logic [Pixels-1:0][Strips-1:0][ClampW-1:0] s4_extent;
   width_t                                    s4_widths;
 
   always_ff @(posedge clk_i) begin
-    if (advance[3] && valid_q[2]) begin
-      s4_tok    <= s3_tok;
-      s4_smooth <= s3_smooth;
-      s4_lead   <= s3_lead;
-      s4_rcp    <= s3_rcp;
-      s4_upper  <= upper_clamp;
-      s4_lower  <= lower_clamp;
+    if (valid_q[3]) begin
+      s4        <= s3;
+      s4_extent <= extent;
       s4_widths <= s3_widths;
+    end
+  end
+
+  // Parameters of the last stage: 1/|D| as K * 2^(6 - s), K = m * secant / 2^16
+  logic              p4_smooth;
+  logic [KW-1:0]     p4_factor;
+  logic [ShiftW-1:0] p4_shift;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[4] && (s4.kind == TokPrim)) begin
+      p4_smooth <= p3_smooth;
+      p4_factor <= KW'((FactorW'(p3_mant) * FactorW'(p3_secant) + FactorW'(1 << 15)) >> 16);
+      p4_shift  <= p3_shift + ShiftW'(3);
     end
   end
 
@@ -338,29 +408,31 @@ module mdr_raster_smooth
     for (int p = 0; p < Pixels; p++) begin
       area[p] = '0;
       for (int k = 0; k < Strips; k++) begin
-        area[p] = area[p] + AreaW'(s4_widths[p][k]) * AreaW'(s4_upper[p][k] - s4_lower[p][k]);
+        area[p] = area[p] + AreaW'(s4_widths[p][k]) * AreaW'(s4_extent[p][k]);
       end
     end
   end
 
-  logic                         s5_smooth;
-  logic [LeadW-1:0]             s5_lead;
-  logic [RcpW-1:0]              s5_rcp;
   logic [Pixels-1:0][AreaW-1:0] s5_area;
+  logic                         p5_smooth;
+  logic [KW-1:0]                p5_factor;
+  logic [ShiftW-1:0]            p5_shift;
 
   always_ff @(posedge clk_i) begin
-    if (advance[4] && valid_q[3]) begin
-      s5_tok    <= s4_tok;
-      s5_smooth <= s4_smooth;
-      s5_lead   <= s4_lead;
-      s5_rcp    <= s4_rcp;
-      s5_area   <= area;
+    if (valid_q[4]) begin
+      s5      <= s4;
+      s5_area <= area;
+    end
+    if (valid_q[5] && (s5.kind == TokPrim)) begin
+      p5_smooth <= p4_smooth;
+      p5_factor <= p4_factor;
+      p5_shift  <= p4_shift;
     end
   end
 
-  // STAGE 6: COVERAGE VALUE
-  // area * 2|D| * rcp * 255 / 2^(lead + 17) is the area in 1/255 of the pixel.
-  localparam int unsigned ScaledW = AreaW + RcpW + 8;
+  // COVERAGE VALUE
+  // area * 255 * K / 2^(s + 3) is the area in 1/255 of the pixel.
+  localparam int unsigned ScaledW = AreaW + KW + 8;
 
   logic [Pixels-1:0][7:0] coverage;
 
@@ -368,12 +440,14 @@ module mdr_raster_smooth
     for (int p = 0; p < Pixels; p++) begin
       logic [ScaledW-1:0] scaled;
       logic [ScaledW-1:0] value;
-      logic [5:0]         shift;
-      scaled = ScaledW'(s5_area[p]) * ScaledW'(s5_rcp);
+      logic [ScaledW-1:0] half;
+      scaled = ScaledW'(s5_area[p]) * ScaledW'(p5_factor);
       scaled = (scaled << 8) - scaled;
-      shift  = 6'(s5_lead) + 6'd17;
-      value  = (scaled + (ScaledW'(1) << (shift - 1'b1))) >> shift;
-      if (s5_tok.quad.cov[4*p+:4] == '0) begin
+      half   = (p5_shift == '0) ? '0 : (ScaledW'(1) << (p5_shift - 1'b1));
+      value  = (scaled + half) >> p5_shift;
+      if (!p5_smooth) begin
+        coverage[p] = FullCoverage;
+      end else if (s5.cov[4*p+:4] == '0) begin
         coverage[p] = '0;
       end else if (value > ScaledW'(FullCoverage)) begin
         coverage[p] = FullCoverage;
@@ -385,23 +459,88 @@ module mdr_raster_smooth
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (advance[5] && valid_q[4]) begin
-      out_o <= s5_tok;
-      if ((s5_tok.kind == TokQuad) && s5_smooth) begin
-        out_o.quad.smooth <= coverage;
+  // OUTPUT QUEUE
+  // The last stage writes its item at the write pointer every cycle it holds one. A
+  // quad during abort is not counted.
+  entry_t            entry_q [Depth];
+  entry_t            entry_next;
+  logic [PtrW-1:0]   wr_ptr_q;
+  logic [PtrW-1:0]   rd_ptr_q;
+  logic [CountW-1:0] count_q;
+  logic              push;
+  logic              pop;
+  logic [CountW:0]   reserved;
+
+  always_comb begin
+    entry_next.kind = s5.kind;
+    entry_next.quad = '0;
+    if (s5.kind == TokQuad) begin
+      entry_next.quad.smooth = coverage;
+      entry_next.quad.cov    = s5.cov;
+      entry_next.quad.qx     = s5.qx;
+      entry_next.quad.qy     = s5.qy;
+    end
+  end
+
+  assign push        = valid_q[5] && !(abort_i && (s5.kind == TokQuad));
+  assign pop         = out_pop_i && out_valid_o;
+  assign reserved    = (CountW + 1)'(count_q) + (CountW + 1)'(in_valid_i) +
+                       (CountW + 1)'(valid_q[2]) + (CountW + 1)'(valid_q[3]) +
+                       (CountW + 1)'(valid_q[4]) + (CountW + 1)'(valid_q[5]);
+  assign credit_o    = reserved < (CountW + 1)'(Depth);
+  assign out_valid_o = (count_q != '0);
+  assign out_kind_o  = entry_q[rd_ptr_q].kind;
+  assign out_quad_o  = entry_q[rd_ptr_q].quad;
+  assign idle_o      = (valid_q == '0) && (count_q == '0);
+
+  function automatic logic [PtrW-1:0] next_ptr(input logic [PtrW-1:0] ptr);
+    if (ptr == PtrW'(Depth - 1)) begin
+      return '0;
+    end
+    return ptr + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else begin
+      if (push) begin
+        wr_ptr_q <= next_ptr(wr_ptr_q);
       end
+      if (pop) begin
+        rd_ptr_q <= next_ptr(rd_ptr_q);
+      end
+      if (push && !pop) begin
+        count_q <= count_q + 1'b1;
+      end else if (pop && !push) begin
+        count_q <= count_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[5]) begin
+      entry_q[wr_ptr_q] <= entry_next;
     end
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // From the second edge in reset, since a random start without a reset edge clears at the first clock
-  a_in_reset : assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !in_ready_o && !out_valid_o);
-  a_out_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o));
+  a_reserved_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    reserved <= (CountW + 1)'(Depth));
+  a_pop_valid : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_pop_i |-> out_valid_o);
   a_width_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    valid_q[3] |-> (s4_widths[0][0] <= 3'd4) && (s4_widths[3][3] <= 3'd4));
+    valid_q[3] && (s3.kind == TokQuad) |-> (s3_widths[0][0] <= 3'd4) && (s3_widths[3][3] <= 3'd4));
+  a_secant_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_q[3] && (s3.kind == TokPrim) && p2_smooth |->
+      (p2_cosine >> cos_shift) >= ProdW'(CosMin) && (p2_cosine >> cos_shift) <= ProdW'(256));
+  a_quad_covered : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o && (out_kind_o == TokQuad) |-> (out_quad_o.cov != '0));
+  a_head_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o |-> !$isunknown({out_kind_o, out_quad_o}));
 `endif
 
 endmodule

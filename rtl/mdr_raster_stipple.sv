@@ -5,24 +5,29 @@ module mdr_raster_stipple
   localparam int unsigned TilePix = 32,
   localparam int unsigned PosW    = 5
 ) (
-  input  logic                        clk_i,
-  input  logic [3:0]                  step_i,      // load enables of stages 1 to 4
-  input  logic                        enable_i,    // stippled line
-  input  logic [15:0]                 pattern_i,
-  input  logic [7:0]                  factor_i,    // repeat count - 1
-  input  logic [15:0]                 start_i,     // s0
-  input  logic                        x_major_i,
-  input  logic signed [SubW-1:0]      x0_i,
-  input  logic signed [SubW-1:0]      y0_i,
-  input  logic signed [SubW-1:0]      x1_i,
-  input  logic signed [SubW-1:0]      y1_i,
-  input  logic [TileCoordW-1:0]       tx_i,
-  input  logic [TileCoordW-1:0]       ty_i,
-  output logic [TilePix-1:0]          bits_o,      // position m counted from the base
-  output logic [PosW-1:0]             base_o,      // tile-local position of m = 0
-  output logic                        reverse_o,   // the line runs toward lower positions
-  output logic                        columns_o,   // positions are columns, else rows
-  output logic                        enable_o
+  input  logic                   clk_i,
+  // verilator lint_off SYNCASYNCNET
+  // The assertions sample the reset on the clock, the flops use it asynchronously
+  input  logic                   rst_ni,
+  // verilator lint_on SYNCASYNCNET
+  input  logic                   valid_i,     // a token enters the front end
+  input  logic                   enable_i,    // stippled line
+  input  logic [15:0]            pattern_i,
+  input  logic [7:0]             factor_i,    // repeat count - 1
+  input  logic [15:0]            start_i,     // s0
+  input  logic                   x_major_i,
+  input  logic signed [SubW-1:0] x0_i,
+  input  logic signed [SubW-1:0] y0_i,
+  input  logic signed [SubW-1:0] x1_i,
+  input  logic signed [SubW-1:0] y1_i,
+  input  logic [TileCoordW-1:0]  tx_i,
+  input  logic [TileCoordW-1:0]  ty_i,
+  output logic                   valid_o,     // the token taken three cycles before
+  output logic [TilePix-1:0]     bits_o,      // position m counted from the base
+  output logic [PosW-1:0]        base_o,      // tile-local position of m = 0
+  output logic                   reverse_o,   // the line runs toward lower positions
+  output logic                   columns_o,   // positions are columns, else rows
+  output logic                   enable_o
 );
 
   localparam int unsigned IndexW  = 17;   // s0 plus the distance to the tile, always >= 0
@@ -30,6 +35,7 @@ module mdr_raster_stipple
   localparam int unsigned RecipW  = RecipK + 1;
   localparam int unsigned FactorW = 9;
   localparam int unsigned PixW    = SubW - 4 + 2;
+  localparam int unsigned Stages  = 3;
 
   // CONSTANT TABLES
   // Quotients use a reciprocal of the factor that is exact for every index below 2^17.
@@ -60,6 +66,19 @@ module mdr_raster_stipple
   localparam recip_table_t  Recip  = make_recip();
   localparam period_table_t Period = make_period();
 
+  // VALID PIPELINE
+  logic [Stages-1:0] valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Stages-2:0], valid_i};
+    end
+  end
+
+  assign valid_o = valid_q[Stages-1];
+
   // STAGE 1: BASE POSITION AND INDEX
   logic signed [PixW-1:0] start_pix;
   logic signed [PixW-1:0] tile_pix;
@@ -81,7 +100,7 @@ module mdr_raster_stipple
   logic [15:0]        s1_pattern;
 
   always_ff @(posedge clk_i) begin
-    if (step_i[0]) begin
+    if (valid_i) begin
       if (offset < 0) begin
         s1_base <= '0;
       end else if (offset > PixW'(TilePix - 1)) begin
@@ -119,7 +138,7 @@ module mdr_raster_stipple
   assign product = s1_index * s1_recip;
 
   always_ff @(posedge clk_i) begin
-    if (step_i[1]) begin
+    if (valid_q[0]) begin
       s2_quotient <= IndexW'(product >> RecipK);
       s2_index    <= s1_index;
       s2_base     <= s1_base;
@@ -147,7 +166,7 @@ module mdr_raster_stipple
   assign remainder = FactorW'(s2_index - IndexW'(s2_quotient * IndexW'(s2_factor)));
 
   always_ff @(posedge clk_i) begin
-    if (step_i[2]) begin
+    if (valid_q[1]) begin
       s3_first      <= s2_factor - remainder;
       s3_phase      <= s2_quotient[3:0];
       s3_base       <= s2_base;
@@ -159,20 +178,21 @@ module mdr_raster_stipple
     end
   end
 
-  // STAGE 4: PATTERN BITS BY COUNTING WRAPS
+  // PATTERN BITS BY COUNTING WRAPS
+  // This step is written into the primitive queue, so it has no register of its own.
   localparam int unsigned Groups    = 4;
   localparam int unsigned GroupSize = TilePix / Groups;
 
-  logic [TilePix-1:0]                wraps;
-  logic [TilePix-1:0][3:0]           count;
-  logic [Groups-1:0][3:0]            group_base;
-  logic [TilePix-1:0]                bits;
+  logic [TilePix-1:0]      wraps;
+  logic [TilePix-1:0][3:0] count;
+  logic [Groups-1:0][3:0]  group_base;
 
   assign wraps = (s3_first < FactorW'(TilePix)) ? (Period[s3_factor_idx] << s3_first) : '0;
 
   // Prefix count of wraps in groups of eight, then across the groups
   always_comb begin
     logic [Groups-1:0][3:0] group_total;
+    logic [3:0]             base;
     for (int g = 0; g < Groups; g++) begin
       logic [3:0] running;
       running = '0;
@@ -184,27 +204,33 @@ module mdr_raster_stipple
       end
       group_total[g] = running;
     end
-    begin
-      logic [3:0] base;
-      base = s3_phase;
-      for (int g = 0; g < Groups; g++) begin
-        group_base[g] = base;
-        base          = base + group_total[g];
-      end
+    base = s3_phase;
+    for (int g = 0; g < Groups; g++) begin
+      group_base[g] = base;
+      base          = base + group_total[g];
     end
     for (int m = 0; m < TilePix; m++) begin
-      bits[m] = s3_pattern[4'(group_base[m/GroupSize] + count[m])];
+      bits_o[m] = s3_pattern[4'(group_base[m/GroupSize] + count[m])];
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (step_i[3]) begin
-      bits_o    <= bits;
-      base_o    <= s3_base;
-      reverse_o <= s3_reverse;
-      columns_o <= s3_columns;
-      enable_o  <= s3_enable;
-    end
-  end
+  assign base_o    = s3_base;
+  assign reverse_o = s3_reverse;
+  assign columns_o = s3_columns;
+  assign enable_o  = s3_enable;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_o |-> !$isunknown({bits_o, base_o, reverse_o, columns_o, enable_o}));
+  a_quotient_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_q[1] |-> (remainder < s2_factor) &&
+                   ((IndexW + FactorW)'(s2_quotient) * (IndexW + FactorW)'(s2_factor) <=
+                    (IndexW + FactorW)'(s2_index)));
+  a_first_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_o |-> (s3_first != '0) && (s3_first <= FactorW'(s3_factor_idx) + 1'b1));
+  a_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !valid_q[1] |=> $stable({bits_o, base_o, reverse_o, columns_o, enable_o}));
+`endif
 
 endmodule

@@ -36,17 +36,14 @@ def pack_tok(kind, tile=0, draw=0, hdr=0, geom=0):
 
 
 def unpack_out(value):
-    quad = rm.field(value, 0, 56)
+    data = rm.field(value, 0, 256)
     return {
-        'kind': rm.field(value, 598, 3),
-        'tile': rm.field(value, 568, 30),
-        'draw': rm.field(value, 312, 256),
-        'hdr': rm.field(value, 184, 128),
-        'geom': rm.field(value, 56, 128),
-        'qy': rm.field(quad, 0, 4),
-        'qx': rm.field(quad, 4, 4),
-        'cov': rm.field(quad, 8, 16),
-        'smooth': rm.field(quad, 24, 32),
+        'kind': rm.field(value, 256, 3),
+        'data': data,
+        'qy': rm.field(data, 0, 4),
+        'qx': rm.field(data, 4, 4),
+        'cov': rm.field(data, 8, 16),
+        'smooth': rm.field(data, 24, 32),
     }
 
 
@@ -214,21 +211,35 @@ class Bench:
 
 
 def build_stream(tiles):
-    """tiles: list of (tx, ty, draw, prims). Returns the tokens and the expected list."""
+    """tiles: list of (tx, ty, draw, prims), a primitive may name its own 'draw' and 'slot'.
+
+    Returns the input tokens as the scheduler sends them, the expected output, and per
+    input token the number of tokens other than quads that it adds to the output."""
     toks = []
     expect = []
+    produces = []
     for tx, ty, draw, prims in tiles:
         tile = pack_tile(tx, ty)
         toks.append(pack_tok(TOK_TILE_BEGIN, tile=tile))
-        expect.append((TOK_TILE_BEGIN, None))
-        toks.append(pack_tok(TOK_DRAW, tile=tile, draw=draw))
-        expect.append((TOK_DRAW, None))
+        produces.append(1)
+        expect.append((TOK_TILE_BEGIN, tile))
+        slot = None
         for prim in prims:
-            toks.append(pack_tok(TOK_PRIM, tile=tile, hdr=prim['hdr'], geom=prim['geom']))
-            expect.append((TOK_PRIM, (prim, draw, tx, ty)))
+            prim_draw = prim.get('draw', draw)
+            prim_slot = prim.get('slot', 0)
+            hdr = prim['hdr'] | rm.put(prim_slot, 13, 8)
+            if prim_slot != slot:
+                toks.append(pack_tok(TOK_DRAW, tile=tile, draw=prim_draw))
+                produces.append(0)
+                expect.append((TOK_DRAW, prim_draw))
+                slot = prim_slot
+            toks.append(pack_tok(TOK_PRIM, tile=tile, draw=prim_draw, hdr=hdr, geom=prim['geom']))
+            produces.append(1 + int(expect[-1][0] == TOK_DRAW))
+            expect.append((TOK_PRIM, (prim, prim_draw, tx, ty, hdr)))
         toks.append(pack_tok(TOK_TILE_END, tile=tile))
-        expect.append((TOK_TILE_END, None))
-    return toks, expect
+        produces.append(1)
+        expect.append((TOK_TILE_END, tile))
+    return toks, expect, produces
 
 
 def check_stream(bench, expect, rects, aborted=False):
@@ -241,11 +252,11 @@ def check_stream(bench, expect, rects, aborted=False):
         tok = out[pos]
         assert tok['kind'] == kind, f'token {pos}: kind {tok["kind"]}, expected {kind}'
         pos += 1
-        if kind != TOK_PRIM:
+        if kind in (TOK_TILE_BEGIN, TOK_TILE_END, TOK_DRAW):
+            assert tok['data'] == info, f'token {pos - 1}: payload {tok["data"]:#x}, expected {info:#x}'
             continue
-        prim, draw_word, tx, ty = info
-        assert tok['hdr'] == prim['hdr'] and tok['geom'] == prim['geom']
-        assert tok['draw'] == draw_word
+        prim, draw_word, tx, ty, hdr = info
+        assert tok['data'] == hdr | prim['geom'] << 128, f'token {pos - 1}: wrong primitive data'
         got = {}
         smooth = {}
         while pos < len(out) and out[pos]['kind'] == TOK_QUAD:
@@ -253,7 +264,7 @@ def check_stream(bench, expect, rects, aborted=False):
             key = (q['qx'], q['qy'])
             assert key not in got, f'quad {key} emitted twice'
             assert q['cov'] != 0, 'empty quad emitted'
-            assert q['hdr'] == prim['hdr']
+            assert q['data'] >> 56 == 0, 'quad payload above the quad is not zero'
             if prim['kind'] != rm.REC_SMOOTH:
                 assert q['smooth'] == 0xffffffff
             got[key] = q['cov']
@@ -295,7 +306,7 @@ async def run_tiles(dut, tiles, rects=(), ready_prob=1.0, valid_prob=1.0, seed=1
     start_clock(dut)
     bench = Bench(dut, rects, ready_prob, valid_prob, seed)
     await bench.start()
-    toks, expect = build_stream(tiles)
+    toks, expect, _ = build_stream(tiles)
     await bench.send(toks)
     await bench.drain(len(expect))
     quads = check_stream(bench, expect, bench.rects)
@@ -560,7 +571,7 @@ async def test_abort(dut):
     start_clock(dut)
     bench = Bench(dut, ready_prob=0.5, seed=9)
     await bench.start()
-    toks, expect = build_stream(tiles)
+    toks, expect, _ = build_stream(tiles)
     send = cocotb.start_soon(bench.send(toks))
     await ClockCycles(dut.clk_i, 40)
     dut.abort_i.value = 1
@@ -603,7 +614,7 @@ async def test_tile_window(dut):
     for name, rects, draw, prims in cases:
         bench = Bench(dut, rects)
         await bench.start()
-        toks, expect = build_stream([(tx, ty, draw, prims)])
+        toks, expect, _ = build_stream([(tx, ty, draw, prims)])
         await bench.send(toks)
         await bench.drain(len(expect))
         check_stream(bench, expect, bench.rects)
@@ -630,10 +641,11 @@ async def test_idle_tracks_work(dut):
     start_clock(dut)
     bench = Bench(dut, ready_prob=0.7, seed=13)
     await bench.start()
-    toks, expect = build_stream(tiles)
-    counts = {'in': 0, 'out': 0, 'checked': 0}
+    toks, expect, produces = build_stream(tiles)
+    counts = {'in': 0, 'out': 0, 'checked': 0, 'taken': 0}
 
-    # Every token but a quad comes out exactly once, in order
+    # Every token but a quad comes out once, in order. A draw-state token of the
+    # scheduler is dropped, and one is made ahead of a primitive of a new draw slot.
     async def check_idle():
         while True:
             await RisingEdge(dut.clk_i)
@@ -646,7 +658,8 @@ async def test_idle_tracks_work(dut):
             if idle:
                 assert int(dut.out_valid_o.value) == 0, f"idle_o with out_valid_o, cycle {bench.cycle}"
             if int(dut.tok_valid_i.value) and int(dut.tok_ready_o.value):
-                counts['in'] += 1
+                counts['in'] += produces[counts['taken']]
+                counts['taken'] += 1
             if int(dut.out_valid_o.value) and int(dut.out_ready_i.value):
                 if unpack_out(int(dut.out_o.value))['kind'] != TOK_QUAD:
                     counts['out'] += 1
@@ -665,6 +678,81 @@ async def test_idle_tracks_work(dut):
     await bench.drain(len(expect))
     checker.cancel()
     check_stream(bench, expect, bench.rects)
-    assert counts['in'] == len(toks) and counts['out'] == len(toks)
+    assert counts['taken'] == len(toks)
+    assert counts['in'] == sum(produces) and counts['out'] == sum(produces)
     assert counts['checked'] > 0
     bench.stop()
+
+
+@cocotb.test()
+async def test_draw_slots(dut):
+    """Draw slots changing inside a tile: a draw-state token ahead of each change, coverage by each draw."""
+    rng = random.Random(91)
+    draws = [rm.pack_draw(msaa4=1, sample_pos=rand_samples(rng)),
+             rm.pack_draw(msaa4=0, sample_pos=rand_samples(rng)),
+             rm.pack_draw(fill=1, msaa4=1, sample_pos=rand_samples(rng))]
+    tiles = []
+    for t, slots in enumerate(([0, 0, 1, 2, 2, 0, 1], [0, 2, 2, 2, 1], [1])):
+        tx, ty = 9 + t, 4
+        prims = []
+        for slot in slots:
+            prim = None
+            while prim is None:
+                verts = [rand_vert(rng, tx, ty, rng.choice([60, 300, 900])) for _ in range(3)]
+                prim = make_tri(verts, conservative=(slot == 2), seq=len(prims))
+            prim['slot'] = slot
+            prim['draw'] = draws[slot]
+            prims.append(prim)
+        tiles.append((tx, ty, draws[0], prims))
+    # An empty tile between them has no draw-state token
+    tiles.insert(1, (20, 4, draws[0], []))
+    bench, _ = await run_tiles(dut, tiles, ready_prob=0.3, valid_prob=0.9, seed=17)
+    draw_tokens = sum(1 for t in bench.out if t['kind'] == TOK_DRAW)
+    assert draw_tokens == 5 + 3 + 1, f'{draw_tokens} draw-state tokens'
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset with tokens in every stage, then a stream taken from the first cycle after reset."""
+    rng = random.Random(101)
+    tiles = []
+    for t in range(3):
+        tx, ty = t, 2
+        prims = [make_tri([rand_vert(rng, tx, ty, 1500) for _ in range(3)], seq=k) for k in range(6)]
+        tiles.append((tx, ty, rm.pack_draw(), [p for p in prims if p is not None]))
+    start_clock(dut)
+    bench = Bench(dut, ready_prob=0.6, seed=21)
+    await bench.start()
+    toks, _, _ = build_stream(tiles)
+    send = cocotb.start_soon(bench.send(toks))
+    await ClockCycles(dut.clk_i, 60)
+    assert any(t['kind'] == TOK_QUAD for t in bench.out), 'reset came before any quad'
+    send.cancel()
+    bench.stop()
+
+    # In reset and in the cycle after it no transfer is offered or taken
+    dut.rst_ni.value = 0
+    dut.tok_valid_i.value = 0
+    await ClockCycles(dut.clk_i, 2)
+    await ReadOnly()
+    assert int(dut.tok_ready_o.value) == 0 and int(dut.out_valid_o.value) == 0
+    assert int(dut.idle_o.value) == 1, 'state left over in reset'
+
+    # The next stream starts on the first rising edge after reset ends
+    fresh = []
+    for t in range(2):
+        tx, ty = 30 + t, 6
+        prims = [make_tri([rand_vert(rng, tx, ty, 800) for _ in range(3)], seq=k) for k in range(4)]
+        fresh.append((tx, ty, rm.pack_draw(msaa4=1, sample_pos=rand_samples(rng)),
+                      [p for p in prims if p is not None]))
+    toks, expect, _ = build_stream(fresh)
+    after = Bench(dut, ready_prob=0.7, seed=23)
+    await RisingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    dut.tok_valid_i.value = 1
+    dut.tok_i.value = toks[0]
+    after.monitor_task = cocotb.start_soon(after.monitor())
+    await after.send(toks)
+    await after.drain(len(expect))
+    check_stream(after, expect, after.rects)
+    after.stop()
