@@ -107,15 +107,16 @@ module mdr_raster_fine
   end
 
   // BLOCK QUEUE
-  // Every issued item is written at the write pointer. A block without coverage, or
-  // any block during abort, is left there uncounted, so only the pointer sees the test.
+  // Every issued item is written at the next free slot. Whether it counts (a block
+  // with coverage, outside abort) is registered and taken one cycle later, so the
+  // coverage never reaches the pointers in the cycle it is formed.
   entry_t            entry_q [Depth];
   entry_t            entry_next;
   logic [PtrW-1:0]   wr_ptr_q;
   logic [PtrW-1:0]   rd_ptr_q;
+  logic [PtrW-1:0]   slot;
   logic [CountW-1:0] count_q;
-  logic              keep;
-  logic              push;
+  logic              commit_q;   // the item written last cycle counts
   logic              pop;
 
   function automatic logic [PtrW-1:0] next_ptr(input logic [PtrW-1:0] ptr);
@@ -132,28 +133,30 @@ module mdr_raster_fine
   assign entry_next.quads = in_block_i ? quads : '0;
   assign entry_next.cov   = cov;
 
-  assign keep        = !in_block_i || ((quads != '0) && !abort_i);
-  assign push        = in_valid_i && keep;
+  assign slot        = commit_q ? next_ptr(wr_ptr_q) : wr_ptr_q;
   assign pop         = out_pop_i && out_valid_o;
   assign out_valid_o = (count_q != '0);
-  assign credit_o    = ((CountW + 1)'(count_q) + (CountW + 1)'(in_valid_i)) < (CountW + 1)'(Depth);
-  assign idle_o      = (count_q == '0) && !in_valid_i;
+  assign credit_o    = ((CountW + 1)'(count_q) + (CountW + 1)'(commit_q) +
+                        (CountW + 1)'(in_valid_i)) < (CountW + 1)'(Depth);
+  assign idle_o      = (count_q == '0) && !commit_q && !in_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
       count_q  <= '0;
+      commit_q <= 1'b0;
     end else begin
-      if (push) begin
+      commit_q <= in_valid_i && (!in_block_i || ((quads != '0) && !abort_i));
+      if (commit_q) begin
         wr_ptr_q <= next_ptr(wr_ptr_q);
       end
       if (pop) begin
         rd_ptr_q <= next_ptr(rd_ptr_q);
       end
-      if (push && !pop) begin
+      if (commit_q && !pop) begin
         count_q <= count_q + 1'b1;
-      end else if (pop && !push) begin
+      end else if (pop && !commit_q) begin
         count_q <= count_q - 1'b1;
       end
     end
@@ -161,7 +164,7 @@ module mdr_raster_fine
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
-      entry_q[wr_ptr_q] <= entry_next;
+      entry_q[slot] <= entry_next;
     end
   end
 
@@ -175,7 +178,9 @@ module mdr_raster_fine
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_no_overflow : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    push |-> (count_q != CountW'(Depth)) || pop);
+    commit_q |-> (count_q != CountW'(Depth)) || pop);
+  a_slot_free : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_valid_i |-> ((CountW + 1)'(count_q) + (CountW + 1)'(commit_q)) < (CountW + 1)'(Depth));
   a_count_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
     count_q <= CountW'(Depth));
   a_pop_valid : assert property (@(posedge clk_i) disable iff (!rst_ni)

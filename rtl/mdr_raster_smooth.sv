@@ -29,6 +29,7 @@ module mdr_raster_smooth
 
   localparam int unsigned CoefW   = 22;
   localparam int unsigned WideW   = 48;
+  localparam int unsigned EdgeW   = 30;   // band edge, saturated beyond the reach of every strip
   localparam int unsigned ClampW  = 26;   // 32*|D| fits here
   localparam int unsigned AreaW   = 31;
   localparam int unsigned RelW    = 8;
@@ -285,15 +286,31 @@ module mdr_raster_smooth
     end
   end
 
-  logic [WideW-1:0] s3_upper;   // 2*cs + band
-  logic [WideW-1:0] s3_lower;   // 2*cs - band
+  // A strip centre lies less than 2^27 from the quad origin in these units and a pixel
+  // spans at most 2^25, so edges past 2^28 clamp alike and are saturated there.
+  function automatic logic [EdgeW-1:0] saturate(input logic [WideW-1:0] value);
+    logic signed [WideW-1:0] hi;
+    logic signed [WideW-1:0] lo;
+    hi = WideW'((64'sd1 <<< (EdgeW - 2)) - 1);
+    lo = -WideW'(64'sd1 <<< (EdgeW - 2));
+    if ($signed(value) > hi) begin
+      return EdgeW'(hi);
+    end
+    if ($signed(value) < lo) begin
+      return EdgeW'(lo);
+    end
+    return EdgeW'(value);
+  endfunction
+
+  logic [EdgeW-1:0] s3_upper;   // 2*cs + band
+  logic [EdgeW-1:0] s3_lower;   // 2*cs - band
   width_t           s3_widths;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[2]) begin
       s3        <= s2;
-      s3_upper  <= (quad_value <<< 1) + p2_band;
-      s3_lower  <= (quad_value <<< 1) - p2_band;
+      s3_upper  <= saturate((quad_value <<< 1) + p2_band);
+      s3_lower  <= saturate((quad_value <<< 1) - p2_band);
       s3_widths <= widths;
     end
   end
@@ -353,12 +370,12 @@ module mdr_raster_smooth
   end
 
   // STAGE 4: CLAMPED BAND EDGES PER STRIP
-  function automatic logic [ClampW-1:0] clamp_pixel(input logic [WideW-1:0]  value,
+  function automatic logic [ClampW-1:0] clamp_pixel(input logic [EdgeW-1:0]  value,
                                                     input logic [ClampW-1:0] top);
     if ($signed(value) < 0) begin
       return '0;
     end
-    if ($signed(value) > $signed(WideW'(top))) begin
+    if ($signed(value) > $signed(EdgeW'(top))) begin
       return top;
     end
     return ClampW'(value);
@@ -369,8 +386,8 @@ module mdr_raster_smooth
   always_comb begin
     for (int p = 0; p < Pixels; p++) begin
       for (int k = 0; k < Strips; k++) begin
-        logic [WideW-1:0] offset;
-        offset = WideW'($signed(p3_offsets[p][k])) <<< 1;
+        logic [EdgeW-1:0] offset;
+        offset = EdgeW'($signed(p3_offsets[p][k])) <<< 1;
         extent[p][k] = clamp_pixel(s3_upper + offset, p3_pixel) -
                        clamp_pixel(s3_lower + offset, p3_pixel);
       end

@@ -1,5 +1,4 @@
 ../../../rtl/mdr_pkg.sv
-../../../rtl/mdr_fifo.sv
 ../../../rtl/mdr_raster_stipple.sv
 ../../../rtl/mdr_raster_front.sv
 ../../../rtl/mdr_raster_coarse.sv
