@@ -27,8 +27,6 @@ Each row is a failing test, a missed target or a feature not yet built, with its
      - An early depth access to a quad with a late access outstanding waits for it instead of being demoted (design review R2-5). The wait is up to one shading round trip where late and early draws meet on a quad.
    * - eight-attribute small triangles
      - A triangle with eight external attributes has a 10-beat record. A tile of such small triangles can exceed 6 cycles a primitive, because the 16-byte read port needs 10 cycles for the record (``test_rast_flow.test_attr_eight_small`` allows this case by name).
-   * - anti-aliased line length
-     - The rasterizer computes its own reciprocal of the major-axis length for anti-aliased lines and does not read the inverse length that setup stores in the header. Coverage is within 1/16 of the exact area in ``test_rast_prim.test_smooth_lines``.
    * - timing at 80 MHz
      - ``make synth`` estimates the clock missed by 12.7 ns at the slow corner (2.0 million cells, 214,000 registers). The worst paths are stall signals that fan out to thousands of register enables: the interpolator's output stall to about 2,000 plane and token registers, and ``m_axi_awready`` to the write-buffer enables of the tile buffer's color plane through about 30 gates. Two rounds of fixes, register slices between the render units with entry enables of their own and a registered ``sh_ret_ready``, brought the estimate from 22.6 ns to 12.7 ns short. The next step is a registered copy of each stall per register group, computed a cycle ahead from the next unit's ready.
    * - place and route, equivalence and gate-level runs

@@ -262,6 +262,37 @@ Each long pipeline (the rasterizer's front end and fine stage, the interpolator 
 
 Every queue or table over 4,096 bits is a single-port RAM wrapper (``mdr_ram_sp``), which maps to SRAM macros, with its read latency designed into the pipeline around it. The interpolator's attribute queue, the depth unit's late queue and the color unit's pending and bypass queues are such RAMs.
 
+Rasterizer
+~~~~~~~~~~
+
+The rasterizer is three pipelines, each with a queue at its tail.
+
+.. list-table::
+   :header-rows: 1
+
+   * - pipeline
+     - work
+     - queue at its tail
+     - entries
+   * - front end
+     - rebases the edge functions, box and stipple of a record to the tile in three stages
+     - primitive queue
+     - 4
+   * - coarse and fine
+     - the coarse stage tests all sixteen 8x8 blocks of the tile when it takes a primitive and issues one surviving block a cycle, and the fine stage forms the block's 256 sample bits in one cycle
+     - block queue
+     - 4
+   * - quad walk and smooth stages
+     - one token or covered quad a cycle, then anti-aliased coverage in four stages
+     - output queue
+     - 8
+
+Tokens other than quads leave their payload (tile info, draw state or primitive data) in an eight-entry table when they are admitted, so at most eight of them are inside the rasterizer at a time. The smooth stages read a line's data there as its primitive token passes, and the output reads the payload of the token at the head of the output queue. The smooth stages divide the band area by the major-axis length as the header's inverse length times the secant of the line's angle, which a 77-entry table gives from the cosine (the major-axis length times the inverse length).
+
+The rasterizer makes a draw-state token from the primitive token's own draw state ahead of the first primitive of each tile and ahead of every primitive whose draw slot differs from that of the tile's last draw-state token. A tile without primitives has no draw-state token. The scheduler's draw-state tokens are taken and dropped.
+
+On abort the coarse stage drops the blocks it still holds, the fine stage, the quad walk and the last smooth stage drop blocks and quads, and a quad at the head of the output queue that has not yet been offered is dropped. Every other token goes out in order.
+
 Depth plane access
 ~~~~~~~~~~~~~~~~~~
 

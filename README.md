@@ -61,7 +61,7 @@ Targets are the customer's. Each figure names the make target that measured it.
 | every tile within 64 + 6 per primitive + 1 per covered quad | met on every tile except one tile in each of four tests with late depth and external shading, listed in the known issues (at worst 290 cycles against 275) | `make test` |
 | 0.9 quads per clock, 4x, depth test and blending | 0.94 | `make test` (`test_rast_sys.test_sys_quads_per_clock`) |
 | a triangle every 4 cycles into the binner | 3.98 cycles on a strip inside one tile | `make test` (`test_rast_sys.test_sys_setup_rate_strip`) |
-| anti-aliased line coverage within 1/16 of the exact area | largest error 0.0125 | `make test` (`test_raster.test_smooth_lines`) |
+| anti-aliased line coverage within 1/16 of the exact area | largest error 0.0118 | `make test` (`test_raster.test_smooth_lines`) |
 | 90 % of lines and branches, every cover point of the test plan | 90.4 % of lines, 94.0 % of branches, all 12 cover points hit | `make coverage` |
 | proofs of ordering and bin-chain integrity | 8 of 8 pass: two unbounded proofs, four bounded (depths in `formal/README.rst`) and two cover checks | `make formal` |
 | 30 mutants caught | 28 killed, 2 equivalent and waived with their reasons | `make mutants` |
