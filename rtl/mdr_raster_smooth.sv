@@ -67,15 +67,17 @@ module mdr_raster_smooth
 
   // SECANT TABLE
   // 1024 / c for c = (i + CosMin + 1/2) / 256, the cosine of a line within 45 degrees of its
-  // major axis.
-  typedef logic [SecW-1:0] sec_table_t [SecSize];
+  // major axis. Entries from the last cosine on hold 1024, so every index reads a value.
+  localparam int unsigned SecEntries = 1 << SecIdxW;
+
+  typedef logic [SecW-1:0] sec_table_t [SecEntries];
 
   function automatic sec_table_t make_sec();
     sec_table_t table_out;
-    for (int i = 0; i < SecSize; i++) begin
+    for (int i = 0; i < SecEntries; i++) begin
       int unsigned twice;
       twice = 2 * (CosMin + i) + 1;
-      table_out[i] = (i == SecSize - 1) ? SecW'(1024) : SecW'(((1 << 19) + twice / 2) / twice);
+      table_out[i] = (i >= SecSize - 1) ? SecW'(1024) : SecW'(((1 << 19) + twice / 2) / twice);
     end
     return table_out;
   endfunction
