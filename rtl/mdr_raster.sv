@@ -339,6 +339,7 @@ module mdr_raster
 
   // SMOOTH COVERAGE AND OUTPUT QUEUE
   logic       head_valid;
+  logic       head_more;
   logic       head_pop;
   logic [2:0] head_kind;
   mdr_quad_t  head_quad;
@@ -360,6 +361,7 @@ module mdr_raster
     .tok_data_i (tok_q[tok_smooth_addr]),
     .credit_o   (out_credit),
     .out_valid_o(head_valid),
+    .out_more_o (head_more),
     .out_pop_i  (head_pop),
     .out_kind_o (head_kind),
     .out_quad_o (head_quad),
@@ -368,8 +370,11 @@ module mdr_raster
 
   // OUTPUT
   // The output ready moves only the read side of the output queue and the payload
-  // table. During abort a quad not yet offered is dropped at the head.
+  // table. During abort a quad not yet offered is dropped at the head. A tile begin
+  // waits until the item behind it has arrived, so the tile starts with its first
+  // token ready, as it does when it follows the tile before.
   logic           head_token;
+  logic           head_wait;
   logic           head_drop;
   logic           hold_q;
   // verilator lint_off UNUSEDSIGNAL
@@ -378,8 +383,9 @@ module mdr_raster
   // verilator lint_on UNUSEDSIGNAL
 
   assign head_token  = (head_kind != TokQuad);
+  assign head_wait   = (head_kind == TokTileBegin) && !head_more;
   assign head_drop   = head_valid && !head_token && abort_i && !hold_q;
-  assign out_valid_o = head_valid && !head_drop;
+  assign out_valid_o = head_valid && !head_drop && !head_wait;
   assign head_pop    = (out_valid_o && out_ready_i) || head_drop;
   assign tok_pop     = out_valid_o && out_ready_i && head_token;
   assign head_tile   = mdr_tile_info_t'(tok_q[tok_rd_q][$bits(mdr_tile_info_t)-1:0]);
@@ -421,6 +427,8 @@ module mdr_raster
     tok_valid_i && !tok_ready_o |=> tok_valid_i && $stable(tok_i));
   a_begin_pulse : assert property (@(posedge clk_i) disable iff (!rst_ni)
     tile_begin_o |-> out_valid_o && out_ready_i);
+  a_begin_followed : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o && (head_kind == TokTileBegin) |-> head_more);
   a_quad_covered : assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_valid_o && !head_token |-> (head_quad.cov != '0));
   a_token_count : assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -21,6 +21,7 @@ module mdr_raster_smooth
   input  logic [RastPayloadW-1:0]   tok_data_i,
   output logic                      credit_o,
   output logic                      out_valid_o,
+  output logic                      out_more_o,   // an item behind the head
   input  logic                      out_pop_i,
   output logic [2:0]                out_kind_o,
   output mdr_quad_t                 out_quad_o,
@@ -508,6 +509,7 @@ module mdr_raster_smooth
                        (CountW + 1)'(valid_q[4]) + (CountW + 1)'(valid_q[5]);
   assign credit_o    = reserved < (CountW + 1)'(Depth);
   assign out_valid_o = (count_q != '0);
+  assign out_more_o  = (count_q > CountW'(1));
   assign out_kind_o  = entry_q[rd_ptr_q].kind;
   assign out_quad_o  = entry_q[rd_ptr_q].quad;
   assign idle_o      = (valid_q == '0) && (count_q == '0);

@@ -642,7 +642,7 @@ async def test_idle_tracks_work(dut):
     bench = Bench(dut, ready_prob=0.7, seed=13)
     await bench.start()
     toks, expect, produces = build_stream(tiles)
-    counts = {'in': 0, 'out': 0, 'checked': 0, 'taken': 0}
+    counts = {'in': 0, 'out': 0, 'checked': 0, 'taken': 0, 'begin': 0}
 
     # Every token but a quad comes out once, in order. A draw-state token of the
     # scheduler is dropped, and one is made ahead of a primitive of a new draw slot.
@@ -659,16 +659,20 @@ async def test_idle_tracks_work(dut):
                 assert int(dut.out_valid_o.value) == 0, f"idle_o with out_valid_o, cycle {bench.cycle}"
             if int(dut.tok_valid_i.value) and int(dut.tok_ready_o.value):
                 counts['in'] += produces[counts['taken']]
+                counts['begin'] += int(rm.field(toks[counts['taken']], 542, 3) == TOK_TILE_BEGIN)
                 counts['taken'] += 1
             if int(dut.out_valid_o.value) and int(dut.out_ready_i.value):
-                if unpack_out(int(dut.out_o.value))['kind'] != TOK_QUAD:
+                kind = unpack_out(int(dut.out_o.value))['kind']
+                if kind != TOK_QUAD:
                     counts['out'] += 1
+                counts['begin'] -= int(kind == TOK_TILE_BEGIN)
 
-    # One token inside at a time, so a stage holding it is the only busy one
+    # One token inside at a time, so a stage holding it is the only busy one. A tile
+    # begin stays until the token behind it has arrived, so the next one follows it.
     checker = cocotb.start_soon(check_idle())
     for tok in toks:
         for _ in range(HANDSHAKE_LIMIT):
-            if counts['in'] == counts['out']:
+            if counts['in'] - counts['out'] == counts['begin']:
                 break
             await RisingEdge(dut.clk_i)
         else:
