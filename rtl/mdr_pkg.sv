@@ -71,7 +71,6 @@ package mdr_pkg;
   localparam int unsigned SamplesPerQuad = 16;
   localparam int unsigned QuadBits    = 512;  // 16 samples of 32 bits
   localparam int unsigned GuardBand   = 16384;
-  localparam int unsigned PerspLatency = 18;  // attribute evaluator, position in to attributes out
 
   // AXI4-LITE SUBORDINATE
   typedef struct packed {
