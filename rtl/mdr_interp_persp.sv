@@ -1,240 +1,228 @@
-// Perspective-correct attribute evaluation for one quad per cycle.
+// Perspective-correct attributes of one quad a clock, clamped to the primitive's vertex range.
 module mdr_interp_persp
   import mdr_pkg::*;
   import mdr_fp_pkg::*;
 #(
-  localparam int unsigned Lanes  = 4,
-  localparam int unsigned Planes = MaxAttrs + 1,
-  localparam int unsigned PosW   = 21
+  localparam int unsigned Lanes   = 4,
+  localparam int unsigned Stages  = 9,   // slot in, attributes out of the last stage
+  localparam int unsigned RcpFrac = 16   // fraction bits of the reciprocal
 ) (
-  input  logic                                   clk_i,
-  input  logic                                   rst_ni,
-  input  logic                                   stall_i,
-  input  logic                                   prim_load_i,
-  input  mdr_persp_plane_t [Planes-1:0]          planes_i,
-  input  logic [3:0]                             nplanes_i,
-  input  logic [DataW-1:0]                       geom_i,
-  input  logic [1:0]                             kind_i,
-  input  logic                                   in_valid_i,
-  input  logic [Lanes-1:0][2*PosW-1:0]           pos_i,
-  output logic                                   out_valid_o,
-  output logic [Lanes-1:0][MaxAttrs-1:0][31:0]   attr_o
+  input  logic                            clk_i,
+  // verilator lint_off SYNCASYNCNET
+  // The reset-quiet assertion samples the reset as data
+  input  logic                            rst_ni,
+  // verilator lint_on SYNCASYNCNET
+
+  // Slot entering stage 1: a quad, or a primitive's vertex probes
+  input  logic                            quad_i,
+  input  logic                            first_probe_i,   // primitive: loads its planes, probes v1 and v0
+  input  logic                            second_probe_i,  // probes v2 of the primitive before
+  input  logic [31:0]                     ref_x_i,         // binary32 offset from v0, 1/16 pixel
+  input  logic [31:0]                     ref_y_i,
+  input  logic [Lanes-1:0][2:0]           point_i,         // 0 centre, 1 + s sample s
+  input  logic [3:0]                      nplanes_i,       // with the first probe
+  input  mdr_persp_plane_t                rhw_plane_i,     // with the first probe
+  input  logic [3:0][7:0]                 sample_pos_i,    // with the first probe
+
+  // Attribute planes of the primitive whose first probe entered two cycles before
+  input  mdr_persp_plane_t [MaxAttrs-1:0] attr_planes_i,
+
+  output logic                            attr_valid_o,
+  output mdr_attr_quad_t                  attr_o,
+  output logic                            idle_o
 );
 
-  // Result of in_valid_i in cycle t appears in cycle t + Latency
-  localparam int unsigned Latency    = PerspLatency;
-  localparam int unsigned RecipDelay = 7;
-  localparam int unsigned QDelay     = RecipDelay + 1;
-  localparam int unsigned ClampStage = Latency - 2;
-
-  typedef logic [Planes-1:0][31:0]  plane_word_t;
-  typedef fp_raw_t [Planes-1:0]     plane_raw_t;
-  typedef logic signed [PosW-1:0]   pos_t;
-
-  logic enable;
-
-  assign enable = !stall_i;
+  typedef struct packed {
+    logic                  quad;
+    logic                  first;
+    logic                  second;
+    logic [Lanes-1:0][2:0] point;
+    logic [3:0]            nplanes;
+  } ctl_t;
 
   // CONTROL PIPELINE
-  // A prim load injects a probe that evaluates the planes at the vertices,
-  // in the cycle that the load leaves free, to find the clamp range.
-  logic [Latency-1:0] valid_q;
-  logic [ClampStage:0] probe_q;
+  // The plane of 1/w runs two stages ahead of the attribute planes, which
+  // meet its reciprocal in stage 8.
+  ctl_t ctl_q [1:Stages];
+  ctl_t ctl_in;
+
+  assign ctl_in = '{
+    quad:    quad_i,
+    first:   first_probe_i,
+    second:  second_probe_i,
+    point:   point_i,
+    nplanes: nplanes_i
+  };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-      probe_q <= '0;
-    end else if (enable) begin
-      valid_q <= {valid_q[Latency-2:0], in_valid_i};
-      probe_q <= {probe_q[ClampStage-1:0], prim_load_i};
-    end
-  end
-
-  logic [3:0] nplanes_q [Latency];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int stage = 0; stage < Latency; stage++) begin
-        nplanes_q[stage] <= '0;
+      for (int stage = 1; stage <= Stages; stage++) begin
+        ctl_q[stage] <= '0;
       end
-    end else if (enable) begin
-      if (prim_load_i) begin
-        nplanes_q[0] <= nplanes_i;
-      end
-      for (int stage = 1; stage < Latency; stage++) begin
-        nplanes_q[stage] <= nplanes_q[stage-1];
+    end else begin
+      ctl_q[1] <= ctl_in;
+      for (int stage = 2; stage <= Stages; stage++) begin
+        ctl_q[stage] <= ctl_q[stage-1];
       end
     end
   end
 
-  // PROBE POSITIONS
-  // Only the vertex fields and the point flag of the geometry are used
-  // verilator lint_off UNUSEDSIGNAL
-  mdr_tri_geom_t  tri_geom;
-  mdr_line_geom_t line_geom;
-  // verilator lint_on UNUSEDSIGNAL
-  pos_t [Lanes-1:0] probe_dx;
-  pos_t [Lanes-1:0] probe_dy;
-
-  assign tri_geom  = mdr_tri_geom_t'(geom_i);
-  assign line_geom = mdr_line_geom_t'(geom_i);
-
-  always_comb begin
-    probe_dx = '0;
-    probe_dy = '0;
-    if (kind_i == RecTri) begin
-      probe_dx[1] = PosW'(tri_geom.x1) - PosW'(tri_geom.x0);
-      probe_dy[1] = PosW'(tri_geom.y1) - PosW'(tri_geom.y0);
-      probe_dx[2] = PosW'(tri_geom.x2) - PosW'(tri_geom.x0);
-      probe_dy[2] = PosW'(tri_geom.y2) - PosW'(tri_geom.y0);
-    end else if (!line_geom.point) begin
-      probe_dx[1] = PosW'(line_geom.x1) - PosW'(line_geom.x0);
-      probe_dy[1] = PosW'(line_geom.y1) - PosW'(line_geom.y0);
-    end
-  end
-
-  // STAGE 0: INPUT
-  mdr_persp_plane_t [Planes-1:0] plane_q;
-  pos_t [Lanes-1:0]              dx0_q;
-  pos_t [Lanes-1:0]              dy0_q;
+  // REFERENCE POINTS AND SAMPLE POSITIONS
+  logic [31:0]     ref_x_q [1:3];
+  logic [31:0]     ref_y_q [1:3];
+  logic [3:0][7:0] sample_rhw_q;
+  logic [3:0][7:0] sample_attr_q;
 
   always_ff @(posedge clk_i) begin
-    if (enable) begin
-      if (prim_load_i) begin
-        plane_q <= planes_i;
-        dx0_q   <= probe_dx;
-        dy0_q   <= probe_dy;
-      end else begin
-        for (int lane = 0; lane < Lanes; lane++) begin
-          dx0_q[lane] <= pos_i[lane][PosW-1:0];
-          dy0_q[lane] <= pos_i[lane][2*PosW-1:PosW];
-        end
-      end
+    ref_x_q[1] <= ref_x_i;
+    ref_y_q[1] <= ref_y_i;
+    for (int stage = 2; stage <= 3; stage++) begin
+      ref_x_q[stage] <= ref_x_q[stage-1];
+      ref_y_q[stage] <= ref_y_q[stage-1];
+    end
+    if (first_probe_i) begin
+      sample_rhw_q <= sample_pos_i;
+    end
+    if (ctl_q[2].first) begin
+      sample_attr_q <= sample_rhw_q;
     end
   end
 
-  // STAGES 1 TO 6: PLANE EVALUATION
-  // v0 + gx*dX + gy*dY, each product and sum rounded to binary32
-  plane_raw_t  [Lanes-1:0] prod_x1_q;
-  plane_raw_t  [Lanes-1:0] prod_y1_q;
-  plane_word_t [Lanes-1:0] term_x2_q;
-  plane_word_t [Lanes-1:0] term_y2_q;
-  plane_raw_t  [Lanes-1:0] sum_xy3_q;
-  plane_word_t [Lanes-1:0] sum_xy4_q;
-  plane_raw_t  [Lanes-1:0] sum5_q;
-  plane_word_t [Lanes-1:0] value6_q;
-  plane_word_t             v0_q [1:4];
+  // PLANE OF 1/W, STAGES 1 TO 5
+  logic [Lanes-1:0][31:0] rhw;
 
-  always_ff @(posedge clk_i) begin
-    if (enable) begin
-      for (int plane = 0; plane < Planes; plane++) begin
-        v0_q[1][plane] <= plane_q[plane].v0;
-      end
-      for (int stage = 2; stage <= 4; stage++) begin
-        v0_q[stage] <= v0_q[stage-1];
-      end
-      for (int lane = 0; lane < Lanes; lane++) begin
-        for (int plane = 0; plane < Planes; plane++) begin
-          prod_x1_q[lane][plane] <= fp_mul_int_raw(plane_q[plane].gx, 24'(signed'(dx0_q[lane])));
-          prod_y1_q[lane][plane] <= fp_mul_int_raw(plane_q[plane].gy, 24'(signed'(dy0_q[lane])));
-          term_x2_q[lane][plane] <= fp_round(prod_x1_q[lane][plane]);
-          term_y2_q[lane][plane] <= fp_round(prod_y1_q[lane][plane]);
-          sum_xy3_q[lane][plane] <= fp_add_raw(term_x2_q[lane][plane], term_y2_q[lane][plane]);
-          sum_xy4_q[lane][plane] <= fp_round(sum_xy3_q[lane][plane]);
-          sum5_q[lane][plane]    <= fp_add_raw(v0_q[4][plane], sum_xy4_q[lane][plane]);
-          value6_q[lane][plane]  <= fp_round(sum5_q[lane][plane]);
-        end
-      end
-    end
-  end
+  mdr_interp_persp_plane u_rhw (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .load_i          (first_probe_i),
+    .plane_i         (rhw_plane_i),
+    .ref_x_i         (ref_x_q[1]),
+    .ref_y_i         (ref_y_q[1]),
+    .prim_s2_i       (ctl_q[2].first),
+    .prim_s3_i       (ctl_q[3].first),
+    .sample_pos_i    (sample_rhw_q),
+    .point_s4_i      (ctl_q[4].point),
+    .probe_s4_i      (ctl_q[4].first || ctl_q[4].second),
+    .first_probe_s5_i(ctl_q[5].first),
+    .value_o         (rhw)
+  );
 
-  // STAGES 7 TO 13: RECIPROCAL OF RHW
-  // The reciprocal input always has its leading one at bit 23, so the
-  // reciprocal skips its search for it and its exponent output is left open.
-  logic [Lanes-1:0]            recip_valid;
-  logic [Lanes-1:0][31:0]      recip_r;
-  // verilator lint_off UNUSEDSIGNAL
-  logic [Lanes-1:0][5:0]       recip_e;
-  // verilator lint_on UNUSEDSIGNAL
+  // ATTRIBUTE PLANES, STAGES 3 TO 7
+  logic [MaxAttrs-1:0][Lanes-1:0][31:0] value;
 
-  for (genvar lane = 0; lane < Lanes; lane++) begin : g_recip
-    logic [47:0] mant;
-
-    // Zero and denormal rhw still get a non-zero input; their result is
-    // replaced by infinity below.
-    assign mant = {24'd0, 1'b1, value6_q[lane][0][22:0]};
-
-    mdr_recip #(
-      .FixedMsb(23)
-    ) u_recip (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .stall_i(stall_i),
-      .valid_i(valid_q[6]),
-      .a_i    (mant),
-      .valid_o(recip_valid[lane]),
-      .r_o    (recip_r[lane]),
-      .e_o    (recip_e[lane])
+  for (genvar attr = 0; attr < MaxAttrs; attr++) begin : g_attr
+    mdr_interp_persp_plane u_plane (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .load_i          (ctl_q[2].first),
+      .plane_i         (attr_planes_i[attr]),
+      .ref_x_i         (ref_x_q[3]),
+      .ref_y_i         (ref_y_q[3]),
+      .prim_s2_i       (ctl_q[4].first),
+      .prim_s3_i       (ctl_q[5].first),
+      .sample_pos_i    (sample_attr_q),
+      .point_s4_i      (ctl_q[6].point),
+      .probe_s4_i      (ctl_q[6].first || ctl_q[6].second),
+      .first_probe_s5_i(ctl_q[7].first),
+      .value_o         (value[attr])
     );
   end
 
-  // Values and the sign and exponent of rhw wait for the reciprocal
-  plane_word_t [Lanes-1:0] value_q [7:6+QDelay];
+  // RECIPROCAL OF 1/W, STAGES 6 AND 7
+  // A table seed and one Newton-Raphson step give 1/m within 2^-16 for the
+  // mantissa m of 1/w, well inside the attribute error bound. A mantissa of
+  // exactly one is taken as exact, so that w = 1 passes values unchanged.
+  typedef logic [127:0][14:0] seed_table_t;
+
+  function automatic seed_table_t seed_table();
+    seed_table_t table_value;
+    for (int index = 0; index < 128; index++) begin
+      table_value[index] = 15'(((2 ** 24) / (257 + 2 * index) + 1) >> 1);
+    end
+    return table_value;
+  endfunction
+
+  localparam seed_table_t SeedTable = seed_table();
+
+  logic [Lanes-1:0][38:0] rcp_prod_q;   // m * seed, 2^38 is one
+  logic [Lanes-1:0][14:0] rcp_seed_q;   // 2^15 is one
+  logic [Lanes-1:0][7:0]  rcp_exp_q;
+  logic [Lanes-1:0]       rcp_sign_q;
+  logic [Lanes-1:0]       rcp_one_q;    // mantissa exactly one
+  logic [Lanes-1:0]       rcp_zero_q;   // 1/w zero or denormal
+  logic [Lanes-1:0]       rcp_inf_q;
+  logic [Lanes-1:0]       rcp_nan_q;
 
   always_ff @(posedge clk_i) begin
-    if (enable) begin
-      value_q[7] <= value6_q;
-      for (int stage = 8; stage <= 6 + QDelay; stage++) begin
-        value_q[stage] <= value_q[stage-1];
+    for (int lane = 0; lane < Lanes; lane++) begin
+      logic [14:0] seed;
+      seed = SeedTable[rhw[lane][22:16]];
+      rcp_prod_q[lane] <= 39'({1'b1, rhw[lane][22:0]}) * 39'(seed);
+      rcp_seed_q[lane] <= seed;
+      rcp_exp_q[lane]  <= rhw[lane][30:23];
+      rcp_sign_q[lane] <= rhw[lane][31];
+      rcp_one_q[lane]  <= rhw[lane][22:0] == '0;
+      rcp_zero_q[lane] <= fp_is_zero(rhw[lane]);
+      rcp_inf_q[lane]  <= fp_is_inf(rhw[lane]);
+      rcp_nan_q[lane]  <= fp_is_nan(rhw[lane]);
+    end
+  end
+
+  logic [Lanes-1:0][31:0] rcp_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      logic signed [39:0]    error;
+      logic signed [54:0]    correction;
+      // verilator lint_off UNUSEDSIGNAL
+      // Only the bits under the leading one are kept
+      logic [39:0]           estimate;     // about 2^38 / m
+      // verilator lint_on UNUSEDSIGNAL
+      logic [RcpFrac-1:0]    frac;
+      logic signed [9:0]     exp_r;
+      error      = 40'sd1 <<< 38;
+      error      = error - $signed({1'b0, rcp_prod_q[lane]});
+      correction = 55'($signed({1'b0, rcp_seed_q[lane]})) * 55'(error);
+      estimate   = 40'({rcp_seed_q[lane], 23'd0}) + 40'(correction >>> 15);
+      if (rcp_one_q[lane]) begin
+        frac  = '0;
+        exp_r = 10'sd254 - $signed({2'b00, rcp_exp_q[lane]});
+      end else if (estimate[38]) begin
+        frac  = estimate[37:38-RcpFrac];
+        exp_r = 10'sd254 - $signed({2'b00, rcp_exp_q[lane]});
+      end else begin
+        frac  = estimate[36:37-RcpFrac];
+        exp_r = 10'sd253 - $signed({2'b00, rcp_exp_q[lane]});
+      end
+      if (rcp_nan_q[lane]) begin
+        rcp_q[lane] <= FpQNaN;
+      end else if (rcp_zero_q[lane]) begin
+        rcp_q[lane] <= {rcp_sign_q[lane], 8'hff, 23'd0};
+      end else if (rcp_inf_q[lane] || (exp_r <= 10'sd0)) begin
+        rcp_q[lane] <= {rcp_sign_q[lane], 31'd0};
+      end else begin
+        rcp_q[lane] <= {rcp_sign_q[lane], exp_r[7:0], frac, (23 - RcpFrac)'(0)};
       end
     end
   end
 
-  // STAGE 14: RECIPROCAL TO BINARY32
-  // r approximates 2^31 / m for rhw = m * 2^E, so 1/rhw = r * 2^(-31 - E)
-  logic [Lanes-1:0][31:0] rcp14_q;
+  // STAGE 8: ATTRIBUTE TIMES RECIPROCAL
+  logic [Lanes-1:0][MaxAttrs-1:0][31:0] prod_q;
 
   always_ff @(posedge clk_i) begin
-    if (enable) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        fp_raw_t    raw;
-        logic [31:0] rhw;
-        rhw      = value_q[6+RecipDelay][lane][0];
-        raw.nan  = fp_is_nan(rhw);
-        raw.infinite = fp_is_zero(rhw);
-        raw.zero = fp_is_inf(rhw);
-        raw.sign = rhw[31];
-        raw.exp  = FpExpW'(15 + 127) - FpExpW'(signed'({4'd0, rhw[30:23]}));
-        raw.mant = FpRawW'(recip_r[lane]);
-        rcp14_q[lane] <= fp_round(raw);
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int attr = 0; attr < MaxAttrs; attr++) begin
+        prod_q[lane][attr] <= fp_mul(value[attr][lane], rcp_q[lane]);
       end
     end
   end
 
-  // STAGES 15 AND 16: DIVISION
-  plane_raw_t  [Lanes-1:0] quot15_q;
-  plane_word_t [Lanes-1:0] attr16_q;
-
-  always_ff @(posedge clk_i) begin
-    if (enable) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        for (int plane = 1; plane < Planes; plane++) begin
-          quot15_q[lane][plane] <= fp_mul_raw(value_q[6+QDelay][lane][plane], rcp14_q[lane]);
-          attr16_q[lane][plane] <= fp_round(quot15_q[lane][plane]);
-        end
-        quot15_q[lane][0] <= '0;
-        attr16_q[lane][0] <= '0;
-      end
-    end
-  end
-
-  // STAGE 17: CLAMP
-  // The probe carries the vertex values in lanes 0 to 2 (lane 3 repeats v0)
-  // and leaves the range for the quads of its primitive behind it.
-  plane_word_t range_lo_q;
-  plane_word_t range_hi_q;
-  logic [Lanes-1:0][MaxAttrs-1:0][31:0] attr_q;
+  // STAGE 9: CLAMP TO THE VERTEX RANGE
+  // The first probe leaves the range of v0 and v1 (lanes 1 and 0) and the
+  // second widens it by v2, two stages before the primitive's first quad.
+  logic [MaxAttrs-1:0][31:0] range_lo_q;
+  logic [MaxAttrs-1:0][31:0] range_hi_q;
+  logic [3:0]                nplanes_q;
 
   function automatic logic [31:0] fp_min(input logic [31:0] a, input logic [31:0] b);
     return fp_less(b, a) ? b : a;
@@ -245,54 +233,65 @@ module mdr_interp_persp
   endfunction
 
   always_ff @(posedge clk_i) begin
-    if (enable) begin
-      if (probe_q[ClampStage]) begin
-        for (int plane = 1; plane < Planes; plane++) begin
-          range_lo_q[plane] <= fp_min(fp_min(attr16_q[0][plane], attr16_q[1][plane]),
-                                      attr16_q[2][plane]);
-          range_hi_q[plane] <= fp_max(fp_max(attr16_q[0][plane], attr16_q[1][plane]),
-                                      attr16_q[2][plane]);
-        end
-        range_lo_q[0] <= '0;
-        range_hi_q[0] <= '0;
+    for (int attr = 0; attr < MaxAttrs; attr++) begin
+      if (ctl_q[Stages].first) begin
+        range_lo_q[attr] <= fp_min(prod_q[0][attr], prod_q[1][attr]);
+        range_hi_q[attr] <= fp_max(prod_q[0][attr], prod_q[1][attr]);
+      end else if (ctl_q[Stages].second) begin
+        range_lo_q[attr] <= fp_min(range_lo_q[attr], prod_q[0][attr]);
+        range_hi_q[attr] <= fp_max(range_hi_q[attr], prod_q[0][attr]);
       end
-      for (int lane = 0; lane < Lanes; lane++) begin
-        for (int attr = 0; attr < MaxAttrs; attr++) begin
-          logic [31:0] value;
-          value = attr16_q[lane][attr+1];
-          if (fp_less(value, range_lo_q[attr+1])) begin
-            value = range_lo_q[attr+1];
-          end
-          if (fp_less(range_hi_q[attr+1], value)) begin
-            value = range_hi_q[attr+1];
-          end
-          if (4'(attr + 1) >= nplanes_q[ClampStage]) begin
-            value = '0;
-          end
-          attr_q[lane][attr] <= value;
+    end
+    if (ctl_q[Stages].first) begin
+      nplanes_q <= ctl_q[Stages].nplanes;
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int attr = 0; attr < MaxAttrs; attr++) begin
+        logic [31:0] result;
+        result = prod_q[lane][attr];
+        if (fp_less(result, range_lo_q[attr])) begin
+          result = range_lo_q[attr];
         end
+        if (fp_less(range_hi_q[attr], result)) begin
+          result = range_hi_q[attr];
+        end
+        if (4'(attr + 1) >= nplanes_q) begin
+          result = '0;
+        end
+        attr_o[lane][attr] = result;
       end
     end
   end
 
-  assign out_valid_o = valid_q[Latency-1];
-  assign attr_o      = attr_q;
+  assign attr_valid_o = ctl_q[Stages].quad;
+
+  always_comb begin
+    idle_o = 1'b1;
+    for (int stage = 1; stage <= Stages; stage++) begin
+      if (ctl_q[stage].quad || ctl_q[stage].first || ctl_q[stage].second) begin
+        idle_o = 1'b0;
+      end
+    end
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // The assertions sample the reset only to disable themselves
-  // verilator lint_off SYNCASYNCNET
-  a_load_apart : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(prim_load_i && in_valid_i && !stall_i));
+  a_one_kind : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0({quad_i, first_probe_i, second_probe_i}));
+  // Plane tables are read until the third stage of their primitive
+  a_probes_apart : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    first_probe_i |-> !ctl_q[1].first && !ctl_q[2].first);
+  a_second_follows : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    second_probe_i |-> ctl_q[1].first);
   a_nplanes_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    prim_load_i && !stall_i |-> nplanes_i <= 4'(Planes));
-  a_recip_aligned : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    recip_valid == {Lanes{valid_q[6+RecipDelay]}});
+    first_probe_i |-> nplanes_i <= 4'(MaxAttrs + 1));
   a_out_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    out_valid_o |-> !$isunknown(attr_o));
+    attr_valid_o |-> !$isunknown(attr_o));
   // From the second edge in reset, since a random start without a reset edge clears at the first clock
-  a_reset_quiet : assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !out_valid_o);
-  // verilator lint_on SYNCASYNCNET
+  a_reset_quiet : assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !attr_valid_o);
 `endif
 
 endmodule

@@ -23,8 +23,9 @@ mdr_draw_table.sv
 mdr_fifo.sv
 mdr_index_fetch.sv
 mdr_interp.sv
-mdr_interp_delay.sv
+mdr_interp_fixed.sv
 mdr_interp_persp.sv
+mdr_interp_persp_plane.sv
 mdr_line_back.sv
 mdr_line_rsqrt.sv
 mdr_line_setup.sv

@@ -6,19 +6,24 @@ module tb_interp
   input  logic                                rst_ni,
   input  logic                                tok_valid_i,
   output logic                                tok_ready_o,
-  input  logic [$bits(mdr_raster_tok_t)-1:0]  tok_i,
+  input  logic [$bits(mdr_rtok_t)-1:0]        tok_i,
   input  logic                                plane_valid_i,
   output logic                                plane_ready_o,
   input  logic [$bits(mdr_plane_beat_t)-1:0]  plane_i,
   output logic                                out_valid_o,
   input  logic                                out_ready_i,
-  output logic [$bits(mdr_frag_tok_t)-1:0]    out_o,
+  output logic [$bits(mdr_ftok_t)-1:0]        out_o,
+  output logic                                attr_valid_o,
+  input  logic                                attr_ready_i,
+  output logic [$bits(mdr_attr_quad_t)-1:0]   attr_o,
   output logic                                idle_o
 );
 
-  mdr_frag_tok_t out;
+  mdr_ftok_t      out;
+  mdr_attr_quad_t attr;
 
-  assign out_o = out;
+  assign out_o  = out;
+  assign attr_o = attr;
 
   mdr_interp u_interp (
     .clk_i        (clk_i),
@@ -32,6 +37,9 @@ module tb_interp
     .out_valid_o  (out_valid_o),
     .out_ready_i  (out_ready_i),
     .out_o        (out),
+    .attr_valid_o (attr_valid_o),
+    .attr_ready_i (attr_ready_i),
+    .attr_o       (attr),
     .idle_o       (idle_o)
   );
 
