@@ -5,7 +5,8 @@ module mdr_interp_persp
 #(
   localparam int unsigned Lanes   = 4,
   localparam int unsigned Stages  = 9,   // slot in, attributes out of the last stage
-  localparam int unsigned RcpFrac = 16   // fraction bits of the reciprocal
+  localparam int unsigned RcpFrac   = 16,  // fraction bits of the reciprocal
+  localparam int unsigned ValueFrac = 17   // fraction bits of a value into the product
 ) (
   input  logic                            clk_i,
   // verilator lint_off SYNCASYNCNET
@@ -207,12 +208,15 @@ module mdr_interp_persp
   end
 
   // STAGE 8: ATTRIBUTE TIMES RECIPROCAL
+  // The value keeps 17 fraction bits, since the reciprocal carries 16 and the
+  // product needs no more than the error bound allows.
   logic [Lanes-1:0][MaxAttrs-1:0][31:0] prod_q;
 
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < Lanes; lane++) begin
       for (int attr = 0; attr < MaxAttrs; attr++) begin
-        prod_q[lane][attr] <= fp_mul(value[attr][lane], rcp_q[lane]);
+        prod_q[lane][attr] <= fp_mul({value[attr][lane][31:23-ValueFrac], (23 - ValueFrac)'(0)},
+                                     rcp_q[lane]);
       end
     end
   end

@@ -74,16 +74,10 @@ module mdr_interp_persp_plane
     end
   end
 
-  // STAGE 3: REFERENCE VALUE AND OFFSET TABLE
+  // STAGES 2 AND 3: OFFSET TABLE
   // The gradients go onto one fixed-point grid with the larger exponent, so
-  // that every pixel and sample offset is an exact integer sum of them.
-  logic [31:0]          base_q;
-  fix_t                 grad_x_fix_q;
-  fix_t                 grad_y_fix_q;
-  off_t [3:0]           sample_off_q;  // per sample, from the pixel centre
-  logic [7:0]           grid_exp_q;    // larger gradient exponent, biased
-  logic                 grid_bad_q;    // a gradient is infinite or NaN
-
+  // that every pixel and sample offset is an exact integer sum of them. The
+  // grid is built in stage 2 and the sample offsets in stage 3.
   function automatic fix_t to_grid(input logic [31:0] value, input logic [7:0] grid_exp);
     logic [7:0]        shift;
     logic [FixW-2:0]   mag;
@@ -99,34 +93,53 @@ module mdr_interp_persp_plane
   logic [7:0] exp_x;
   logic [7:0] exp_y;
   logic [7:0] grid_exp;
-  fix_t       grad_x_fix;
-  fix_t       grad_y_fix;
-  off_t [3:0] sample_off;
 
   assign exp_x    = fp_is_zero(gx_q) ? 8'd0 : gx_q[30:23];
   assign exp_y    = fp_is_zero(gy_q) ? 8'd0 : gy_q[30:23];
   assign grid_exp = (exp_x > exp_y) ? exp_x : exp_y;
 
+  fix_t       grid_x_q;      // stage 3 copies, for the sample offsets
+  fix_t       grid_y_q;
+  logic [7:0] grid_exp_s3_q;
+  logic       grid_bad_s3_q;
+
+  always_ff @(posedge clk_i) begin
+    if (prim_s2_i) begin
+      grid_x_q      <= to_grid(gx_q, grid_exp);
+      grid_y_q      <= to_grid(gy_q, grid_exp);
+      grid_exp_s3_q <= grid_exp;
+      grid_bad_s3_q <= fp_is_nan(gx_q) || fp_is_inf(gx_q) || fp_is_nan(gy_q) || fp_is_inf(gy_q);
+    end
+  end
+
+  off_t [3:0] sample_off;
+
   always_comb begin
-    grad_x_fix = to_grid(gx_q, grid_exp);
-    grad_y_fix = to_grid(gy_q, grid_exp);
     for (int s = 0; s < 4; s++) begin
       logic signed [4:0] off_x;
       logic signed [4:0] off_y;
       off_x = $signed({1'b0, sample_pos_i[s][3:0]}) - 5'sd8;
       off_y = $signed({1'b0, sample_pos_i[s][7:4]}) - 5'sd8;
-      sample_off[s] = OffW'(grad_x_fix) * OffW'(off_x) + OffW'(grad_y_fix) * OffW'(off_y);
+      sample_off[s] = OffW'(grid_x_q) * OffW'(off_x) + OffW'(grid_y_q) * OffW'(off_y);
     end
   end
+
+  // STAGE 3: REFERENCE VALUE
+  logic [31:0]          base_q;
+  fix_t                 grad_x_fix_q;
+  fix_t                 grad_y_fix_q;
+  off_t [3:0]           sample_off_q;  // per sample, from the pixel centre
+  logic [7:0]           grid_exp_q;    // larger gradient exponent, biased
+  logic                 grid_bad_q;    // a gradient is infinite or NaN
 
   always_ff @(posedge clk_i) begin
     base_q <= fp_add(v0_base_q, sum_q);
     if (prim_s3_i) begin
-      grad_x_fix_q <= grad_x_fix;
-      grad_y_fix_q <= grad_y_fix;
+      grad_x_fix_q <= grid_x_q;
+      grad_y_fix_q <= grid_y_q;
       sample_off_q <= sample_off;
-      grid_exp_q   <= grid_exp;
-      grid_bad_q   <= fp_is_nan(gx_q) || fp_is_inf(gx_q) || fp_is_nan(gy_q) || fp_is_inf(gy_q);
+      grid_exp_q   <= grid_exp_s3_q;
+      grid_bad_q   <= grid_bad_s3_q;
     end
   end
 

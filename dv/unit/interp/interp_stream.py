@@ -1,19 +1,15 @@
 """Token streams into the interpolator, their expected outputs, and the cocotb driver that runs them."""
-import os
 import random
 import struct
-import sys
 from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
-sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "depth_color"))
-
-import interp_ref as ref  # noqa: E402
-from mdr_pack import (QUAD, TOK_DRAW, TOK_PRIM, TOK_QUAD, TOK_TILE_BEGIN,  # noqa: E402
-                      TOK_TILE_END, Layout, join, pack_draw, pack_hdr, pack_tile, put, words)
+import interp_ref as ref
+from interp_pack import (QUAD, TOK_DRAW, TOK_PRIM, TOK_QUAD, TOK_TILE_BEGIN, TOK_TILE_END, Layout,
+                         join, pack_draw, pack_hdr, pack_tile, put, words)
 
 RTOK = Layout(("kind", 3), ("data", 256))
 PRIM_DATA = Layout(("geom", 128), ("hdr", 128))
