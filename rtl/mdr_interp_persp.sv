@@ -69,18 +69,16 @@ module mdr_interp_persp
   end
 
   // REFERENCE POINTS AND SAMPLE POSITIONS
-  logic [31:0]     ref_x_q [1:3];
-  logic [31:0]     ref_y_q [1:3];
+  logic [31:0]     ref_x_q [1:2];
+  logic [31:0]     ref_y_q [1:2];
   logic [3:0][7:0] sample_rhw_q;
   logic [3:0][7:0] sample_attr_q;
 
   always_ff @(posedge clk_i) begin
     ref_x_q[1] <= ref_x_i;
     ref_y_q[1] <= ref_y_i;
-    for (int stage = 2; stage <= 3; stage++) begin
-      ref_x_q[stage] <= ref_x_q[stage-1];
-      ref_y_q[stage] <= ref_y_q[stage-1];
-    end
+    ref_x_q[2] <= ref_x_q[1];
+    ref_y_q[2] <= ref_y_q[1];
     if (first_probe_i) begin
       sample_rhw_q <= sample_pos_i;
     end
@@ -97,13 +95,13 @@ module mdr_interp_persp
     .rst_ni          (rst_ni),
     .load_i          (first_probe_i),
     .plane_i         (rhw_plane_i),
-    .ref_x_i         (ref_x_q[1]),
-    .ref_y_i         (ref_y_q[1]),
+    .ref_x_i         (ref_x_i),
+    .ref_y_i         (ref_y_i),
     .prim_s2_i       (ctl_q[2].first),
     .prim_s3_i       (ctl_q[3].first),
     .sample_pos_i    (sample_rhw_q),
-    .point_s4_i      (ctl_q[4].point),
-    .probe_s4_i      (ctl_q[4].first || ctl_q[4].second),
+    .point_s3_i      (ctl_q[3].point),
+    .probe_s3_i      (ctl_q[3].first || ctl_q[3].second),
     .first_probe_s5_i(ctl_q[5].first),
     .value_o         (rhw)
   );
@@ -117,13 +115,13 @@ module mdr_interp_persp
       .rst_ni          (rst_ni),
       .load_i          (ctl_q[2].first),
       .plane_i         (attr_planes_i[attr]),
-      .ref_x_i         (ref_x_q[3]),
-      .ref_y_i         (ref_y_q[3]),
+      .ref_x_i         (ref_x_q[2]),
+      .ref_y_i         (ref_y_q[2]),
       .prim_s2_i       (ctl_q[4].first),
       .prim_s3_i       (ctl_q[5].first),
       .sample_pos_i    (sample_attr_q),
-      .point_s4_i      (ctl_q[6].point),
-      .probe_s4_i      (ctl_q[6].first || ctl_q[6].second),
+      .point_s3_i      (ctl_q[5].point),
+      .probe_s3_i      (ctl_q[5].first || ctl_q[5].second),
       .first_probe_s5_i(ctl_q[7].first),
       .value_o         (value[attr])
     );

@@ -20,7 +20,7 @@ module mdr_interp_persp_plane
   input  logic                   load_i,
   input  mdr_persp_plane_t       plane_i,
 
-  // Stage 1: offset of the reference point from v0 in 1/16 pixel
+  // Slot entering stage 1: offset of its reference point from v0 in 1/16 pixel
   input  logic [31:0]            ref_x_i,
   input  logic [31:0]            ref_y_i,
 
@@ -29,9 +29,9 @@ module mdr_interp_persp_plane
   input  logic                   prim_s3_i,
   input  logic [3:0][7:0]        sample_pos_i,   // of the primitive's draw, for stage 3
 
-  // Stage 4: evaluation point per lane (0 centre, 1 + s sample s), vertex probes
-  input  logic [Lanes-1:0][2:0]  point_s4_i,
-  input  logic                   probe_s4_i,
+  // Stage 3: evaluation point per lane (0 centre, 1 + s sample s), vertex probes
+  input  logic [Lanes-1:0][2:0]  point_s3_i,
+  input  logic                   probe_s3_i,
   // Stage 5: first probe, whose lane 1 takes v0
   input  logic                   first_probe_s5_i,
 
@@ -55,12 +55,22 @@ module mdr_interp_persp_plane
   end
 
   // STAGE 1: GRADIENT PRODUCTS
+  // Each plane keeps its own copy of the reference point, to keep the
+  // multipliers of nine planes off one wide net. The offsets are integers of
+  // 22 bits, so their two lowest mantissa bits are zero.
+  // verilator lint_off UNUSEDSIGNAL
+  // The two lowest mantissa bits of an integer offset are zero
+  logic [31:0] ref_x_q;
+  logic [31:0] ref_y_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic [31:0] prod_x_q;
   logic [31:0] prod_y_q;
 
   always_ff @(posedge clk_i) begin
-    prod_x_q <= fp_mul(gx_q, ref_x_i);
-    prod_y_q <= fp_mul(gy_q, ref_y_i);
+    ref_x_q  <= ref_x_i;
+    ref_y_q  <= ref_y_i;
+    prod_x_q <= fp_mul(gx_q, {ref_x_q[31:2], 2'b00});
+    prod_y_q <= fp_mul(gy_q, {ref_y_q[31:2], 2'b00});
   end
 
   // STAGE 2: SUM OF THE PRODUCTS
@@ -124,7 +134,10 @@ module mdr_interp_persp_plane
     end
   end
 
-  // STAGE 3: REFERENCE VALUE
+  // STAGE 3: REFERENCE VALUE AND LANE OFFSETS
+  // Each lane offset is normalized here, so that stage 4 aligns it with the
+  // reference value by its own magnitude. A steep plane then costs the
+  // reference value no precision in a lane whose offset is small.
   logic [31:0]          base_q;
   fix_t                 grad_x_fix_q;
   fix_t                 grad_y_fix_q;
@@ -143,57 +156,82 @@ module mdr_interp_persp_plane
     end
   end
 
-  // STAGE 4: LANE SUMS
-  // The reference value and each lane offset are aligned in a window whose
-  // top is the larger of their top exponents. Bits below the window are
-  // dropped, 14 bits under the result's precision.
-  logic signed [Lanes-1:0][WinW:0] lane_sum_q;
-  logic [TopW-1:0]                 top_q;
-  logic                            inf_q;        // reference value infinite
-  logic                            inf_sign_q;
-  logic                            nan_q;
+  function automatic logic [5:0] sign_bits(input off_t value);
+    logic [5:0] count;
+    logic       found;
+    count = 6'(OffW - 1);
+    found = 1'b0;
+    for (int bit_idx = OffW - 2; bit_idx >= 0; bit_idx--) begin
+      if (!found && (value[bit_idx] != value[OffW-1])) begin
+        count = 6'(OffW - 2 - bit_idx);
+        found = 1'b1;
+      end
+    end
+    return count;
+  endfunction
 
-  off_t [3:0]                      pixel_off;
-  off_t [Lanes-1:0]                lane_off;
-  logic [TopW-1:0]                 top_base;
-  logic [TopW-1:0]                 top_off;
-  logic [TopW-1:0]                 top;
-  logic signed [WinW:0]            base_aligned;
-  logic signed [Lanes-1:0][WinW:0] lane_sum;
+  off_t [3:0]             pixel_off;
+  off_t [Lanes-1:0]       lane_off_q;    // normalized, first magnitude bit at OffW - 2
+  logic [Lanes-1:0][TopW-1:0] lane_top_q;
+  logic [Lanes-1:0]       lane_zero_q;
+  logic                   lane_bad_q;
 
   always_comb begin
-    logic [TopW-1:0] base_shift;
-    logic [TopW-1:0] off_shift;
-    logic [WinW-1:0] base_mag;
-
     pixel_off[0] = '0;
     pixel_off[1] = OffW'(grad_x_fix_q) <<< 4;
     pixel_off[2] = OffW'(grad_y_fix_q) <<< 4;
     pixel_off[3] = (OffW'(grad_x_fix_q) + OffW'(grad_y_fix_q)) <<< 4;
+  end
+
+  always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      lane_off[lane] = pixel_off[lane];
-      if (point_s4_i[lane] != 3'd0) begin
-        lane_off[lane] = pixel_off[lane] + sample_off_q[2'(point_s4_i[lane] - 3'd1)];
+      off_t       offset;
+      logic [5:0] shift;
+      offset = pixel_off[lane];
+      if (point_s3_i[lane] != 3'd0) begin
+        offset = pixel_off[lane] + sample_off_q[2'(point_s3_i[lane] - 3'd1)];
       end
-      if (probe_s4_i) begin
-        lane_off[lane] = '0;
-      end
+      shift = sign_bits(offset);
+      lane_off_q[lane]  <= offset <<< shift;
+      lane_top_q[lane]  <= TopW'(grid_exp_q) + TopW'(Guard) - TopW'(shift);
+      lane_zero_q[lane] <= probe_s3_i || (offset == '0);
     end
+    lane_bad_q <= grid_bad_q && !probe_s3_i;
+  end
 
-    // Top exponents: the base's leading one, the offset grid's largest bit
+  // STAGE 4: LANE SUMS
+  // The reference value and a lane offset are aligned in a window whose top
+  // is the larger of their top exponents. Bits below the window are dropped,
+  // 14 bits under the result's precision.
+  logic signed [Lanes-1:0][WinW:0] lane_sum_q;
+  logic [Lanes-1:0][TopW-1:0]      top_q;
+  logic                            inf_q;        // reference value infinite
+  logic                            inf_sign_q;
+  logic                            nan_q;
+
+  logic signed [Lanes-1:0][WinW:0] lane_sum;
+  logic [Lanes-1:0][TopW-1:0]      top;
+
+  always_comb begin
+    logic [TopW-1:0] top_base;
+    logic [WinW-1:0] base_mag;
+
     top_base = TopW'(fp_is_zero(base_q) ? 8'd0 : base_q[30:23]);
-    top_off  = probe_s4_i ? '0 : TopW'(grid_exp_q) + TopW'(Guard);
-    top      = (top_base > top_off) ? top_base : top_off;
-
-    base_shift = top - top_base;
-    off_shift  = top - top_off;
-    base_mag   = fp_is_zero(base_q) ? '0 : WinW'({1'b1, base_q[22:0], 15'd0});
-    base_mag   = (base_shift >= TopW'(WinW)) ? '0 : (base_mag >> base_shift);
-    base_aligned = base_q[31] ? -$signed({1'b0, base_mag}) : $signed({1'b0, base_mag});
-
+    base_mag = fp_is_zero(base_q) ? '0 : WinW'({1'b1, base_q[22:0], 15'd0});
     for (int lane = 0; lane < Lanes; lane++) begin
+      logic [TopW-1:0]        top_off;
+      logic [TopW-1:0]        base_shift;
+      logic [TopW-1:0]        off_shift;
+      logic [WinW-1:0]        base_lane;
+      logic signed [WinW:0]   base_aligned;
       logic signed [WinW-1:0] off_aligned;
-      off_aligned = $signed({lane_off[lane], 3'd0});
+      top_off    = lane_zero_q[lane] ? '0 : lane_top_q[lane];
+      top[lane]  = (top_base > top_off) ? top_base : top_off;
+      base_shift = top[lane] - top_base;
+      off_shift  = top[lane] - top_off;
+      base_lane  = (base_shift >= TopW'(WinW)) ? '0 : (base_mag >> base_shift);
+      base_aligned = base_q[31] ? -$signed({1'b0, base_lane}) : $signed({1'b0, base_lane});
+      off_aligned = lane_zero_q[lane] ? '0 : $signed({lane_off_q[lane], 3'd0});
       off_aligned = (off_shift >= TopW'(WinW)) ? (off_aligned >>> (WinW - 1)) :
                                                  (off_aligned >>> off_shift);
       lane_sum[lane] = base_aligned + (WinW+1)'(off_aligned);
@@ -205,7 +243,7 @@ module mdr_interp_persp_plane
     top_q      <= top;
     inf_q      <= fp_is_inf(base_q);
     inf_sign_q <= base_q[31];
-    nan_q      <= fp_is_nan(base_q) || (grid_bad_q && !probe_s4_i);
+    nan_q      <= fp_is_nan(base_q) || lane_bad_q;
   end
 
   // STAGE 5: NORMALIZE AND ROUND
@@ -261,7 +299,7 @@ module mdr_interp_persp_plane
       end else if (inf_q) begin
         value_q[lane] <= {inf_sign_q, 8'hff, 23'd0};
       end else begin
-        value_q[lane] <= lane_round(lane_sum_q[lane], top_q);
+        value_q[lane] <= lane_round(lane_sum_q[lane], top_q[lane]);
       end
     end
     if (first_probe_s5_i) begin
@@ -280,8 +318,8 @@ module mdr_interp_persp_plane
   a_stages_apart : assert property (@(posedge clk_i) disable iff (!rst_ni)
     prim_s2_i |-> !prim_s3_i);
   a_point_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !probe_s4_i |-> (point_s4_i[0] <= 3'd4) && (point_s4_i[1] <= 3'd4) &&
-                    (point_s4_i[2] <= 3'd4) && (point_s4_i[3] <= 3'd4));
+    !probe_s3_i |-> (point_s3_i[0] <= 3'd4) && (point_s3_i[1] <= 3'd4) &&
+                    (point_s3_i[2] <= 3'd4) && (point_s3_i[3] <= 3'd4));
 `endif
 
 endmodule
