@@ -175,7 +175,7 @@ module mdr_interp_persp
       logic signed [54:0]    correction;
       // verilator lint_off UNUSEDSIGNAL
       // Only the bits under the leading one are kept
-      logic [39:0]           estimate;     // about 2^38 / m
+      logic [39:0]           estimate;     // about 2^38 / m, below it
       // verilator lint_on UNUSEDSIGNAL
       logic [RcpFrac-1:0]    frac;
       logic signed [9:0]     exp_r;
@@ -186,12 +186,14 @@ module mdr_interp_persp
       if (rcp_one_q[lane]) begin
         frac  = '0;
         exp_r = 10'sd254 - $signed({2'b00, rcp_exp_q[lane]});
-      end else if (estimate[38]) begin
-        frac  = estimate[37:38-RcpFrac];
-        exp_r = 10'sd254 - $signed({2'b00, rcp_exp_q[lane]});
-      end else begin
+      end else if (estimate[37]) begin
         frac  = estimate[36:37-RcpFrac];
         exp_r = 10'sd253 - $signed({2'b00, rcp_exp_q[lane]});
+      end else begin
+        // Newton-Raphson stays below 1/m, so a mantissa just under two
+        // gives an estimate under one half and its leading one at bit 36.
+        frac  = estimate[35:36-RcpFrac];
+        exp_r = 10'sd252 - $signed({2'b00, rcp_exp_q[lane]});
       end
       if (rcp_nan_q[lane]) begin
         rcp_q[lane] <= FpQNaN;

@@ -39,7 +39,7 @@ def sample_xy(sample_pos, s):
 class Persp:
     """Vertices with 1/w and attributes, and the binary32 planes that setup would write."""
 
-    def __init__(self, rnd, kind, x0, y0, nattr, size=None, scale=None, verts=None):
+    def __init__(self, rnd, kind, x0, y0, nattr, size=None, scale=None, verts=None, values=None):
         self.kind, self.nattr = kind, nattr
         while verts is None:
             size = size or rnd.choice([20, 200, 1500])
@@ -60,6 +60,9 @@ class Persp:
         self.w = [f32(rnd.uniform(0.02, 1.0)) for _ in range(3)]
         scale = scale or rnd.choice([1.0, 100.0, 0.01])
         self.a = [[f32(rnd.uniform(-scale, scale)) for _ in range(8)] for _ in range(3)]
+        if values is not None:
+            self.w = [f32(w) for w in values[0]]
+            self.a = [[f32(v) for v in attrs] + [0.0] * (8 - len(attrs)) for attrs in values[1]]
         if kind == "point":
             self.w = [self.w[0]] * 3
             self.a = [self.a[0]] * 3
@@ -147,7 +150,7 @@ class Prim:
     """One record: header, geometry, plane beats and the quads that follow it."""
 
     def __init__(self, rnd, txy, draw, ext=0, flat=None, kind=0, big=False, near=True,
-                 nattr=8, persp_kind=None, seq=0, verts=None):
+                 nattr=8, persp_kind=None, seq=0, verts=None, values=None):
         self.txy, self.draw = txy, draw
         self.msaa4 = (draw >> 5) & 1
         self.centroid = (draw >> 7) & 1
@@ -177,7 +180,7 @@ class Prim:
                 self.y0 = 512 * ty + rnd.randint(-100, 600)
             if verts is not None:
                 self.x0, self.y0 = verts[0][0], verts[1][0]
-            self.persp = Persp(rnd, persp_kind, self.x0, self.y0, nattr, verts=verts)
+            self.persp = Persp(rnd, persp_kind, self.x0, self.y0, nattr, verts=verts, values=values)
             kind = 0 if persp_kind == "tri" else 1
             nplanes = nattr + 1
             beats += words(self.persp.plane_bits(nplanes), (96 * nplanes + 127) // 128, 128)

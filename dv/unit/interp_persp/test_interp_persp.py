@@ -9,7 +9,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "interp"))
 
 import fp_model  # noqa: E402
 from interp_stream import (RTOK, TOK_DRAW, TOK_TILE_BEGIN, TOK_TILE_END, Env, Prim,  # noqa: E402
-                           check, make_stream, pack_draw, pack_tile)
+                           bits_f32, check, make_stream, pack_draw, pack_tile)
 
 BOUND = 2.0 ** -12
 
@@ -80,6 +80,78 @@ async def test_vertices_and_outside(dut):
     check(dut, env, expect, margin=0.3)
     dut._log.info(f"{env.checked} attribute values checked, {env.skipped} far outside skipped")
     assert env.checked >= 4000
+
+
+# A triangle of the system tests, vertex words as setup receives them: its pixel (24, 87)
+# lies about 250 subpixels right of and 190 below v0, far from the tile origin.
+WIDE_TRI = dict(X=(144, 726, -29), Y=(1196, 1636, 1673), rhw=(0x3FA0B623, 0x3F38BC26, 0x3EC389D8),
+                attrs=((0x403CF12C, 0x407A459C), (0x40316791, 0xBF4E0CC9), (0xBFC6F45F, 0x40757B42)))
+
+
+@cocotb.test()
+async def test_far_reference(dut):
+    """Every quad of a large triangle in one tile, as in the system tests, 1x at the pixel centre."""
+    tri = WIDE_TRI
+    txy = (0, 2)
+    tile = pack_tile(*txy, 0)
+    draw = pack_draw(msaa4=0, centroid=0, shade_ext=1, sample_pos=0xD6_6D_53_88)
+    values = ([bits_f32(w) for w in tri["rhw"]], [[bits_f32(a) for a in v] for v in tri["attrs"]])
+    prim = Prim(random.Random(7), txy, draw, ext=1, kind=0, nattr=2, persp_kind="tri",
+                verts=(list(tri["X"]), list(tri["Y"])), values=values, seq=10)
+    toks = [RTOK.pack(kind=TOK_TILE_BEGIN, data=tile), RTOK.pack(kind=TOK_DRAW, data=draw),
+            prim.token()]
+    expect = [("tok", TOK_TILE_BEGIN, tile), ("tok", TOK_DRAW, draw), ("tok", 2, prim.info())]
+    beats = [(b, i == len(prim.beats) - 1) for i, b in enumerate(prim.beats)]
+    for qy in range(16):
+        for qx in range(16):
+            cov = 0xFF0F if (qx, qy) == (12, 11) else 0xFFFF
+            toks.append(prim.quad(qx, qy, cov))
+            expect.append(("quad", prim, qx, qy, cov))
+    toks.append(RTOK.pack(kind=TOK_TILE_END, data=tile))
+    expect.append(("tok", TOK_TILE_END, tile))
+    env = Env(dut, 7)
+    await env.start()
+    await env.run(toks, beats, limit=20000)
+    check(dut, env, expect, margin=0.0)
+    dut._log.info(f"{env.checked} attribute values checked, {env.skipped} outside skipped")
+    assert env.checked >= 300
+
+
+@cocotb.test()
+async def test_reciprocal_range(dut):
+    """A constant 1/w at both ends of every seed interval, so each pixel divides by exactly that value."""
+    rnd = random.Random(8)
+    txy = (5, 9)
+    tile = pack_tile(*txy, 1)
+    toks = [RTOK.pack(kind=TOK_TILE_BEGIN, data=tile)]
+    expect = [("tok", TOK_TILE_BEGIN, tile)]
+    beats = []
+    for n in range(4 * 128):
+        index, edge = divmod(n, 4)
+        low = (0, 1, 0xFFFF, rnd.randrange(1 << 16))[edge]
+        rhw = bits_f32(rnd.randint(118, 129) << 23 | index << 16 | low)
+        draw = pack_draw(msaa4=rnd.getrandbits(1), centroid=0, shade_ext=1,
+                         sample_pos=rnd.getrandbits(32))
+        toks.append(RTOK.pack(kind=TOK_DRAW, data=draw))
+        expect.append(("tok", TOK_DRAW, draw))
+        X = [512 * txy[0] + 40, 512 * txy[0] + 470, 512 * txy[0] + 60]
+        Y = [512 * txy[1] + 30, 512 * txy[1] + 90, 512 * txy[1] + 480]
+        values = ([rhw] * 3, [[rnd.uniform(-3, 3) for _ in range(8)] for _ in range(3)])
+        prim = Prim(rnd, txy, draw, ext=1, kind=0, nattr=8, persp_kind="tri", verts=(X, Y),
+                    values=values, seq=n)
+        toks.append(prim.token())
+        expect.append(("tok", 2, prim.info()))
+        beats += [(b, i == len(prim.beats) - 1) for i, b in enumerate(prim.beats)]
+        qx, qy = rnd.randrange(2, 8), rnd.randrange(2, 8)
+        toks.append(prim.quad(qx, qy, 0xFFFF))
+        expect.append(("quad", prim, qx, qy, 0xFFFF))
+    toks.append(RTOK.pack(kind=TOK_TILE_END, data=tile))
+    expect.append(("tok", TOK_TILE_END, tile))
+    env = Env(dut, 8)
+    await env.start()
+    await env.run(toks, beats, limit=60000)
+    check(dut, env, expect, margin=0.0)
+    assert env.checked == 4 * 8 * 4 * 128
 
 
 @cocotb.test()
