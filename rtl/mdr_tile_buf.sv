@@ -19,10 +19,10 @@ module mdr_tile_buf
   output logic [1:0]          half_ready_o,
   output logic [1:0]          half_free_o,
 
-  input  mdr_tb_rd_req_t      zb_rd_req_i,
-  output mdr_tb_rd_rsp_t      zb_rd_rsp_o,
-  input  mdr_tb_wr_req_t      zb_wr_req_i,
-  output mdr_tb_wr_rsp_t      zb_wr_rsp_o,
+  input  mdr_tb_rd_req_t [NumDepthLanes-1:0] zb_rd_req_i,
+  output mdr_tb_rd_rsp_t [NumDepthLanes-1:0] zb_rd_rsp_o,
+  input  mdr_tb_wr_req_t [NumDepthLanes-1:0] zb_wr_req_i,
+  output mdr_tb_wr_rsp_t [NumDepthLanes-1:0] zb_wr_rsp_o,
   input  mdr_tb_rd_req_t      cb_rd_req_i,
   output mdr_tb_rd_rsp_t      cb_rd_rsp_o,
   input  mdr_tb_wr_req_t      cb_wr_req_i,
@@ -88,9 +88,8 @@ module mdr_tile_buf
   logic [NumBanks-1:0][WordW-1:0]     ld_word;
   logic [NumBanks-1:0][QuadBits-1:0]  ld_wdata;
   logic [NumBanks-1:0][ByteW-1:0]     ld_be;
-  logic [NumBanks-1:0][QuadBits-1:0]  zb_st_unused;
 
-  mdr_tile_plane u_depth_plane (
+  mdr_depth_plane u_depth_plane (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .clear_value_i({pass_i.clear_stencil, pass_i.clear_depth}),
@@ -100,15 +99,6 @@ module mdr_tile_buf
     .wr_req_i     (zb_wr_req_i),
     .wr_rsp_o     (zb_wr_rsp_o),
     .pending_o    (zb_pending),
-    .st_half_i    (1'b0),
-    .st_en_i      ('0),
-    .st_word_i    ('0),
-    .st_rdata_o   (zb_st_unused),
-    .ld_half_i    (1'b0),
-    .ld_en_i      ('0),
-    .ld_word_i    ('0),
-    .ld_wdata_i   ('0),
-    .ld_be_i      ('0),
     .idle_o       (zb_idle)
   );
 
@@ -400,19 +390,22 @@ module mdr_tile_buf
                         !store_busy && !end_q_valid && zb_idle && cb_idle && !tile_stored_o;
 
   logic unused;
-  assign unused = ^{Cfg, zb_st_unused, end_q_count};
+  assign unused = ^{Cfg, end_q_count};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   // From the second edge in reset, since a random start without a reset edge clears at the first clock
   a_rst_quiet : assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |->
-    !begin_ready_o && !tile_end_ready_o && !zb_rd_rsp_o.ready && !zb_wr_rsp_o.ready &&
+    !begin_ready_o && !tile_end_ready_o && !zb_rd_rsp_o[LaneEarly].ready &&
+    !zb_rd_rsp_o[LaneLate].ready && !zb_wr_rsp_o[LaneEarly].ready && !zb_wr_rsp_o[LaneLate].ready &&
     !cb_rd_rsp_o.ready && !cb_wr_rsp_o.ready && !load_rd_req_o.ar_valid &&
     !store_wr_req_o.aw_valid && !store_wr_req_o.w_valid);
   a_end_of_ready_half : assert property (@(posedge clk_i) disable iff (!rst_ni)
     end_fire |-> (state_q[tile_end_i.half] == HalfReady));
-  a_render_in_ready_half_z : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    zb_rd_req_i.valid |-> (state_q[zb_rd_req_i.addr.half] inside {HalfReady, HalfEnded}));
+  for (genvar l = 0; l < NumDepthLanes; l++) begin : g_assert_lane
+    a_render_in_ready_half_z : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      zb_rd_req_i[l].valid |-> (state_q[zb_rd_req_i[l].addr.half] inside {HalfReady, HalfEnded}));
+  end
   a_render_in_ready_half_c : assert property (@(posedge clk_i) disable iff (!rst_ni)
     cb_rd_req_i.valid |-> (state_q[cb_rd_req_i.addr.half] inside {HalfReady, HalfEnded}));
   a_begin_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -81,10 +81,10 @@ module tb_tile_buf
   mdr_pass_t      pass;
   mdr_tb_begin_t  begin_req;
   mdr_tile_info_t tile_end;
-  mdr_tb_rd_req_t zb_rd_req;
-  mdr_tb_rd_rsp_t zb_rd_rsp;
-  mdr_tb_wr_req_t zb_wr_req;
-  mdr_tb_wr_rsp_t zb_wr_rsp;
+  mdr_tb_rd_req_t [NumDepthLanes-1:0] zb_rd_req;
+  mdr_tb_rd_rsp_t [NumDepthLanes-1:0] zb_rd_rsp;
+  mdr_tb_wr_req_t [NumDepthLanes-1:0] zb_wr_req;
+  mdr_tb_wr_rsp_t [NumDepthLanes-1:0] zb_wr_rsp;
   mdr_tb_rd_req_t cb_rd_req;
   mdr_tb_rd_rsp_t cb_rd_rsp;
   mdr_tb_wr_req_t cb_wr_req;
@@ -120,12 +120,17 @@ module tb_tile_buf
   end
 
   // PLANE PORTS, address {half, qx, qy}
-  assign zb_rd_req.valid = zb_rd_valid_i;
-  assign zb_rd_req.addr  = zb_rd_addr_i;
-  assign zb_wr_req.valid = zb_wr_valid_i;
-  assign zb_wr_req.addr  = zb_wr_addr_i;
-  assign zb_wr_req.data  = zb_wr_data_i;
-  assign zb_wr_req.be    = zb_wr_be_i;
+  // The depth plane is driven through its early lane, the late lane stays idle
+  always_comb begin
+    zb_rd_req                  = '0;
+    zb_wr_req                  = '0;
+    zb_rd_req[LaneEarly].valid = zb_rd_valid_i;
+    zb_rd_req[LaneEarly].addr  = zb_rd_addr_i;
+    zb_wr_req[LaneEarly].valid = zb_wr_valid_i;
+    zb_wr_req[LaneEarly].addr  = zb_wr_addr_i;
+    zb_wr_req[LaneEarly].data  = zb_wr_data_i;
+    zb_wr_req[LaneEarly].be    = zb_wr_be_i;
+  end
   assign cb_rd_req.valid = cb_rd_valid_i;
   assign cb_rd_req.addr  = cb_rd_addr_i;
   assign cb_wr_req.valid = cb_wr_valid_i;
@@ -133,10 +138,10 @@ module tb_tile_buf
   assign cb_wr_req.data  = cb_wr_data_i;
   assign cb_wr_req.be    = cb_wr_be_i;
 
-  assign zb_rd_ready_o      = zb_rd_rsp.ready;
-  assign zb_rd_data_valid_o = zb_rd_rsp.data_valid;
-  assign zb_rd_data_o       = zb_rd_rsp.data;
-  assign zb_wr_ready_o      = zb_wr_rsp.ready;
+  assign zb_rd_ready_o      = zb_rd_rsp[LaneEarly].ready;
+  assign zb_rd_data_valid_o = zb_rd_rsp[LaneEarly].data_valid;
+  assign zb_rd_data_o       = zb_rd_rsp[LaneEarly].data;
+  assign zb_wr_ready_o      = zb_wr_rsp[LaneEarly].ready;
   assign cb_rd_ready_o      = cb_rd_rsp.ready;
   assign cb_rd_data_valid_o = cb_rd_rsp.data_valid;
   assign cb_rd_data_o       = cb_rd_rsp.data;

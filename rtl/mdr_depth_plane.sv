@@ -1,0 +1,283 @@
+// Depth plane of both tile-buffer halves, with a read and a write port for each of two lanes.
+module mdr_depth_plane
+  import mdr_pkg::*;
+#(
+  localparam int unsigned NumBanks  = 4,
+  localparam int unsigned BankWords = 64,
+  localparam int unsigned WordW     = 6,
+  localparam int unsigned ByteW     = QuadBits / 8,
+  localparam int unsigned Lanes     = NumDepthLanes
+) (
+  input  logic                       clk_i,
+  // verilator lint_off SYNCASYNCNET
+  // The reset-quiet assertion samples the reset as data
+  input  logic                       rst_ni,
+  // verilator lint_on SYNCASYNCNET
+  input  logic [31:0]                clear_value_i,
+  input  logic [1:0][15:0]           clear_rows_i,   // quad rows to clear, per half
+
+  input  mdr_tb_rd_req_t [Lanes-1:0] rd_req_i,
+  output mdr_tb_rd_rsp_t [Lanes-1:0] rd_rsp_o,
+  input  mdr_tb_wr_req_t [Lanes-1:0] wr_req_i,
+  output mdr_tb_wr_rsp_t [Lanes-1:0] wr_rsp_o,
+  output logic [1:0]                 pending_o,      // a write to the half lands in this cycle
+
+  output logic                       idle_o
+);
+
+  typedef logic [QuadBits-1:0] quad_t;
+  typedef logic [ByteW-1:0]    be_t;
+
+  function automatic quad_t merge_bytes(input quad_t base, input quad_t data, input be_t be);
+    quad_t result;
+    for (int i = 0; i < ByteW; i++) begin
+      result[8*i+:8] = be[i] ? data[8*i+:8] : base[8*i+:8];
+    end
+    return result;
+  endfunction
+
+  function automatic quad_t expand_be(input be_t be);
+    quad_t mask;
+    for (int i = 0; i < ByteW; i++) begin
+      mask[8*i+:8] = {8{be[i]}};
+    end
+    return mask;
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The half selects the RAM, the bank and word are taken from the position
+  function automatic logic [1:0] bank_of(input mdr_quad_addr_t addr);
+    return quad_bank(addr.qx[1:0], addr.qy[0]);
+  endfunction
+
+  // The word inside a bank is the quad row and the upper column bits
+  function automatic logic [WordW-1:0] word_of(input mdr_quad_addr_t addr);
+    return {addr.qy, addr.qx[3:2]};
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic same_bank(input mdr_quad_addr_t a, input mdr_quad_addr_t b);
+    return (a.half == b.half) && (bank_of(a) == bank_of(b));
+  endfunction
+
+  quad_t clear_quad;
+  logic  port_en_q;
+
+  assign clear_quad = {(QuadBits / 32){clear_value_i}};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_en_q <= 1'b0;
+    end else begin
+      port_en_q <= 1'b1;
+    end
+  end
+
+  // PORTS
+  // Reads are always taken. The client keeps two reads out of one bank. A
+  // write waits while a read holds its bank, and the early lane's write also
+  // while the late lane writes the same bank.
+  logic [Lanes-1:0] rd_fire;
+  logic [Lanes-1:0] wr_fire;
+  logic [Lanes-1:0] wr_blocked;
+
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      wr_blocked[l] = 1'b0;
+      for (int k = 0; k < Lanes; k++) begin
+        if (rd_fire[k] && same_bank(rd_req_i[k].addr, wr_req_i[l].addr)) begin
+          wr_blocked[l] = 1'b1;
+        end
+      end
+    end
+    if (wr_req_i[LaneLate].valid &&
+        same_bank(wr_req_i[LaneLate].addr, wr_req_i[LaneEarly].addr)) begin
+      wr_blocked[LaneEarly] = 1'b1;
+    end
+  end
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_port
+    assign rd_fire[l]        = rd_req_i[l].valid && port_en_q;
+    assign rd_rsp_o[l].ready = port_en_q;
+    assign wr_rsp_o[l].ready = port_en_q && !wr_blocked[l];
+    assign wr_fire[l]        = wr_req_i[l].valid && wr_rsp_o[l].ready;
+  end
+
+  // FAST-CLEAR BITS
+  logic [1:0][NumBanks-1:0][BankWords-1:0] valid_q;
+  logic [1:0][NumBanks-1:0][BankWords-1:0] valid_d;
+
+  // BANK ACCESS
+  // At most one lane reaches a bank in a cycle. The late lane's read comes
+  // first, then the early lane's, then the writes.
+  logic  [1:0][NumBanks-1:0]            ram_req;
+  logic  [1:0][NumBanks-1:0]            ram_we;
+  logic  [1:0][NumBanks-1:0][WordW-1:0] ram_word;
+  quad_t [1:0][NumBanks-1:0]            ram_wdata;
+  quad_t [1:0][NumBanks-1:0]            ram_wmask;
+  quad_t [1:0][NumBanks-1:0]            ram_rdata;
+
+  always_comb begin
+    valid_d = valid_q;
+    for (int h = 0; h < 2; h++) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        for (int w = 0; w < BankWords; w++) begin
+          if (clear_rows_i[h][w>>2]) begin
+            valid_d[h][b][w] = 1'b0;
+          end
+        end
+      end
+    end
+
+    for (int h = 0; h < 2; h++) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        logic [Lanes-1:0] rd_hit;
+        logic [Lanes-1:0] wr_hit;
+        logic [WordW-1:0] wr_word;
+        quad_t            wr_data;
+        be_t              wr_be;
+
+        for (int l = 0; l < Lanes; l++) begin
+          rd_hit[l] = rd_fire[l] && (bank_of(rd_req_i[l].addr) == b[1:0]) &&
+                      (rd_req_i[l].addr.half == h[0]);
+          wr_hit[l] = wr_fire[l] && (bank_of(wr_req_i[l].addr) == b[1:0]) &&
+                      (wr_req_i[l].addr.half == h[0]);
+        end
+
+        if (wr_hit[LaneLate]) begin
+          wr_word = word_of(wr_req_i[LaneLate].addr);
+          wr_data = wr_req_i[LaneLate].data;
+          wr_be   = wr_req_i[LaneLate].be;
+        end else begin
+          wr_word = word_of(wr_req_i[LaneEarly].addr);
+          wr_data = wr_req_i[LaneEarly].data;
+          wr_be   = wr_req_i[LaneEarly].be;
+        end
+
+        ram_req[h][b] = (rd_hit != '0) || (wr_hit != '0);
+        ram_we[h][b]  = wr_hit != '0;
+        if (rd_hit[LaneLate]) begin
+          ram_word[h][b] = word_of(rd_req_i[LaneLate].addr);
+        end else if (rd_hit[LaneEarly]) begin
+          ram_word[h][b] = word_of(rd_req_i[LaneEarly].addr);
+        end else begin
+          ram_word[h][b] = wr_word;
+        end
+
+        // A write to a cleared quad carries the clear value in its other bytes
+        if (valid_q[h][b][wr_word]) begin
+          ram_wdata[h][b] = wr_data;
+          ram_wmask[h][b] = expand_be(wr_be);
+        end else begin
+          ram_wdata[h][b] = merge_bytes(clear_quad, wr_data, wr_be);
+          ram_wmask[h][b] = '1;
+        end
+
+        if (ram_we[h][b]) begin
+          valid_d[h][b][wr_word] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= valid_d;
+    end
+  end
+
+  // BANKS
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+      mdr_ram_sp #(
+        .Words(BankWords),
+        .Width(QuadBits)
+      ) u_ram (
+        .clk_i  (clk_i),
+        .req_i  (ram_req[h][b]),
+        .we_i   (ram_we[h][b]),
+        .addr_i (ram_word[h][b]),
+        .wdata_i(ram_wdata[h][b]),
+        .wmask_i(ram_wmask[h][b]),
+        .rdata_o(ram_rdata[h][b])
+      );
+    end
+  end
+
+  // READ DATA
+  // The bank holds every write taken before the read, because a write never
+  // shares a cycle with a read of its bank. Data leaves from a register two
+  // cycles after the read.
+  logic           [Lanes-1:0] rd_busy_q;
+  logic           [Lanes-1:0] rd_out_valid_q;
+  mdr_quad_addr_t [Lanes-1:0] rd_addr_q;
+  logic           [Lanes-1:0] rd_base_valid_q;
+  quad_t          [Lanes-1:0] rd_out_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_busy_q      <= '0;
+      rd_out_valid_q <= '0;
+    end else begin
+      rd_busy_q      <= rd_fire;
+      rd_out_valid_q <= rd_busy_q;
+    end
+  end
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_read
+    always_ff @(posedge clk_i) begin
+      if (rd_fire[l]) begin
+        rd_addr_q[l]       <= rd_req_i[l].addr;
+        rd_base_valid_q[l] <= valid_q[rd_req_i[l].addr.half][bank_of(rd_req_i[l].addr)]
+                                     [word_of(rd_req_i[l].addr)];
+      end
+      if (rd_busy_q[l]) begin
+        rd_out_data_q[l] <= rd_base_valid_q[l] ?
+                            ram_rdata[rd_addr_q[l].half][bank_of(rd_addr_q[l])] : clear_quad;
+      end
+    end
+
+    assign rd_rsp_o[l].data_valid = rd_out_valid_q[l];
+    assign rd_rsp_o[l].data       = rd_out_data_q[l];
+  end
+
+  always_comb begin
+    pending_o = '0;
+    for (int l = 0; l < Lanes; l++) begin
+      if (wr_req_i[l].valid) begin
+        pending_o[wr_req_i[l].addr.half] = 1'b1;
+      end
+    end
+  end
+
+  assign idle_o = (rd_busy_q == '0) && (rd_out_valid_q == '0);
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // From the second edge in reset, since a random start without a reset edge clears at the first clock
+  a_rst_quiet : assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |->
+    !rd_rsp_o[LaneEarly].ready && !rd_rsp_o[LaneLate].ready &&
+    !wr_rsp_o[LaneEarly].ready && !wr_rsp_o[LaneLate].ready);
+  a_reads_apart : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rd_fire[LaneEarly] && rd_fire[LaneLate]) |->
+      !same_bank(rd_req_i[LaneEarly].addr, rd_req_i[LaneLate].addr));
+  a_writes_apart : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (wr_fire[LaneEarly] && wr_fire[LaneLate]) |->
+      !same_bank(wr_req_i[LaneEarly].addr, wr_req_i[LaneLate].addr));
+  for (genvar l = 0; l < Lanes; l++) begin : g_assert_lane
+    a_write_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (wr_req_i[l].valid && !wr_rsp_o[l].ready) |=> wr_req_i[l].valid && $stable(wr_req_i[l].addr));
+    a_write_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_req_i[l].valid |-> !$isunknown({wr_req_i[l].addr, wr_req_i[l].be}));
+    a_write_not_on_read : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_fire[l] |->
+        !(rd_fire[LaneEarly] && same_bank(rd_req_i[LaneEarly].addr, wr_req_i[l].addr)) &&
+        !(rd_fire[LaneLate] && same_bank(rd_req_i[LaneLate].addr, wr_req_i[l].addr)));
+    a_read_addr_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_req_i[l].valid |-> !$isunknown(rd_req_i[l].addr));
+  end
+`endif
+
+endmodule
