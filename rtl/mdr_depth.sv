@@ -1,74 +1,133 @@
-// Depth and stencil unit: early and late tests with a shared read-modify-write of the depth plane.
+// Depth and stencil unit: early accesses in stream order, late ones after shading, on two plane lanes.
 module mdr_depth
   import mdr_pkg::*;
 #(
-  // verilator lint_off UNUSEDPARAM
-  // Kept for a uniform instantiation, no size here depends on it
   parameter mdr_cfg_t Cfg = MdrDefaultCfg
-  // verilator lint_on UNUSEDPARAM
 ) (
-  input  logic           clk_i,
+  input  logic                               clk_i,
   // verilator lint_off SYNCASYNCNET
   // The reset-quiet assertion samples the reset as data
-  input  logic           rst_ni,
+  input  logic                               rst_ni,
   // verilator lint_on SYNCASYNCNET
-  input  logic           abort_i,
-  input  mdr_pass_t      pass_i,
+  input  logic                               abort_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // The tile buffer clears the plane, so the pass layout is not read here
+  input  mdr_pass_t                          pass_i,
+  // verilator lint_on UNUSEDSIGNAL
 
-  input  logic           tok_valid_i,
-  output logic           tok_ready_o,
-  input  mdr_frag_tok_t  tok_i,
-  output logic           out_valid_o,
-  input  logic           out_ready_i,
-  output mdr_frag_tok_t  out_o,
+  input  logic                               tok_valid_i,
+  output logic                               tok_ready_o,
+  input  mdr_ftok_t                          tok_i,
+  output logic                               out_valid_o,
+  input  logic                               out_ready_i,
+  output mdr_dtok_t                          out_o,
 
-  input  logic           late_valid_i,
-  output logic           late_ready_o,
-  input  mdr_frag_tok_t  late_i,
-  output logic           late_out_valid_o,
-  input  logic           late_out_ready_i,
-  output mdr_frag_tok_t  late_out_o,
+  input  logic                               late_valid_i,
+  output logic                               late_ready_o,
+  input  logic [SamplesPerQuad-1:0]          late_kill_i,
+  output logic                               late_out_valid_o,
+  input  logic                               late_out_ready_i,
+  output logic [SamplesPerQuad-1:0]          late_out_cov_o,
 
-  output mdr_tb_rd_req_t tb_rd_req_o,
-  input  mdr_tb_rd_rsp_t tb_rd_rsp_i,
-  output mdr_tb_wr_req_t tb_wr_req_o,
-  input  mdr_tb_wr_rsp_t tb_wr_rsp_i,
+  output mdr_tb_rd_req_t [NumDepthLanes-1:0] tb_rd_req_o,
+  input  mdr_tb_rd_rsp_t [NumDepthLanes-1:0] tb_rd_rsp_i,
+  output mdr_tb_wr_req_t [NumDepthLanes-1:0] tb_wr_req_o,
+  input  mdr_tb_wr_rsp_t [NumDepthLanes-1:0] tb_wr_rsp_i,
 
-  output logic           idle_o
+  output logic                               idle_o
 );
 
-  localparam int unsigned OutDepth   = 5;   // results of each lane, covers its three stages
-  localparam int unsigned WrDepth    = 4;
-  localparam int unsigned LateCntW   = 7;   // late accesses outstanding, per quad and in all
-  localparam int unsigned QuadIdxW   = 1 + 2 * QuadCoordW;
-  localparam int unsigned NumQuads   = 1 << QuadIdxW;
-  localparam int unsigned OutCntW    = $clog2(OutDepth + 1);
-  localparam int unsigned WrPtrW     = $clog2(WrDepth);
-  localparam int unsigned WrCntW     = $clog2(WrDepth + 1);
+  localparam int unsigned QuadAddrW = $bits(mdr_quad_addr_t);
+  localparam int unsigned NumQuads  = 1 << QuadAddrW;
+  localparam int unsigned OutDepth  = 4;   // head and two stages, and one entry to run at full rate
+  localparam int unsigned RespDepth = 4;
+  localparam int unsigned LateDepth = 2 * Cfg.ShadeInFlight;  // at shading, and as many in the queues
+  localparam int unsigned LateCntW  = 4;   // late accesses held per quad, saturating
+  localparam int unsigned HistDepth = 2;
+  localparam int unsigned OutCntW   = $clog2(OutDepth + 1);
+  localparam int unsigned RespCntW  = $clog2(RespDepth + 1);
+  localparam int unsigned LateQCntW = $clog2(LateDepth + 1);
+  localparam int unsigned ByteW     = QuadBits / 8;
 
-  typedef logic [QuadIdxW-1:0] quad_idx_t;
-
-  // Two lanes share the read port: early accesses and late accesses. Only a
-  // lane that tests needs the port, so an untested early quad and a late
-  // test move in the same cycle.
-  localparam int unsigned Early = 0;
-  localparam int unsigned Late  = 1;
-  localparam int unsigned Lanes = 2;
-
+  // Depth and stencil fields of the draw state
   typedef struct packed {
-    mdr_frag_tok_t tok;
-    quad_idx_t     addr;
-    logic          test;   // reads and tests the depth plane
-  } op_t;
+    logic       depth_en;
+    logic [2:0] depth_func;
+    logic       depth_write;
+    logic       stencil_en;
+    logic [2:0] stencil_func;
+    logic [2:0] stencil_sfail;
+    logic [2:0] stencil_zfail;
+    logic [2:0] stencil_zpass;
+    logic [7:0] stencil_ref;
+    logic [7:0] stencil_read_mask;
+    logic [7:0] stencil_write_mask;
+  } ds_state_t;
 
+  typedef logic [SamplesPerQuad-1:0][ZW-1:0] quad_z_t;
+
+  // A late quad waiting for its kill mask
   typedef struct packed {
-    quad_idx_t             addr;
-    logic [QuadBits-1:0]   data;
-    logic [QuadBits/8-1:0] be;
-  } wr_entry_t;
+    ds_state_t                 state;
+    quad_z_t                   z;
+    logic [SamplesPerQuad-1:0] cov;
+    mdr_quad_addr_t            addr;
+  } late_entry_t;
 
-  function automatic mdr_quad_addr_t quad_addr(input quad_idx_t idx);
-    return '{half: idx[QuadIdxW-1], qy: idx[2*QuadCoordW-1:QuadCoordW], qx: idx[QuadCoordW-1:0]};
+  // Early lane stage
+  typedef struct packed {
+    logic [2:0]               kind;
+    logic [DepthPayloadW-1:0] data;   // the outgoing payload, coverage set after the test
+    mdr_quad_addr_t           addr;
+    logic                     test;
+    logic                     late;
+  } early_op_t;
+
+  // Late lane stage
+  typedef struct packed {
+    ds_state_t                 state;
+    logic [SamplesPerQuad-1:0] cov;
+    mdr_quad_addr_t            addr;
+    logic                      test;
+  } late_op_t;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the depth and stencil fields are taken
+  function automatic ds_state_t ds_of(input mdr_draw_state_t draw);
+    return '{depth_en:           draw.depth_en,
+             depth_func:         draw.depth_func,
+             depth_write:        draw.depth_write,
+             stencil_en:         draw.stencil_en,
+             stencil_func:       draw.stencil_func,
+             stencil_sfail:      draw.stencil_sfail,
+             stencil_zfail:      draw.stencil_zfail,
+             stencil_zpass:      draw.stencil_zpass,
+             stencil_ref:        draw.stencil_ref,
+             stencil_read_mask:  draw.stencil_read_mask,
+             stencil_write_mask: draw.stencil_write_mask};
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic mdr_draw_state_t draw_of(input ds_state_t state);
+    mdr_draw_state_t draw;
+    draw                    = '0;
+    draw.depth_en           = state.depth_en;
+    draw.depth_func         = state.depth_func;
+    draw.depth_write        = state.depth_write;
+    draw.stencil_en         = state.stencil_en;
+    draw.stencil_func       = state.stencil_func;
+    draw.stencil_sfail      = state.stencil_sfail;
+    draw.stencil_zfail      = state.stencil_zfail;
+    draw.stencil_zpass      = state.stencil_zpass;
+    draw.stencil_ref        = state.stencil_ref;
+    draw.stencil_read_mask  = state.stencil_read_mask;
+    draw.stencil_write_mask = state.stencil_write_mask;
+    return draw;
+  endfunction
+
+  function automatic logic same_bank(input mdr_quad_addr_t a, input mdr_quad_addr_t b);
+    return (a.half == b.half) &&
+           (quad_bank(a.qx[1:0], a.qy[0]) == quad_bank(b.qx[1:0], b.qy[0]));
   endfunction
 
   logic active_q;
@@ -81,397 +140,451 @@ module mdr_depth
     end
   end
 
-  // PIPELINE STATE
-  logic [Lanes-1:0] a_valid_q;
-  logic [Lanes-1:0] b_valid_q;
-  logic [Lanes-1:0] c_valid_q;
-  op_t  [Lanes-1:0] a_q;
-  op_t  [Lanes-1:0] b_q;
-  op_t  [Lanes-1:0] c_q;
-  logic [Lanes-1:0] a_advance;
-  logic [Lanes-1:0] a_free;
-  logic [Lanes-1:0] grant;
-  op_t  [Lanes-1:0] a_next;
+  // STAGE REGISTERS
+  // Data registers load every cycle and only the valid bits follow the
+  // admission, so no ready reaches a wide enable.
+  logic         early_b_valid_q;
+  logic         early_c_valid_q;
+  early_op_t    early_b_q;
+  early_op_t    early_c_q;
+  quad_z_t      early_b_z_q;
+  quad_z_t      early_c_z_q;
+  logic         late_b_valid_q;
+  logic         late_c_valid_q;
+  late_op_t     late_b_q;
+  late_op_t     late_c_q;
+  quad_z_t      late_b_z_q;
+  quad_z_t      late_c_z_q;
+  logic [NumDepthLanes-1:0]                write_valid_q;
+  mdr_quad_addr_t [NumDepthLanes-1:0]      write_addr_q;
+  logic [NumDepthLanes-1:0][QuadBits-1:0]  write_data_q;
+  logic [NumDepthLanes-1:0][ByteW-1:0]     write_be_q;
 
-  // Result queues
-  logic                 out_push;
-  logic                 out_room;
-  mdr_frag_tok_t        out_push_tok;
+  // Bank written in this cycle by either lane
+  function automatic logic write_busy(input logic [NumDepthLanes-1:0] valid,
+                                      input mdr_quad_addr_t [NumDepthLanes-1:0] write_addr,
+                                      input mdr_quad_addr_t addr);
+    return (valid[LaneEarly] && same_bank(write_addr[LaneEarly], addr)) ||
+           (valid[LaneLate] && same_bank(write_addr[LaneLate], addr));
+  endfunction
+
+  // QUEUE COUNTS
   logic [OutCntW-1:0]   out_count;
-  logic                 late_push;
-  logic                 late_room;
-  mdr_frag_tok_t        late_push_tok;
-  logic [OutCntW-1:0]   late_count;
+  logic [RespCntW-1:0]  resp_count;
+  logic [LateQCntW-1:0] late_count;
 
-  // CREDITS
-  logic out_credit;
-  logic late_credit;
+  // EARLY HEAD
+  // Tile half and the draw's late and test modes for the quads at the head
+  logic           half_q;
+  logic           late_z_q;
+  logic           ds_en_q;
+  mdr_frag_quad_t  head_quad;
+  // verilator lint_off UNUSEDSIGNAL
+  // The head reads only the half, the late mode and the test enables
+  mdr_draw_state_t head_draw;
+  mdr_tile_info_t  head_tile;
+  // verilator lint_on UNUSEDSIGNAL
+  mdr_quad_addr_t head_addr;
+  logic           head_is_quad;
+  logic           head_has_cov;
+  logic           head_late;
+  logic           head_test;
+  mdr_depth_quad_t head_out_quad;
+  early_op_t      head_op;
 
-  assign out_credit  = (32'(out_count) + 32'(a_valid_q[Early]) + 32'(b_valid_q[Early]) +
-                        32'(c_valid_q[Early])) < OutDepth;
-  assign late_credit = (32'(late_count) + 32'(a_valid_q[Late]) + 32'(b_valid_q[Late]) +
-                        32'(c_valid_q[Late])) < OutDepth;
+  assign head_quad    = mdr_frag_quad_t'(tok_i.data);
+  assign head_draw    = mdr_draw_state_t'(tok_i.data[$bits(mdr_draw_state_t)-1:0]);
+  assign head_tile    = mdr_tile_info_t'(tok_i.data[$bits(mdr_tile_info_t)-1:0]);
+  assign head_addr    = '{half: half_q, qx: head_quad.quad.qx, qy: head_quad.quad.qy};
+  assign head_is_quad = tok_i.kind == TokQuad;
+  assign head_has_cov = head_quad.quad.cov != '0;
+  assign head_late    = head_is_quad && head_has_cov && !abort_i && late_z_q;
+  assign head_test    = head_is_quad && head_has_cov && !abort_i && !late_z_q && ds_en_q;
+
+  // An aborted quad goes on with its coverage cleared
+  always_comb begin
+    head_out_quad          = '{ext:   head_quad.ext,
+                               late:  head_late,
+                               color: head_quad.color,
+                               quad:  head_quad.quad};
+    if (abort_i) begin
+      head_out_quad.quad.cov = '0;
+    end
+    head_op = '{kind: tok_i.kind,
+                data: tok_i.data[DepthPayloadW-1:0],
+                addr: head_addr,
+                test: head_test,
+                late: head_late};
+    if (head_is_quad) begin
+      head_op.data = DepthPayloadW'(head_out_quad);
+    end
+  end
 
   // LATE COUNTS
+  // Late accesses not yet issued, per quad. An early test of a quad waits
+  // while its count is not zero, so every sample is written in primitive
+  // order. A count saturates, and a further late quad of that quad waits at
+  // the head until one of them is issued.
   logic [NumQuads-1:0][LateCntW-1:0] late_cnt_q;
-  logic [LateCntW-1:0]               late_total_q;
-  quad_idx_t early_addr;
-  quad_idx_t late_addr;
-  logic      early_has_cov;
-  logic      early_to_late;
-  logic      early_cnt_full;
-  logic      count_up;
-  logic      count_down;
+  logic [NumQuads-1:0]               cnt_up;
+  logic [NumQuads-1:0]               cnt_down;
+  logic [LateCntW-1:0]               head_cnt;
 
-  assign early_addr     = {tok_i.tile.half, tok_i.frag.quad.qy, tok_i.frag.quad.qx};
-  assign late_addr      = {late_i.tile.half, late_i.frag.quad.qy, late_i.frag.quad.qx};
-  assign early_has_cov  = (tok_i.kind == TokQuad) && (tok_i.frag.quad.cov != '0);
-  assign early_to_late  = early_has_cov && !abort_i && tok_i.draw.late_z;
-  // A quad never holds more late accesses than all quads together, so the
-  // total alone keeps every count in range and the ready does not wait for
-  // the count of the incoming quad.
-  assign early_cnt_full = late_total_q == '1;
+  assign head_cnt = late_cnt_q[QuadAddrW'(head_addr)];
 
-  // ISSUE
-  // An early access enters only with its output slot reserved, a late one
-  // only with room in the late queue, so a full queue on one side never
-  // blocks the other.
-  assign late_ready_o = active_q && a_free[Late] && late_credit;
-  assign tok_ready_o  = active_q && a_free[Early] && out_credit && !early_cnt_full;
-  assign grant[Late]  = late_ready_o && late_valid_i;
-  assign grant[Early] = tok_ready_o && tok_valid_i;
-  assign count_up     = grant[Early] && early_to_late;
-  assign count_down   = grant[Late];
+  // LATE HEAD
+  logic                      lq_valid;
+  late_entry_t               lq_head;
+  logic [SamplesPerQuad-1:0] late_cov;
+  logic                      late_test;
+  logic                      late_may_test;
+  logic                      late_fire;
+  logic                      late_issue;
+  logic                      resp_credit;
+  late_op_t                  late_head_op;
 
-  always_comb begin
-    a_next[Early].tok  = tok_i;
-    a_next[Early].addr = early_addr;
-    a_next[Early].test = early_has_cov && !early_to_late && !abort_i &&
-                         (tok_i.draw.depth_en || tok_i.draw.stencil_en);
-    a_next[Early].tok.late = early_to_late;
-    // The late lane carries only the kill mask of the attributes
-    a_next[Late].tok   = late_i;
-    a_next[Late].tok.frag.attr = '0;
-    a_next[Late].tok.frag.kill = late_i.frag.kill;
-    a_next[Late].addr  = late_addr;
-    a_next[Late].test  = (late_i.frag.quad.cov != '0) && !abort_i &&
-                         (late_i.draw.depth_en || late_i.draw.stencil_en);
-  end
+  // The admission does not wait for the kill mask, so a quad whose samples
+  // are all killed still waits for its bank as if it were tested.
+  assign late_may_test = !abort_i && (lq_head.cov != '0) &&
+                         (lq_head.state.depth_en || lq_head.state.stencil_en);
+  assign late_cov      = abort_i ? '0 : (lq_head.cov & ~late_kill_i);
+  assign late_test     = late_may_test && (late_cov != '0);
+
+  assign resp_credit = (32'(resp_count) + 32'(late_b_valid_q) + 32'(late_c_valid_q)) < RespDepth;
+
+  // A late read never waits for an early write of its quad. The late entry
+  // reaches the head at least three cycles after the quad left stage C, and
+  // by then every older early write is in the plane.
+  assign late_ready_o = active_q && lq_valid && resp_credit &&
+                        (!late_may_test || (tb_rd_rsp_i[LaneLate].ready &&
+                                        !write_busy(write_valid_q, write_addr_q, lq_head.addr)));
+  assign late_fire    = late_valid_i && late_ready_o;
+  assign late_issue   = late_fire && late_test;
+
+  assign late_head_op = '{state: lq_head.state,
+                          cov:   late_cov,
+                          addr:  lq_head.addr,
+                          test:  late_test};
+
+  // EARLY ADMISSION
+  // The head takes a token only against a credit of the output queue, and a
+  // late quad also against room in the late queue. A test also needs its
+  // quad clear of late accesses and of the late lane's writes in flight, and
+  // its bank free of writes and of the late lane's read in this cycle.
+  logic out_credit;
+  logic late_credit;
+  logic early_cross;
+  logic early_bank_busy;
+  logic early_fire;
+  logic late_in_b;
+  logic late_in_c;
+
+  assign late_in_b   = early_b_valid_q && early_b_q.late;
+  assign late_in_c   = early_c_valid_q && early_c_q.late;
+  assign out_credit  = (32'(out_count) + 32'(early_b_valid_q) + 32'(early_c_valid_q)) < OutDepth;
+  assign late_credit = ((32'(late_count) + 32'(late_in_b) + 32'(late_in_c)) < LateDepth) &&
+                       (head_cnt != '1);
+  assign early_cross = (late_b_valid_q && late_b_q.test && (late_b_q.addr == head_addr)) ||
+                       (late_c_valid_q && late_c_q.test && (late_c_q.addr == head_addr));
+  assign early_bank_busy = write_busy(write_valid_q, write_addr_q, head_addr) ||
+                           (late_issue && same_bank(lq_head.addr, head_addr));
+
+  assign tok_ready_o = active_q && out_credit && (!head_late || late_credit) &&
+                       (!head_test || ((head_cnt == '0) && !early_cross && !early_bank_busy &&
+                                       tb_rd_rsp_i[LaneEarly].ready));
+  assign early_fire  = tok_valid_i && tok_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      late_cnt_q   <= '0;
-      late_total_q <= '0;
-    end else begin
-      for (int q = 0; q < NumQuads; q++) begin
-        if (count_up && (early_addr == QuadIdxW'(q)) &&
-            !(count_down && (late_addr == QuadIdxW'(q)))) begin
-          late_cnt_q[q] <= late_cnt_q[q] + 1'b1;
-        end else if (count_down && (late_addr == QuadIdxW'(q)) &&
-                     !(count_up && (early_addr == QuadIdxW'(q)))) begin
-          late_cnt_q[q] <= late_cnt_q[q] - 1'b1;
-        end
+      half_q   <= 1'b0;
+      late_z_q <= 1'b0;
+      ds_en_q  <= 1'b0;
+    end else if (early_fire) begin
+      if (tok_i.kind == TokTileBegin) begin
+        half_q <= head_tile.half;
       end
-      if (count_up && !count_down) begin
-        late_total_q <= late_total_q + 1'b1;
-      end else if (count_down && !count_up) begin
-        late_total_q <= late_total_q - 1'b1;
+      if (tok_i.kind == TokDraw) begin
+        late_z_q <= head_draw.late_z;
+        ds_en_q  <= head_draw.depth_en || head_draw.stencil_en;
       end
     end
   end
 
-  // WRITE QUEUE
-  wr_entry_t [WrDepth-1:0] wq_q;
-  logic [WrDepth-1:0]      wq_valid_q;
-  logic [WrPtrW-1:0]       wq_rd_q;
-  logic [WrPtrW-1:0]       wq_wr_q;
-  logic [WrCntW-1:0]       wq_count_q;
-  logic                    wq_push;
-  logic                    wq_pop;
-  wr_entry_t               wq_in;
-
-  assign wq_pop = wq_valid_q[wq_rd_q] && tb_wr_rsp_i.ready;
+  always_comb begin
+    cnt_up   = '0;
+    cnt_down = '0;
+    cnt_up[QuadAddrW'(head_addr)]      = early_fire && head_late;
+    cnt_down[QuadAddrW'(lq_head.addr)] = late_fire;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wq_valid_q <= '0;
-      wq_rd_q    <= '0;
-      wq_wr_q    <= '0;
-      wq_count_q <= '0;
+      late_cnt_q <= '0;
     end else begin
-      if (wq_pop) begin
-        wq_valid_q[wq_rd_q] <= 1'b0;
-        wq_rd_q             <= wq_rd_q + 1'b1;
+      for (int unsigned q = 0; q < NumQuads; q++) begin
+        if (cnt_up[q] && !cnt_down[q]) begin
+          late_cnt_q[q] <= late_cnt_q[q] + 1'b1;
+        end else if (cnt_down[q] && !cnt_up[q]) begin
+          late_cnt_q[q] <= late_cnt_q[q] - 1'b1;
+        end
       end
-      if (wq_push) begin
-        wq_valid_q[wq_wr_q] <= 1'b1;
-        wq_wr_q             <= wq_wr_q + 1'b1;
-      end
-      if (wq_push && !wq_pop) begin
-        wq_count_q <= wq_count_q + 1'b1;
-      end else if (wq_pop && !wq_push) begin
-        wq_count_q <= wq_count_q - 1'b1;
-      end
+    end
+  end
+
+  // PLANE READS
+  assign tb_rd_req_o[LaneEarly] = '{addr: head_addr, valid: early_fire && head_test};
+  assign tb_rd_req_o[LaneLate]  = '{addr: lq_head.addr, valid: late_issue};
+
+  // PIPELINES
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      early_b_valid_q <= 1'b0;
+      early_c_valid_q <= 1'b0;
+      late_b_valid_q  <= 1'b0;
+      late_c_valid_q  <= 1'b0;
+    end else begin
+      early_b_valid_q <= early_fire;
+      early_c_valid_q <= early_b_valid_q;
+      late_b_valid_q  <= late_fire;
+      late_c_valid_q  <= late_b_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (wq_push) begin
-      wq_q[wq_wr_q] <= wq_in;
+    early_b_q   <= head_op;
+    early_b_z_q <= head_quad.z;
+    early_c_q   <= early_b_q;
+    early_c_z_q <= early_b_z_q;
+    late_b_q    <= late_head_op;
+    late_b_z_q  <= lq_head.z;
+    late_c_q    <= late_b_q;
+    late_c_z_q  <= late_b_z_q;
+  end
+
+  // TEST
+  // The draw's depth and stencil state changes when its token passes stage C
+  ds_state_t ds_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ds_q <= '0;
+    end else if (early_c_valid_q && (early_c_q.kind == TokDraw)) begin
+      ds_q <= ds_of(mdr_draw_state_t'(early_c_q.data[$bits(mdr_draw_state_t)-1:0]));
     end
   end
 
-  assign tb_wr_req_o.valid = wq_valid_q[wq_rd_q];
-  assign tb_wr_req_o.addr  = quad_addr(wq_q[wq_rd_q].addr);
-  assign tb_wr_req_o.data  = wq_q[wq_rd_q].data;
-  assign tb_wr_req_o.be    = wq_q[wq_rd_q].be;
+  logic [NumDepthLanes-1:0][QuadBits-1:0]       stored;
+  logic [NumDepthLanes-1:0][QuadBits-1:0]       test_new;
+  logic [NumDepthLanes-1:0][ByteW-1:0]          test_be;
+  logic [NumDepthLanes-1:0][SamplesPerQuad-1:0] test_pass;
+  logic [NumDepthLanes-1:0]                     c_test;
+  mdr_quad_addr_t [NumDepthLanes-1:0]           c_addr;
+  mdr_draw_state_t [NumDepthLanes-1:0]          c_draw;
+  quad_z_t [NumDepthLanes-1:0]                  c_z;
+  logic [NumDepthLanes-1:0][SamplesPerQuad-1:0] c_cov;
+  mdr_depth_quad_t                              early_c_quad;
 
-  // READ ISSUE
-  // Reads do not wait for older writes of their quad: stage C forwards them
-  // from the write history below.
-  logic [Lanes-1:0] hazard;
-  logic [Lanes-1:0] ready_to_read;
-  logic [2:0]       tests_inflight;
-  logic             wq_credit;
-  logic             read_late;
-  logic             read_early;
+  assign early_c_quad = mdr_depth_quad_t'(early_c_q.data[$bits(mdr_depth_quad_t)-1:0]);
 
-  // An early test of a quad with late accesses outstanding waits for them,
-  // so that sh_out carries the coverage after every older depth update and
-  // the result does not depend on the shading latency.
-  assign hazard[Late]  = 1'b0;
-  assign hazard[Early] = (late_cnt_q[a_q[Early].addr] != '0) ||
-                         (a_valid_q[Late] && a_q[Late].test &&
-                          (a_q[Late].addr == a_q[Early].addr));
+  assign c_test[LaneEarly] = early_c_valid_q && early_c_q.test;
+  assign c_addr[LaneEarly] = early_c_q.addr;
+  assign c_draw[LaneEarly] = draw_of(ds_q);
+  assign c_z[LaneEarly]    = early_c_z_q;
+  assign c_cov[LaneEarly]  = early_c_quad.quad.cov;
+  assign c_test[LaneLate]  = late_c_valid_q && late_c_q.test;
+  assign c_addr[LaneLate]  = late_c_q.addr;
+  assign c_draw[LaneLate]  = draw_of(late_c_q.state);
+  assign c_z[LaneLate]     = late_c_z_q;
+  assign c_cov[LaneLate]   = late_c_q.cov;
 
-  always_comb begin
-    tests_inflight = '0;
-    for (int l = 0; l < Lanes; l++) begin
-      tests_inflight = tests_inflight + 3'(b_valid_q[l] && b_q[l].test) +
-                       3'(c_valid_q[l] && c_q[l].test);
-    end
-  end
+  // WRITE HISTORY
+  // Each lane pushes its write register every cycle, empty or not, so the
+  // history holds exactly the lane's writes of the last two cycles. Those
+  // and the write leaving in this cycle are the lane's own writes that its
+  // read two cycles ago could not see. The other lane's writes of that
+  // window are kept out by the admission, so they are never needed here.
+  for (genvar l = 0; l < NumDepthLanes; l++) begin : g_lane
+    logic [ByteW-1:0] push_be;
 
-  assign wq_credit = (32'(wq_count_q) + 32'(tests_inflight)) < WrDepth;
+    assign push_be = write_valid_q[l] ? write_be_q[l] : '0;
 
-  for (genvar l = 0; l < Lanes; l++) begin : g_ready
-    assign ready_to_read[l] = a_valid_q[l] && a_q[l].test && !hazard[l] && wq_credit;
-  end
+    mdr_wr_history #(
+      .Depth    (HistDepth),
+      .QuadAddrW(QuadAddrW)
+    ) u_history (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (1'b1),
+      .push_addr_i(write_addr_q[l]),
+      .push_data_i(write_data_q[l]),
+      .push_be_i  (push_be),
+      .rd_addr_i  (c_addr[l]),
+      .rd_data_i  (tb_rd_rsp_i[l].data),
+      .merged_o   (stored[l])
+    );
 
-  assign read_late  = ready_to_read[Late];
-  assign read_early = ready_to_read[Early] && !read_late;
+    mdr_depth_test u_test (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .draw_i(c_draw[l]),
+      .z_i   (c_z[l]),
+      .cov_i (c_cov[l]),
+      .old_i (stored[l]),
+      .new_o (test_new[l]),
+      .be_o  (test_be[l]),
+      .pass_o(test_pass[l])
+    );
 
-  assign tb_rd_req_o.valid = read_late || read_early;
-  assign tb_rd_req_o.addr  = quad_addr(read_late ? a_q[Late].addr : a_q[Early].addr);
-
-  assign a_advance[Late]  = a_valid_q[Late] &&
-                            (!a_q[Late].test || (read_late && tb_rd_rsp_i.ready));
-  assign a_advance[Early] = a_valid_q[Early] &&
-                            (!a_q[Early].test || (read_early && tb_rd_rsp_i.ready));
-
-  // STAGES
-  for (genvar l = 0; l < Lanes; l++) begin : g_lane
-    assign a_free[l] = !a_valid_q[l] || a_advance[l];
-
+    // WRITE
+    // The address is reset and held between writes, because the history
+    // takes it in every cycle
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        a_valid_q[l] <= 1'b0;
-        b_valid_q[l] <= 1'b0;
-        c_valid_q[l] <= 1'b0;
+        write_valid_q[l] <= 1'b0;
+        write_addr_q[l]  <= '0;
       end else begin
-        if (a_free[l]) begin
-          a_valid_q[l] <= grant[l];
+        write_valid_q[l] <= c_test[l] && (test_be[l] != '0);
+        if (c_test[l]) begin
+          write_addr_q[l] <= c_addr[l];
         end
-        b_valid_q[l] <= a_advance[l];
-        c_valid_q[l] <= b_valid_q[l];
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (a_free[l]) begin
-        a_q[l] <= a_next[l];
-      end
-      b_q[l] <= a_q[l];
-      c_q[l] <= b_q[l];
+      write_data_q[l] <= test_new[l];
+      write_be_q[l]   <= test_be[l];
     end
+
+    assign tb_wr_req_o[l] = '{addr:  write_addr_q[l],
+                              data:  write_data_q[l],
+                              be:    write_be_q[l],
+                              valid: write_valid_q[l]};
   end
 
-  // TEST
-  // At most one lane holds a test in stage C, because reads issue one a cycle.
-  logic                  c_test_late;
-  // verilator lint_off UNUSEDSIGNAL
-  // The test reads only the draw state, depth and coverage
-  mdr_frag_tok_t         c_test_tok;
-  // verilator lint_on UNUSEDSIGNAL
-  quad_idx_t             c_test_addr;
-  logic [QuadBits-1:0]   test_new;
-  logic [QuadBits/8-1:0] test_be;
-  logic [15:0]           test_pass;
+  // OUTPUT QUEUE
+  mdr_dtok_t out_push_tok;
+  logic      out_push;
+  logic      out_room;
 
-  assign c_test_late = c_valid_q[Late] && c_q[Late].test;
-  assign c_test_tok  = c_test_late ? c_q[Late].tok : c_q[Early].tok;
-  assign c_test_addr = c_test_late ? c_q[Late].addr : c_q[Early].addr;
-
-  // WRITE HISTORY
-  // The last writes, youngest first. A read issues only while the queue and
-  // the tests ahead of it hold fewer than WrDepth writes, so every write it
-  // cannot see in the returned data is among them.
-  localparam int unsigned HistDepth = WrDepth;
-
-  wr_entry_t [HistDepth-1:0] hist_q;
-  logic [HistDepth-1:0]      hist_valid_q;
-  logic [QuadBits-1:0]       stored;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hist_valid_q <= '0;
-    end else if (wq_push) begin
-      hist_valid_q <= {hist_valid_q[HistDepth-2:0], 1'b1};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (wq_push) begin
-      hist_q <= {hist_q[HistDepth-2:0], wq_in};
-    end
-  end
-
-  // Oldest first, so the youngest write of each byte wins
   always_comb begin
-    stored = tb_rd_rsp_i.data;
-    for (int i = HistDepth - 1; i >= 0; i--) begin
-      if (hist_valid_q[i] && (hist_q[i].addr == c_test_addr)) begin
-        for (int b = 0; b < QuadBits / 8; b++) begin
-          if (hist_q[i].be[b]) begin
-            stored[8*b +: 8] = hist_q[i].data[8*b +: 8];
-          end
-        end
-      end
+    mdr_depth_quad_t quad;
+    quad = early_c_quad;
+    if (early_c_q.test) begin
+      quad.quad.cov = test_pass[LaneEarly];
+    end
+    out_push_tok = '{kind: early_c_q.kind, data: early_c_q.data};
+    if (early_c_q.kind == TokQuad) begin
+      out_push_tok.data = DepthPayloadW'(quad);
     end
   end
 
-  mdr_depth_test u_test (
-    .draw_i(c_test_tok.draw),
-    .z_i   (c_test_tok.frag.z),
-    .cov_i (c_test_tok.frag.quad.cov),
-    .old_i (stored),
-    .new_o (test_new),
-    .be_o  (test_be),
-    .pass_o(test_pass)
+  assign out_push = early_c_valid_q;
+
+  mdr_fifo #(
+    .data_t(mdr_dtok_t),
+    .Depth (OutDepth)
+  ) u_out_queue (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (out_push),
+    .in_ready_o (out_room),
+    .in_data_i  (out_push_tok),
+    .out_valid_o(out_valid_o),
+    .out_ready_i(out_ready_i),
+    .out_data_o (out_o),
+    .count_o    (out_count)
   );
 
-  assign wq_push = tb_rd_rsp_i.data_valid && (test_be != '0);
-  assign wq_in   = '{addr: c_test_addr, data: test_new, be: test_be};
+  // LATE QUEUE
+  logic        late_push;
+  late_entry_t late_push_entry;
 
-  always_comb begin
-    out_push_tok  = c_q[Early].tok;
-    late_push_tok = c_q[Late].tok;
-    if (c_q[Early].test) begin
-      out_push_tok.frag.quad.cov = test_pass;
-    end
-    if (c_q[Late].test) begin
-      late_push_tok.frag.quad.cov = test_pass;
-    end
-  end
+  assign late_push       = early_c_valid_q && early_c_q.late;
+  assign late_push_entry = '{state: ds_q,
+                             z:     early_c_z_q,
+                             cov:   early_c_quad.quad.cov,
+                             addr:  early_c_q.addr};
 
-  assign out_push  = c_valid_q[Early];
-  assign late_push = c_valid_q[Late];
+  mdr_depth_late #(
+    .entry_t(late_entry_t),
+    .Depth  (LateDepth)
+  ) u_late_queue (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (late_push),
+    .push_data_i(late_push_entry),
+    .out_valid_o(lq_valid),
+    .pop_i      (late_fire),
+    .out_data_o (lq_head),
+    .count_o    (late_count)
+  );
 
-  // RESULT QUEUES
-  // Each queue is cut into flop FIFOs of at most 4096 bits that move in step.
-  localparam int unsigned TokW   = $bits(mdr_frag_tok_t);
-  localparam int unsigned SliceW = 4096 / OutDepth;
-  localparam int unsigned Slices = (TokW + SliceW - 1) / SliceW;
+  // LATE RESPONSE QUEUE
+  logic                      resp_push;
+  logic                      resp_room;
+  logic [SamplesPerQuad-1:0] resp_cov;
 
-  logic [Lanes-1:0]                     q_push;
-  logic [Lanes-1:0]                     q_pop;
-  logic [Lanes-1:0][Slices*SliceW-1:0]  q_in;
-  // verilator lint_off UNUSEDSIGNAL
-  // Padding of the last slice
-  logic [Lanes-1:0][Slices*SliceW-1:0]  q_out;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [Lanes-1:0][Slices-1:0]         q_room;
-  logic [Lanes-1:0][Slices-1:0]         q_valid;
-  logic [Lanes-1:0][OutCntW-1:0]        q_count;
+  assign resp_push = late_c_valid_q;
+  assign resp_cov  = late_c_q.test ? test_pass[LaneLate] : late_c_q.cov;
 
-  assign q_push[Early] = out_push;
-  assign q_push[Late]  = late_push;
-  assign q_in[Early]   = (Slices * SliceW)'(out_push_tok);
-  assign q_in[Late]    = (Slices * SliceW)'(late_push_tok);
-  assign q_pop[Early]  = out_valid_o && out_ready_i;
-  assign q_pop[Late]   = late_out_valid_o && late_out_ready_i;
+  mdr_fifo #(
+    .data_t(logic [SamplesPerQuad-1:0]),
+    .Depth (RespDepth)
+  ) u_resp_queue (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (resp_push),
+    .in_ready_o (resp_room),
+    .in_data_i  (resp_cov),
+    .out_valid_o(late_out_valid_o),
+    .out_ready_i(late_out_ready_i),
+    .out_data_o (late_out_cov_o),
+    .count_o    (resp_count)
+  );
 
-  for (genvar l = 0; l < Lanes; l++) begin : g_queue
-    for (genvar i = 0; i < Slices; i++) begin : g_slice
-      logic [OutCntW-1:0] count;
-
-      mdr_fifo #(
-        .data_t(logic [SliceW-1:0]),
-        .Depth (OutDepth)
-      ) u_fifo (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
-        .in_valid_i (q_push[l]),
-        .in_ready_o (q_room[l][i]),
-        .in_data_i  (q_in[l][i*SliceW +: SliceW]),
-        .out_valid_o(q_valid[l][i]),
-        .out_ready_i(q_pop[l]),
-        .out_data_o (q_out[l][i*SliceW +: SliceW]),
-        .count_o    (count)
-      );
-
-      if (i == 0) begin : g_count
-        assign q_count[l] = count;
-      end else begin : g_no_count
-        logic unused_count;
-        assign unused_count = ^count;
-      end
-    end
-  end
-
-  assign out_room         = &q_room[Early];
-  assign late_room        = &q_room[Late];
-  assign out_valid_o      = &q_valid[Early];
-  assign late_out_valid_o = &q_valid[Late];
-  assign out_o            = mdr_frag_tok_t'(q_out[Early][TokW-1:0]);
-  assign late_out_o       = mdr_frag_tok_t'(q_out[Late][TokW-1:0]);
-  assign out_count        = q_count[Early];
-  assign late_count       = q_count[Late];
-
-  assign idle_o = (a_valid_q == '0) && (b_valid_q == '0) && (c_valid_q == '0) &&
-                  (out_count == '0) && (late_count == '0) && (wq_count_q == '0) &&
-                  (late_total_q == '0);
-
-  // The pass layout is not needed here, the tile buffer clears the plane.
-  logic unused_pass;
-  assign unused_pass = ^pass_i;
+  assign idle_o = !early_b_valid_q && !early_c_valid_q && !late_b_valid_q && !late_c_valid_q &&
+                  (write_valid_q == '0) && (out_count == '0) && (resp_count == '0) &&
+                  (late_count == '0);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   // From the second edge in reset, since a random start without a reset edge clears at the first clock
   a_rst_quiet : assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |->
     !tok_ready_o && !late_ready_o && !out_valid_o && !late_out_valid_o &&
-    !tb_rd_req_o.valid && !tb_wr_req_o.valid);
-  a_out_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o));
-  a_late_out_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    late_out_valid_o && !late_out_ready_i |=> late_out_valid_o && $stable(late_out_o));
-  a_wr_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tb_wr_req_o.valid && !tb_wr_rsp_i.ready |=> tb_wr_req_o.valid && $stable(tb_wr_req_o));
-  a_read_data : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ((c_valid_q[Early] && c_q[Early].test) || c_test_late) == tb_rd_rsp_i.data_valid);
-  a_one_test : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(c_valid_q[Early] && c_q[Early].test && c_test_late));
+    !tb_rd_req_o[LaneEarly].valid && !tb_rd_req_o[LaneLate].valid &&
+    !tb_wr_req_o[LaneEarly].valid && !tb_wr_req_o[LaneLate].valid);
   a_out_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(out_push && !out_room) && !(late_push && !late_room));
-  a_slices_in_step : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (q_valid[Early] == '0 || q_valid[Early] == '1) &&
-    (q_valid[Late] == '0 || q_valid[Late] == '1));
-  a_wq_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wq_push |-> (wq_count_q != WrCntW'(WrDepth)) || wq_pop);
-  a_late_no_underflow : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    grant[Late] |-> (late_cnt_q[late_addr] != '0) && (late_total_q != '0));
+    out_push |-> out_room);
+  a_resp_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    resp_push |-> resp_room);
+  a_late_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    late_push |-> (32'(late_count) < LateDepth));
+  a_late_entry : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    late_fire |-> lq_valid && (late_cnt_q[QuadAddrW'(lq_head.addr)] != '0));
+  a_late_after_early : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    late_issue |-> !(early_b_valid_q && early_b_q.test && (early_b_q.addr == lq_head.addr)) &&
+                   !(early_c_valid_q && early_c_q.test && (early_c_q.addr == lq_head.addr)));
+  a_early_after_late : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (early_fire && head_test) |-> (head_cnt == '0));
+  a_reads_apart : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (tb_rd_req_o[LaneEarly].valid && tb_rd_req_o[LaneLate].valid) |->
+      !same_bank(tb_rd_req_o[LaneEarly].addr, tb_rd_req_o[LaneLate].addr));
+  a_late_kill_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    late_valid_i |-> !$isunknown(late_kill_i));
+  a_tok_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tok_valid_i |-> !$isunknown(tok_i.kind));
+  for (genvar l = 0; l < NumDepthLanes; l++) begin : g_assert_lane
+    a_read_data : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      c_test[l] == tb_rd_rsp_i[l].data_valid);
+    a_read_taken : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tb_rd_req_o[l].valid |-> tb_rd_rsp_i[l].ready);
+    a_write_taken : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tb_wr_req_o[l].valid |-> tb_wr_rsp_i[l].ready);
+    a_read_off_writes : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tb_rd_req_o[l].valid |-> !write_busy(write_valid_q, write_addr_q, tb_rd_req_o[l].addr));
+  end
 `endif
 
 endmodule

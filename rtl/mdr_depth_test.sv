@@ -2,6 +2,9 @@
 module mdr_depth_test
   import mdr_pkg::*;
 (
+  // The clock and reset serve the assertions only
+  input  logic                    clk_i,
+  input  logic                    rst_ni,
   // verilator lint_off UNUSEDSIGNAL
   // Only the depth and stencil fields are read
   input  mdr_draw_state_t         draw_i,
@@ -87,5 +90,35 @@ module mdr_depth_test
     assign be_o[4*k +: 4]              = (word_new != old_i[SampleW*k +: SampleW]) ? 4'hf : 4'h0;
     assign pass_o[k]                   = cov_i[k] && stencil_pass && depth_pass;
   end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic known;
+
+  assign known = !$isunknown({draw_i, z_i, cov_i, old_i});
+
+  a_pass_covered : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    known |-> (pass_o & ~cov_i) == '0);
+  for (genvar k = 0; k < SamplesPerQuad; k++) begin : g_assert_sample
+    logic [SampleW-1:0] old_word;
+    logic [SampleW-1:0] new_word;
+
+    assign old_word = old_i[SampleW*k +: SampleW];
+    assign new_word = new_o[SampleW*k +: SampleW];
+
+    a_uncovered_kept : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (known && !cov_i[k]) |-> (be_o[4*k +: 4] == '0));
+    a_enables_exact : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      known |-> ((be_o[4*k +: 4] == '0) == (new_word == old_word)));
+    a_depth_off : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (known && !(draw_i.depth_en && draw_i.depth_write)) |->
+        (new_word[ZW-1:0] == old_word[ZW-1:0]));
+    a_stencil_off : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (known && !draw_i.stencil_en) |-> (new_word[SampleW-1:ZW] == old_word[SampleW-1:ZW]));
+    a_depth_written : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (known && draw_i.depth_en && draw_i.depth_write && pass_o[k]) |->
+        (new_word[ZW-1:0] == z_i[k]));
+  end
+`endif
 
 endmodule

@@ -18,6 +18,7 @@ mdr_color_pend.sv
 mdr_color_seq.sv
 mdr_color_write.sv
 mdr_depth.sv
+mdr_depth_late.sv
 mdr_depth_plane.sv
 mdr_depth_test.sv
 mdr_draw_table.sv
