@@ -256,8 +256,7 @@ module mdr_depth
   // reaches the head at least three cycles after the quad left stage C, and
   // by then every older early write is in the plane.
   assign late_ready_o = active_q && lq_valid && resp_credit &&
-                        (!late_may_test || (tb_rd_rsp_i[LaneLate].ready &&
-                                        !write_busy(write_valid_q, write_addr_q, lq_head.addr)));
+                        (!late_may_test || !write_busy(write_valid_q, write_addr_q, lq_head.addr));
   assign late_fire    = late_valid_i && late_ready_o;
   assign late_issue   = late_fire && late_test;
 
@@ -290,8 +289,7 @@ module mdr_depth
                            (late_issue && same_bank(lq_head.addr, head_addr));
 
   assign tok_ready_o = active_q && out_credit && (!head_late || late_credit) &&
-                       (!head_test || ((head_cnt == '0) && !early_cross && !early_bank_busy &&
-                                       tb_rd_rsp_i[LaneEarly].ready));
+                       (!head_test || ((head_cnt == '0) && !early_cross && !early_bank_busy));
   assign early_fire  = tok_valid_i && tok_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -332,6 +330,8 @@ module mdr_depth
   end
 
   // PLANE READS
+  // The plane holds a read off while a write takes its bank. The admission
+  // keeps reads off those banks itself, so the plane's ready is only checked.
   assign tb_rd_req_o[LaneEarly] = '{addr: head_addr, valid: early_fire && head_test};
   assign tb_rd_req_o[LaneLate]  = '{addr: lq_head.addr, valid: late_issue};
 

@@ -74,42 +74,44 @@ module mdr_depth_plane
   end
 
   // PORTS
-  // Reads are always taken. The client keeps two reads out of one bank. A
-  // write waits while a read holds its bank, and the early lane's write also
-  // while the late lane writes the same bank.
+  // Writes go first, the late lane's before the early lane's, and a read
+  // waits while a write holds its bank. Neither ready depends on a read
+  // request, so the bank data and enables see the writes alone. The client
+  // keeps two reads out of one bank.
   logic [Lanes-1:0] rd_fire;
   logic [Lanes-1:0] wr_fire;
-  logic [Lanes-1:0] wr_blocked;
+  logic [Lanes-1:0] rd_blocked;
+  logic             wr_blocked;
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
-      wr_blocked[l] = 1'b0;
+      rd_blocked[l] = 1'b0;
       for (int k = 0; k < Lanes; k++) begin
-        if (rd_fire[k] && same_bank(rd_req_i[k].addr, wr_req_i[l].addr)) begin
-          wr_blocked[l] = 1'b1;
+        if (wr_req_i[k].valid && same_bank(wr_req_i[k].addr, rd_req_i[l].addr)) begin
+          rd_blocked[l] = 1'b1;
         end
       end
     end
-    if (wr_req_i[LaneLate].valid &&
-        same_bank(wr_req_i[LaneLate].addr, wr_req_i[LaneEarly].addr)) begin
-      wr_blocked[LaneEarly] = 1'b1;
-    end
   end
 
+  assign wr_blocked = wr_req_i[LaneLate].valid &&
+                      same_bank(wr_req_i[LaneLate].addr, wr_req_i[LaneEarly].addr);
+
   for (genvar l = 0; l < Lanes; l++) begin : g_port
-    assign rd_fire[l]        = rd_req_i[l].valid && port_en_q;
-    assign rd_rsp_o[l].ready = port_en_q;
-    assign wr_rsp_o[l].ready = port_en_q && !wr_blocked[l];
+    assign rd_rsp_o[l].ready = port_en_q && !rd_blocked[l];
+    assign rd_fire[l]        = rd_req_i[l].valid && rd_rsp_o[l].ready;
     assign wr_fire[l]        = wr_req_i[l].valid && wr_rsp_o[l].ready;
   end
+
+  assign wr_rsp_o[LaneLate].ready  = port_en_q;
+  assign wr_rsp_o[LaneEarly].ready = port_en_q && !wr_blocked;
 
   // FAST-CLEAR BITS
   logic [1:0][NumBanks-1:0][BankWords-1:0] valid_q;
   logic [1:0][NumBanks-1:0][BankWords-1:0] valid_d;
 
   // BANK ACCESS
-  // At most one lane reaches a bank in a cycle. The late lane's read comes
-  // first, then the early lane's, then the writes.
+  // At most one lane reaches a bank in a cycle.
   logic  [1:0][NumBanks-1:0]            ram_req;
   logic  [1:0][NumBanks-1:0]            ram_we;
   logic  [1:0][NumBanks-1:0][WordW-1:0] ram_word;
@@ -156,12 +158,12 @@ module mdr_depth_plane
 
         ram_req[h][b] = (rd_hit != '0) || (wr_hit != '0);
         ram_we[h][b]  = wr_hit != '0;
-        if (rd_hit[LaneLate]) begin
-          ram_word[h][b] = word_of(rd_req_i[LaneLate].addr);
-        end else if (rd_hit[LaneEarly]) begin
-          ram_word[h][b] = word_of(rd_req_i[LaneEarly].addr);
-        end else begin
+        if (wr_hit != '0) begin
           ram_word[h][b] = wr_word;
+        end else if (rd_hit[LaneLate]) begin
+          ram_word[h][b] = word_of(rd_req_i[LaneLate].addr);
+        end else begin
+          ram_word[h][b] = word_of(rd_req_i[LaneEarly].addr);
         end
 
         // A write to a cleared quad carries the clear value in its other bytes
@@ -207,8 +209,8 @@ module mdr_depth_plane
   end
 
   // READ DATA
-  // The bank holds every write taken before the read, because a write never
-  // shares a cycle with a read of its bank. Data leaves from a register two
+  // The bank holds every write taken before the read, because a read never
+  // shares a cycle with a write of its bank. Data leaves from a register two
   // cycles after the read.
   logic           [Lanes-1:0] rd_busy_q;
   logic           [Lanes-1:0] rd_out_valid_q;
@@ -267,14 +269,16 @@ module mdr_depth_plane
     (wr_fire[LaneEarly] && wr_fire[LaneLate]) |->
       !same_bank(wr_req_i[LaneEarly].addr, wr_req_i[LaneLate].addr));
   for (genvar l = 0; l < Lanes; l++) begin : g_assert_lane
+    a_read_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (rd_req_i[l].valid && !rd_rsp_o[l].ready) |=> rd_req_i[l].valid && $stable(rd_req_i[l].addr));
     a_write_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
       (wr_req_i[l].valid && !wr_rsp_o[l].ready) |=> wr_req_i[l].valid && $stable(wr_req_i[l].addr));
     a_write_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
       wr_req_i[l].valid |-> !$isunknown({wr_req_i[l].addr, wr_req_i[l].be}));
-    a_write_not_on_read : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_fire[l] |->
-        !(rd_fire[LaneEarly] && same_bank(rd_req_i[LaneEarly].addr, wr_req_i[l].addr)) &&
-        !(rd_fire[LaneLate] && same_bank(rd_req_i[LaneLate].addr, wr_req_i[l].addr)));
+    a_read_not_on_write : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_fire[l] |->
+        !(wr_fire[LaneEarly] && same_bank(wr_req_i[LaneEarly].addr, rd_req_i[l].addr)) &&
+        !(wr_fire[LaneLate] && same_bank(wr_req_i[LaneLate].addr, rd_req_i[l].addr)));
     a_read_addr_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_req_i[l].valid |-> !$isunknown(rd_req_i[l].addr));
   end

@@ -606,8 +606,8 @@ async def test_rmw_streams_no_stall(dut):
     """Random read-modify-write streams in all directions at a read and a write a cycle.
 
     The color plane takes them without a stall. The depth plane has no write buffer and its
-    client keeps a read and a write out of one bank, so a write that meets a read there waits,
-    and its stalls are only counted here.
+    client keeps reads off the banks written in the same cycle, so a read that meets a write
+    there waits, and its stalls are only counted here.
     """
     bench = await setup(dut, 4)
     await bench.begin_tile(5, 1, 1, 0)
