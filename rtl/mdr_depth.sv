@@ -159,13 +159,25 @@ module mdr_depth
   mdr_quad_addr_t [NumDepthLanes-1:0]      write_addr_q;
   logic [NumDepthLanes-1:0][QuadBits-1:0]  write_data_q;
   logic [NumDepthLanes-1:0][ByteW-1:0]     write_be_q;
+  logic [NumDepthLanes-1:0]                slide_valid_q;
+  mdr_quad_addr_t [NumDepthLanes-1:0]      slide_addr_q;
+  logic [NumDepthLanes-1:0][QuadBits-1:0]  slide_data_q;
+  logic [NumDepthLanes-1:0][ByteW-1:0]     slide_be_q;
+  logic [NumDepthLanes-1:0]                write_fire;
 
-  // Bank written in this cycle by either lane
-  function automatic logic write_busy(input logic [NumDepthLanes-1:0] valid,
-                                      input mdr_quad_addr_t [NumDepthLanes-1:0] write_addr,
+  // Bank taken in this cycle by a write that slid from the cycle before
+  function automatic logic slide_busy(input logic [NumDepthLanes-1:0] valid,
+                                      input mdr_quad_addr_t [NumDepthLanes-1:0] slide_addr,
                                       input mdr_quad_addr_t addr);
-    return (valid[LaneEarly] && same_bank(write_addr[LaneEarly], addr)) ||
-           (valid[LaneLate] && same_bank(write_addr[LaneLate], addr));
+    return (valid[LaneEarly] && same_bank(slide_addr[LaneEarly], addr)) ||
+           (valid[LaneLate] && same_bank(slide_addr[LaneLate], addr));
+  endfunction
+
+  // Quad written by a lane and not yet in the plane
+  function automatic logic write_pending(input logic write_valid, input mdr_quad_addr_t write_addr,
+                                         input logic slide_valid, input mdr_quad_addr_t slide_addr,
+                                         input mdr_quad_addr_t addr);
+    return (write_valid && (write_addr == addr)) || (slide_valid && (slide_addr == addr));
   endfunction
 
   // QUEUE COUNTS
@@ -256,7 +268,7 @@ module mdr_depth
   // reaches the head at least three cycles after the quad left stage C, and
   // by then every older early write is in the plane.
   assign late_ready_o = active_q && lq_valid && resp_credit &&
-                        (!late_may_test || !write_busy(write_valid_q, write_addr_q, lq_head.addr));
+                        (!late_may_test || !slide_busy(slide_valid_q, slide_addr_q, lq_head.addr));
   assign late_fire    = late_valid_i && late_ready_o;
   assign late_issue   = late_fire && late_test;
 
@@ -268,8 +280,8 @@ module mdr_depth
   // EARLY ADMISSION
   // The head takes a token only against a credit of the output queue, and a
   // late quad also against room in the late queue. A test also needs its
-  // quad clear of late accesses and of the late lane's writes in flight, and
-  // its bank free of writes and of the late lane's read in this cycle.
+  // quad clear of late accesses and of the late lane's tests and writes in
+  // flight, and its bank free of slid writes and of the late lane's read.
   logic out_credit;
   logic late_credit;
   logic early_cross;
@@ -284,8 +296,10 @@ module mdr_depth
   assign late_credit = ((32'(late_count) + 32'(late_in_b) + 32'(late_in_c)) < LateDepth) &&
                        (head_cnt != '1);
   assign early_cross = (late_b_valid_q && late_b_q.test && (late_b_q.addr == head_addr)) ||
-                       (late_c_valid_q && late_c_q.test && (late_c_q.addr == head_addr));
-  assign early_bank_busy = write_busy(write_valid_q, write_addr_q, head_addr) ||
+                       (late_c_valid_q && late_c_q.test && (late_c_q.addr == head_addr)) ||
+                       write_pending(write_valid_q[LaneLate], write_addr_q[LaneLate],
+                                     slide_valid_q[LaneLate], slide_addr_q[LaneLate], head_addr);
+  assign early_bank_busy = slide_busy(slide_valid_q, slide_addr_q, head_addr) ||
                            (late_issue && same_bank(lq_head.addr, head_addr));
 
   assign tok_ready_o = active_q && out_credit && (!head_late || late_credit) &&
@@ -399,10 +413,11 @@ module mdr_depth
 
   // WRITE HISTORY
   // Each lane pushes its write register every cycle, empty or not, so the
-  // history holds exactly the lane's writes of the last two cycles. Those
-  // and the write leaving in this cycle are the lane's own writes that its
-  // read two cycles ago could not see. The other lane's writes of that
-  // window are kept out by the admission, so they are never needed here.
+  // history holds exactly the results of the lane's last two tests. Those
+  // and the write register in this cycle are the lane's own writes that its
+  // read two cycles ago could not see, whether they left at once or slid.
+  // The other lane's writes of that window are kept out by the admission,
+  // so they are never needed here.
   for (genvar l = 0; l < NumDepthLanes; l++) begin : g_lane
     logic [ByteW-1:0] push_be;
 
@@ -436,29 +451,54 @@ module mdr_depth
     );
 
     // WRITE
-    // The address is reset and held between writes, because the history
-    // takes it in every cycle
+    // A write leaves in the cycle after its test, unless a read at a head
+    // wants its bank or a slid write holds it. It then slides one cycle and
+    // goes first. The slide register empties every cycle, so it always has
+    // room, and a lane sends one write a cycle. The wish of a head is taken
+    // before its admission, which keeps the admission out of the bank
+    // enables. The address is reset and held between writes, because the
+    // history takes it in every cycle.
+    logic write_blocked;
+
+    assign write_blocked = slide_valid_q[l] ||
+                           (tok_valid_i && head_test && same_bank(head_addr, write_addr_q[l])) ||
+                           (late_valid_i && lq_valid && late_may_test &&
+                            same_bank(lq_head.addr, write_addr_q[l])) ||
+                           (slide_valid_q[NumDepthLanes-1-l] &&
+                            same_bank(slide_addr_q[NumDepthLanes-1-l], write_addr_q[l]));
+    assign write_fire[l] = write_valid_q[l] && !write_blocked;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         write_valid_q[l] <= 1'b0;
         write_addr_q[l]  <= '0;
+        slide_valid_q[l] <= 1'b0;
       end else begin
         write_valid_q[l] <= c_test[l] && (test_be[l] != '0);
         if (c_test[l]) begin
           write_addr_q[l] <= c_addr[l];
         end
+        slide_valid_q[l] <= write_valid_q[l] && !write_fire[l];
       end
     end
 
     always_ff @(posedge clk_i) begin
       write_data_q[l] <= test_new[l];
       write_be_q[l]   <= test_be[l];
+      slide_addr_q[l] <= write_addr_q[l];
+      slide_data_q[l] <= write_data_q[l];
+      slide_be_q[l]   <= write_be_q[l];
     end
 
-    assign tb_wr_req_o[l] = '{addr:  write_addr_q[l],
+    assign tb_wr_req_o[l] = slide_valid_q[l] ?
+                            '{addr:  slide_addr_q[l],
+                              data:  slide_data_q[l],
+                              be:    slide_be_q[l],
+                              valid: 1'b1} :
+                            '{addr:  write_addr_q[l],
                               data:  write_data_q[l],
                               be:    write_be_q[l],
-                              valid: write_valid_q[l]};
+                              valid: write_fire[l]};
   end
 
   // OUTPUT QUEUE
@@ -545,7 +585,8 @@ module mdr_depth
   );
 
   assign idle_o = !early_b_valid_q && !early_c_valid_q && !late_b_valid_q && !late_c_valid_q &&
-                  (write_valid_q == '0) && (out_count == '0) && (resp_count == '0) &&
+                  (write_valid_q == '0) && (slide_valid_q == '0) && (out_count == '0) &&
+                  (resp_count == '0) &&
                   (late_count == '0);
 
   // ASSERTIONS
@@ -565,7 +606,10 @@ module mdr_depth
     late_fire |-> lq_valid && (late_cnt_q[QuadAddrW'(lq_head.addr)] != '0));
   a_late_after_early : assert property (@(posedge clk_i) disable iff (!rst_ni)
     late_issue |-> !(early_b_valid_q && early_b_q.test && (early_b_q.addr == lq_head.addr)) &&
-                   !(early_c_valid_q && early_c_q.test && (early_c_q.addr == lq_head.addr)));
+                   !(early_c_valid_q && early_c_q.test && (early_c_q.addr == lq_head.addr)) &&
+                   !write_pending(write_valid_q[LaneEarly], write_addr_q[LaneEarly],
+                                  slide_valid_q[LaneEarly], slide_addr_q[LaneEarly],
+                                  lq_head.addr));
   a_early_after_late : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (early_fire && head_test) |-> (head_cnt == '0));
   a_reads_apart : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -583,7 +627,13 @@ module mdr_depth
     a_write_taken : assert property (@(posedge clk_i) disable iff (!rst_ni)
       tb_wr_req_o[l].valid |-> tb_wr_rsp_i[l].ready);
     a_read_off_writes : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tb_rd_req_o[l].valid |-> !write_busy(write_valid_q, write_addr_q, tb_rd_req_o[l].addr));
+      tb_rd_req_o[l].valid |->
+        !(tb_wr_req_o[LaneEarly].valid &&
+          same_bank(tb_wr_req_o[LaneEarly].addr, tb_rd_req_o[l].addr)) &&
+        !(tb_wr_req_o[LaneLate].valid &&
+          same_bank(tb_wr_req_o[LaneLate].addr, tb_rd_req_o[l].addr)));
+    a_write_slides_once : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slide_valid_q[l] |-> tb_wr_req_o[l].valid);
   end
 `endif
 
