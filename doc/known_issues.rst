@@ -9,14 +9,6 @@ Each row is a failing test, a missed target or a feature not yet built, with its
 
    * - item
      - reason
-   * - ``test_rast_flow.test_shading_nominal``
-     - The render-time bound is missed on one tile by about 5 % (290 cycles against 275 for 5 primitives and 181 quads). The scene mixes late-depth and early-depth draws with external shading. Late depth reads take priority on the single depth read port of the tile buffer, so the early lane and the rasterizer behind it stall. A second depth read and write port would remove the stall.
-   * - ``test_rast_sys.test_sys_time_limit``
-     - The same depth-port stall as above puts one tile of the external-shading scene a few cycles over its allowance. The abort itself (status, stored tiles, returned quads, the next pass) is correct.
-   * - ``test_rast_sys.test_sys_bus_error_vertex``
-     - The same depth-port stall puts one tile of the clean pass after the abort 3 cycles over its allowance. The bus-error abort is correct.
-   * - ``test_rast_sys.test_sys_bus_error_record``
-     - The same depth-port stall puts one tile of the clean pass after the abort 3 cycles over its allowance (317 against 314 for 8 primitives and 202 quads) once the port slices add a cycle each way on the memory port. The bus-error abort is correct.
    * - ``test_rast_sys.test_sys_shading_window_full``
      - A tile without quads opens its window while 64 slow quads of the tile before are still in the shading stage and closes only after they return. The testbench credits stall cycles only while the shading stage holds a quad of the tile itself, so the backlog is charged to the empty tile. No hang, and the image is bit-exact.
    * - quads per clock with external shading
