@@ -9,12 +9,6 @@ Each row is a failing test, a missed target or a feature not yet built, with its
 
    * - item
      - reason
-   * - ``test_rast_flow.test_shading_nominal``
-     - The render-time bound is missed on one tile by about 5 % (290 cycles against 275 for 5 primitives and 181 quads). The scene mixes late-depth and early-depth draws with external shading. Late depth reads take priority on the single depth read port of the tile buffer, so the early lane and the rasterizer behind it stall. A second depth read and write port would remove the stall.
-   * - ``test_rast_sys.test_sys_bus_error_vertex``
-     - The same depth-port stall puts one tile of the clean pass after the abort 3 cycles over its allowance. The bus-error abort is correct.
-   * - ``test_rast_sys.test_sys_bus_error_record``
-     - The same depth-port stall puts one tile of the clean pass after the abort 3 cycles over its allowance (317 against 314 for 8 primitives and 202 quads) once the port slices add a cycle each way on the memory port. The bus-error abort is correct.
    * - ``test_rast_order.test_order_abort_late``
      - The pass that follows a host abort is not bit-exact. The abort lands 7 cycles after the first shaded quad of the pass comes back, with 7 late-depth quads of the first primitive back and 60 still at the shading stage, all in tile 0. In the next pass over the same primitives 11 pixels in the corner of tile 0 are wrong, and 10 of them match the model with the first four ``sh_out`` quads of that pass (the first primitive, late depth) left out. The render-time abort earlier in the same test is followed by a bit-exact pass.
    * - ``test_rast_sys.test_sys_quads_per_clock_depth1``
