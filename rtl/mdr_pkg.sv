@@ -696,6 +696,30 @@ package mdr_pkg;
     logic           load;    // load the tile from the target instead of clearing it
   } mdr_tb_begin_t;
 
+  // COLOR BACK END ITEMS
+  // A quad as the color unit holds it behind the shading dispatch
+  typedef struct packed {
+    logic             late;   // waits for the late depth response
+    logic [3:0][31:0] color;  // RGBA8 per pixel
+    logic [15:0]      cov;
+    mdr_quad_addr_t   addr;
+  } mdr_color_quad_t;
+
+  // In-order item: a quad, draw-state words 5 to 7 or the tile info of a tile end, low-aligned
+  typedef struct packed {
+    logic [2:0]                         kind;
+    logic [$bits(mdr_color_quad_t)-1:0] data;
+  } mdr_color_item_t;
+
+  // Entry of the color unit's in-order queue. A shaded quad takes its color
+  // from the return and holds its anti-aliased coverage in place of pixel 0's
+  // color until then.
+  typedef struct packed {
+    logic            shaded;  // waits for its shading return
+    logic            scale;   // anti-aliased line: alpha scales by the pixel coverage
+    mdr_color_item_t item;
+  } mdr_color_entry_t;
+
   // HELPERS
   // Bank of a quad: (qx + 2*qy) mod 4
   function automatic logic [1:0] quad_bank(input logic [1:0] qx_low, input logic qy_low);
