@@ -1,68 +1,53 @@
-// Color front end: sends external quads to shading, queues bypass quads and tokens in order.
+// Shading dispatch: sends external quads to shading and queues every item in order.
 module mdr_color_dispatch
   import mdr_pkg::*;
 #(
-  parameter mdr_cfg_t    Cfg         = MdrDefaultCfg,
-  parameter int unsigned BypassDepth = 4
+  parameter mdr_cfg_t Cfg = MdrDefaultCfg
 ) (
-  input  logic          clk_i,
-  input  logic          rst_ni,
-  input  logic          abort_i,
+  input  logic             clk_i,
+  // verilator lint_off SYNCASYNCNET
+  // The reset-quiet assertion samples the reset as data
+  input  logic             rst_ni,
+  // verilator lint_on SYNCASYNCNET
+  input  logic             abort_i,
 
-  input  logic          tok_valid_i,
-  output logic          tok_ready_o,
-  input  mdr_frag_tok_t tok_i,
+  input  logic             tok_valid_i,
+  output logic             tok_ready_o,
+  input  mdr_dtok_t        tok_i,
+  input  logic             attr_valid_i,
+  output logic             attr_ready_o,
+  input  mdr_attr_quad_t   attr_i,
 
-  output logic          sh_out_valid_o,
-  input  logic          sh_out_ready_i,
-  output mdr_sh_out_t   sh_out_o,
+  output logic             sh_out_valid_o,
+  input  logic             sh_out_ready_i,
+  output mdr_sh_out_t      sh_out_o,
 
-  // Order of the items: 1 shaded, 0 bypass
-  output logic          tag_valid_o,
-  input  logic          tag_ready_i,
-  output logic          tag_o,
-  output logic          pend_valid_o,
-  input  logic          pend_ready_i,
-  output mdr_frag_tok_t pend_o,
-  output logic          byp_valid_o,
-  input  logic          byp_ready_i,
-  output mdr_frag_tok_t byp_o,
+  output logic             queue_valid_o,
+  input  logic             queue_ready_i,
+  output mdr_color_entry_t queue_o,
 
-  output logic          idle_o
+  output logic             idle_o
 );
 
-  localparam int unsigned TagDepth   = Cfg.ShadeInFlight;
-  localparam int unsigned TagCntW    = $clog2(TagDepth + 1);
-  localparam int unsigned BypCntW    = $clog2(BypassDepth + 1);
+  localparam int unsigned Depth     = Cfg.ShadeInFlight;
+  localparam int unsigned CountW    = $clog2(Depth + 1);
+  localparam int unsigned QuadW     = $bits(mdr_depth_quad_t);
+  localparam int unsigned TileW     = $bits(mdr_tile_info_t);
+  localparam int unsigned PrimW     = $bits(mdr_prim_info_t);
+  localparam int unsigned BlendLsb  = 160;  // draw-state words 5 to 7
+  localparam int unsigned BlendW    = 96;
+  localparam int unsigned ItemDataW = $bits(mdr_color_quad_t);
+  localparam int unsigned AlphaLsb  = 24;
 
-  // Queued quads keep only what the back end reads: draw-state words 4 to 7
-  // (depth, stencil, blend, logic op, mask), late_z, the record kind and the
-  // late mark.
-  localparam int unsigned DrawKeepLsb = 128;
-  localparam int unsigned DrawKeepW   = 128;
-  localparam int unsigned LateZBit    = 8;
-
-  typedef struct packed {
-    logic                 half;
-    logic [DrawKeepW-1:0] draw;
-    logic                 late_z;
-    logic [1:0]           rec_kind;
-    logic                 late;
-    logic [15:0][ZW-1:0]  z;
-    mdr_quad_t            quad;
-  } pend_t;
-
-  typedef struct packed {
-    logic [2:0]           kind;
-    mdr_tile_info_t       tile;
-    logic [DrawKeepW-1:0] draw;
-    logic                 late_z;
-    logic [1:0]           rec_kind;
-    logic                 late;
-    logic [3:0][31:0]     color;
-    logic [15:0][ZW-1:0]  z;
-    mdr_quad_t            quad;
-  } byp_t;
+  function automatic logic [7:0] mul255(input logic [7:0] a, input logic [7:0] b);
+    logic [15:0] t;
+    logic [16:0] rounded;
+    logic [16:0] total;
+    t       = a * b;
+    rounded = 17'(t) + 17'd128;
+    total   = rounded + 17'(rounded[16:8]);
+    return 8'(total >> 8);
+  endfunction
 
   logic active_q;
 
@@ -74,219 +59,175 @@ module mdr_color_dispatch
     end
   end
 
-  // CLASSIFY
-  logic is_quad;
-  logic late;
-  logic drop;
-  logic ext;
-  logic tag_room;
-  logic pend_room;
-  logic byp_room;
-  logic sh_free;
-  logic sh_valid_q;
-  logic accept;
+  // TILE, DRAW AND PRIMITIVE STATE
+  logic [TileCoordW-1:0] tile_tx_q;
+  logic [TileCoordW-1:0] tile_ty_q;
+  logic                  tile_half_q;
+  mdr_prim_info_t        prim_q;
+  logic                  shade_ext_q;
+  logic                  late_z_q;
+  mdr_depth_quad_t       quad;
+  // verilator lint_off UNUSEDSIGNAL
+  // Tokens hold more than this unit keeps
+  mdr_draw_state_t       draw;
+  mdr_tile_info_t        tile;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                  is_quad;
+  logic                  is_draw;
+  logic                  is_prim;
+  logic                  is_begin;
+  logic                  is_end;
+  logic                  fire;
 
-  assign is_quad = tok_i.kind == TokQuad;
-  assign late    = tok_i.late;
-  assign drop    = is_quad && ((tok_i.frag.quad.cov == '0) || (abort_i && !late));
-  assign ext     = is_quad && !drop && tok_i.draw.shade_ext && !abort_i;
-  assign sh_free = !sh_valid_q || sh_out_ready_i;
-
-  always_comb begin
-    if (drop) begin
-      accept = 1'b1;
-    end else if (ext) begin
-      accept = tag_room && pend_room && sh_free;
-    end else begin
-      accept = tag_room && byp_room;
-    end
-  end
-
-  assign tok_ready_o = active_q && accept;
-
-  logic push_tag;
-  logic push_pend;
-  logic push_byp;
-
-  assign push_tag  = tok_valid_i && tok_ready_o && !drop;
-  assign push_pend = push_tag && ext;
-  assign push_byp  = push_tag && !ext;
-
-  // SHADING OUTPUT
-  mdr_sh_out_t sh_q;
+  assign quad     = mdr_depth_quad_t'(tok_i.data[QuadW-1:0]);
+  assign draw     = mdr_draw_state_t'(tok_i.data);
+  assign tile     = mdr_tile_info_t'(tok_i.data[TileW-1:0]);
+  assign is_quad  = tok_i.kind == TokQuad;
+  assign is_draw  = tok_i.kind == TokDraw;
+  assign is_prim  = tok_i.kind == TokPrim;
+  assign is_begin = tok_i.kind == TokTileBegin;
+  assign is_end   = tok_i.kind == TokTileEnd;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sh_valid_q <= 1'b0;
-    end else if (push_pend) begin
-      sh_valid_q <= 1'b1;
-    end else if (sh_out_ready_i) begin
-      sh_valid_q <= 1'b0;
+      tile_tx_q   <= '0;
+      tile_ty_q   <= '0;
+      tile_half_q <= 1'b0;
+      prim_q      <= '0;
+      shade_ext_q <= 1'b0;
+      late_z_q    <= 1'b0;
+    end else if (fire) begin
+      if (is_begin) begin
+        tile_tx_q   <= tile.tx;
+        tile_ty_q   <= tile.ty;
+        tile_half_q <= tile.half;
+      end
+      if (is_prim) begin
+        prim_q <= mdr_prim_info_t'(tok_i.data[PrimW-1:0]);
+      end
+      if (is_draw) begin
+        shade_ext_q <= draw.shade_ext;
+        late_z_q    <= draw.late_z;
+      end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (push_pend) begin
-      sh_q.attr     <= tok_i.frag.attr;
-      sh_q.front    <= tok_i.hdr[2];
-      sh_q.seq      <= tok_i.hdr[36:21];
-      sh_q.draw_idx <= tok_i.hdr[20:13];
-      sh_q.cov      <= tok_i.frag.quad.cov;
-      sh_q.x        <= CoordW'({tok_i.tile.tx, tok_i.frag.quad.qx, 1'b0});
-      sh_q.y        <= CoordW'({tok_i.tile.ty, tok_i.frag.quad.qy, 1'b0});
+  // CLASSIFY
+  // A late quad always takes an entry, because the depth unit holds it until
+  // its late request. Other quads without coverage, and all of them during an
+  // abort, leave here. An external quad pops its attributes in every case.
+  // Tile begin and primitive tokens end here.
+  logic covered;
+  logic send;
+  logic keep;
+  logic need_attr;
+  logic room;
+  logic accept;
+  logic push;
+
+  assign covered   = quad.quad.cov != '0;
+  assign send      = is_quad && quad.ext && covered && !abort_i;
+  assign keep      = is_draw || is_end || (is_quad && (quad.late || (covered && !abort_i)));
+  assign need_attr = is_quad && quad.ext;
+  assign accept    = (!need_attr || attr_valid_i) && (!keep || room) &&
+                     (!send || sh_out_ready_i);
+
+  assign tok_ready_o  = active_q && accept;
+  assign fire         = tok_valid_i && tok_ready_o;
+  assign attr_ready_o = fire && need_attr;
+  assign push         = fire && keep;
+
+  // SHADING OUTPUT
+  assign sh_out_valid_o    = fire && send;
+  assign sh_out_o.attr     = attr_i;
+  assign sh_out_o.front    = prim_q.front;
+  assign sh_out_o.seq      = prim_q.seq;
+  assign sh_out_o.draw_idx = prim_q.draw_idx;
+  assign sh_out_o.cov      = quad.quad.cov;
+  assign sh_out_o.x        = CoordW'({tile_tx_q, quad.quad.qx, 1'b0});
+  assign sh_out_o.y        = CoordW'({tile_ty_q, quad.quad.qy, 1'b0});
+
+  // QUEUE ENTRY
+  // A bypass quad of an anti-aliased line gets its alpha scaled here, a
+  // shaded one in the sequencer when its color comes back.
+  logic             scale;
+  mdr_color_quad_t  body;
+  mdr_color_entry_t entry;
+
+  assign scale = prim_q.rec_kind == RecSmooth;
+
+  always_comb begin
+    body.late  = quad.late;
+    body.color = quad.color;
+    body.cov   = quad.quad.cov;
+    body.addr  = '{half: tile_half_q, qx: quad.quad.qx, qy: quad.quad.qy};
+    if (send) begin
+      body.color    = '0;
+      body.color[0] = quad.quad.smooth;
+    end else if (scale) begin
+      for (int p = 0; p < 4; p++) begin
+        body.color[p][AlphaLsb +: 8] = mul255(quad.color[p][AlphaLsb +: 8], quad.quad.smooth[p]);
+      end
     end
   end
 
-  assign sh_out_valid_o = sh_valid_q;
-  assign sh_out_o       = sh_q;
+  always_comb begin
+    entry.shaded    = send;
+    entry.scale     = scale;
+    entry.item.kind = tok_i.kind;
+    if (is_draw) begin
+      entry.item.data = ItemDataW'(tok_i.data[BlendLsb +: BlendW]);
+    end else if (is_end) begin
+      entry.item.data = ItemDataW'(tok_i.data[TileW-1:0]);
+    end else begin
+      entry.item.data = body;
+    end
+  end
 
-  // QUEUES
-  logic               tag_ready_in;
-  logic               pend_ready_in;
-  logic               byp_ready_in;
-  logic [TagCntW-1:0] tag_count;
-  logic [TagCntW-1:0] pend_count;
-  logic [BypCntW-1:0] byp_count;
-  pend_t              pend_in;
-  pend_t              pend_out;
-  byp_t               byp_in;
-  byp_t               byp_out;
+  // IN-ORDER QUEUE
+  // Its free entries are the credits of sh_out, so no more quads are at
+  // shading than the queue holds.
+  logic              in_ready;
+  logic [CountW-1:0] count;
 
-  assign tag_room  = tag_ready_in;
-  assign pend_room = pend_ready_in;
-  assign byp_room  = byp_ready_in;
-
-  logic [DrawKeepW-1:0] draw_keep;
-
-  assign draw_keep = tok_i.draw[DrawKeepLsb +: DrawKeepW];
-  assign pend_in   = '{half:     tok_i.tile.half,
-                       draw:     draw_keep,
-                       late_z:   tok_i.draw.late_z,
-                       rec_kind: tok_i.hdr[1:0],
-                       late:     late,
-                       z:        tok_i.frag.z,
-                       quad:     tok_i.frag.quad};
-  assign byp_in    = '{kind:     tok_i.kind,
-                       tile:     tok_i.tile,
-                       draw:     draw_keep,
-                       late_z:   tok_i.draw.late_z,
-                       rec_kind: tok_i.hdr[1:0],
-                       late:     late,
-                       color:    tok_i.frag.color,
-                       z:        tok_i.frag.z,
-                       quad:     tok_i.frag.quad};
-
-  mdr_fifo #(
-    .data_t(logic),
-    .Depth (TagDepth)
-  ) u_tag_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (push_tag),
-    .in_ready_o (tag_ready_in),
-    .in_data_i  (ext),
-    .out_valid_o(tag_valid_o),
-    .out_ready_i(tag_ready_i),
-    .out_data_o (tag_o),
-    .count_o    (tag_count)
-  );
+  assign room = in_ready;
 
   mdr_color_pend #(
-    .data_t(pend_t),
-    .Depth (TagDepth)
-  ) u_pend_fifo (
+    .data_t(mdr_color_entry_t),
+    .Depth (Depth)
+  ) u_queue (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .in_valid_i (push_pend),
-    .in_ready_o (pend_ready_in),
-    .in_data_i  (pend_in),
-    .out_valid_o(pend_valid_o),
-    .out_ready_i(pend_ready_i),
-    .out_data_o (pend_out),
-    .count_o    (pend_count)
+    .in_valid_i (push),
+    .in_ready_o (in_ready),
+    .in_data_i  (entry),
+    .out_valid_o(queue_valid_o),
+    .out_ready_i(queue_ready_i),
+    .out_data_o (queue_o),
+    .count_o    (count)
   );
 
-  // A deep bypass queue goes to RAM, because flops of that size are left to macros
-  if (BypassDepth * $bits(byp_t) > 4096) begin : g_byp_ram
-    logic [$clog2(BypassDepth + 4)-1:0] byp_held;
-
-    mdr_beat_buf #(
-      .Width($bits(byp_t)),
-      .Depth(BypassDepth)
-    ) u_byp_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (push_byp),
-      .in_ready_o (byp_ready_in),
-      .in_data_i  (byp_in),
-      .out_valid_o(byp_valid_o),
-      .out_ready_i(byp_ready_i),
-      .out_data_o (byp_out),
-      .count_o    (byp_held)
-    );
-
-    assign byp_count = BypCntW'(byp_held != '0);
-  end else begin : g_byp_flops
-    mdr_fifo #(
-      .data_t(byp_t),
-      .Depth (BypassDepth)
-    ) u_byp_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (push_byp),
-      .in_ready_o (byp_ready_in),
-      .in_data_i  (byp_in),
-      .out_valid_o(byp_valid_o),
-      .out_ready_i(byp_ready_i),
-      .out_data_o (byp_out),
-      .count_o    (byp_count)
-    );
-  end
-
-  // Fields not kept read as zero
-  always_comb begin
-    pend_o                                   = '0;
-    pend_o.kind                              = TokQuad;
-    pend_o.tile.half                         = pend_out.half;
-    pend_o.draw[DrawKeepLsb +: DrawKeepW]    = pend_out.draw;
-    pend_o.draw[LateZBit]                    = pend_out.late_z;
-    pend_o.hdr[1:0]                          = pend_out.rec_kind;
-    pend_o.late                              = pend_out.late;
-    pend_o.frag.z                            = pend_out.z;
-    pend_o.frag.quad                         = pend_out.quad;
-  end
-
-  always_comb begin
-    byp_o                                    = '0;
-    byp_o.kind                               = byp_out.kind;
-    byp_o.tile                               = byp_out.tile;
-    byp_o.draw[DrawKeepLsb +: DrawKeepW]     = byp_out.draw;
-    byp_o.draw[LateZBit]                     = byp_out.late_z;
-    byp_o.hdr[1:0]                           = byp_out.rec_kind;
-    byp_o.late                               = byp_out.late;
-    byp_o.frag.color                         = byp_out.color;
-    byp_o.frag.z                             = byp_out.z;
-    byp_o.frag.quad                          = byp_out.quad;
-  end
-
-  assign idle_o = !sh_valid_q && (tag_count == '0) && (pend_count == '0) && (byp_count == '0);
+  assign idle_o = count == '0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   // From the second edge in reset, since a random start without a reset edge clears at the first clock
   a_rst_quiet : assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |->
-    !tok_ready_o && !sh_out_valid_o && !tag_valid_o && !pend_valid_o && !byp_valid_o);
-  a_sh_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sh_out_valid_o && !sh_out_ready_i |=> sh_out_valid_o && $stable(sh_out_o));
+    !tok_ready_o && !attr_ready_o && !sh_out_valid_o && !queue_valid_o);
+  a_in_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tok_valid_i && !tok_ready_o |=> tok_valid_i && $stable(tok_i));
   a_sh_cov : assert property (@(posedge clk_i) disable iff (!rst_ni)
     sh_out_valid_o |-> sh_out_o.cov != '0);
-  a_pend_tags : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pend_count <= tag_count);
-  a_in_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tok_valid_i && !tok_ready_o |=> tok_valid_i);
+  a_sh_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sh_out_valid_o |-> sh_out_ready_i && push);
+  a_attr_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    attr_ready_o |-> attr_valid_i && fire && is_quad && quad.ext);
+  a_ext_draw : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fire && is_quad && quad.ext |-> shade_ext_q);
+  a_late_draw : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fire && is_quad && quad.late |-> late_z_q);
+  a_push_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push |-> in_ready);
 `endif
 
 endmodule

@@ -1,4 +1,4 @@
-// FIFO for quads at shading, held in two single-port RAM banks with a small read-ahead buffer.
+// FIFO of quads at shading or bypass items, in two single-port RAM banks with a small read-ahead buffer.
 module mdr_color_pend #(
   parameter type          data_t = logic [7:0],
   parameter int unsigned  Depth  = 64,

@@ -1,55 +1,60 @@
-// Color plane read-modify-write in token order, and the tile-end handshake.
+// Color plane read-modify-write in item order, and the tile-end handshake.
 module mdr_color_write
   import mdr_pkg::*;
 (
-  input  logic           clk_i,
+  input  logic            clk_i,
   // verilator lint_off SYNCASYNCNET
   // The reset-quiet assertion samples the reset as data
-  input  logic           rst_ni,
+  input  logic            rst_ni,
   // verilator lint_on SYNCASYNCNET
+  input  logic            abort_i,
 
-  input  logic           in_valid_i,
-  output logic           in_ready_o,
-  // verilator lint_off UNUSEDSIGNAL
-  // The header and the attributes are not needed for the write
-  input  mdr_frag_tok_t  in_i,
-  // verilator lint_on UNUSEDSIGNAL
+  input  logic            in_valid_i,
+  output logic            in_ready_o,
+  input  mdr_color_item_t in_i,
 
-  output mdr_tb_rd_req_t tb_rd_req_o,
-  input  mdr_tb_rd_rsp_t tb_rd_rsp_i,
-  output mdr_tb_wr_req_t tb_wr_req_o,
-  input  mdr_tb_wr_rsp_t tb_wr_rsp_i,
+  output mdr_tb_rd_req_t  tb_rd_req_o,
+  input  mdr_tb_rd_rsp_t  tb_rd_rsp_i,
+  output mdr_tb_wr_req_t  tb_wr_req_o,
+  input  mdr_tb_wr_rsp_t  tb_wr_rsp_i,
 
-  output logic           tile_end_valid_o,
-  input  logic           tile_end_ready_i,
-  output mdr_tile_info_t tile_end_o,
+  output logic            tile_end_valid_o,
+  input  logic            tile_end_ready_i,
+  output mdr_tile_info_t  tile_end_o,
 
-  output logic           idle_o
+  output logic            idle_o
 );
 
-  localparam int unsigned WrDepth  = 5;   // three stages in flight and one write leaving
-  localparam int unsigned QuadIdxW = 1 + 2 * QuadCoordW;
-  localparam int unsigned WrCntW   = $clog2(WrDepth + 1);
-  localparam int unsigned SampleW  = 32;
-
-  typedef logic [QuadIdxW-1:0] quad_idx_t;
+  localparam int unsigned Stages    = 4;    // B, C, D and the blend output E
+  localparam int unsigned WrDepth   = 6;    // the stages, the write leaving and the next issue
+  localparam int unsigned WrCntW    = $clog2(WrDepth + 1);
+  localparam int unsigned QuadAddrW = $bits(mdr_quad_addr_t);
+  localparam int unsigned ByteW     = QuadBits / 8;
+  localparam int unsigned BlendLsb  = 160;  // draw-state words 5 to 7
+  localparam int unsigned BlendW    = 96;
+  localparam int unsigned TileW     = $bits(mdr_tile_info_t);
 
   typedef struct packed {
-    mdr_draw_state_t  draw;
-    logic [3:0][31:0] color;
+    logic             load_draw;  // a draw item: loads the blend state in stage D
     logic [15:0]      cov;
-    quad_idx_t        addr;
-    logic             read;    // needs the stored color
+    mdr_quad_addr_t   addr;
+    logic [3:0][31:0] color;      // source color, or draw-state words 5 to 7 in the low bits
   } op_t;
 
   typedef struct packed {
-    quad_idx_t             addr;
-    logic [QuadBits-1:0]   data;
-    logic [QuadBits/8-1:0] be;
+    mdr_quad_addr_t      addr;
+    logic [QuadBits-1:0] data;
+    logic [ByteW-1:0]    be;
   } wr_entry_t;
 
-  function automatic mdr_quad_addr_t quad_addr(input quad_idx_t idx);
-    return '{half: idx[QuadIdxW-1], qy: idx[2*QuadCoordW-1:QuadCoordW], qx: idx[QuadCoordW-1:0]};
+  function automatic logic [QuadBits-1:0] merge_bytes(input logic [QuadBits-1:0] base,
+                                                      input logic [QuadBits-1:0] data,
+                                                      input logic [ByteW-1:0] be);
+    logic [QuadBits-1:0] result;
+    for (int i = 0; i < ByteW; i++) begin
+      result[8*i +: 8] = be[i] ? data[8*i +: 8] : base[8*i +: 8];
+    end
+    return result;
   endfunction
 
   logic active_q;
@@ -62,250 +67,235 @@ module mdr_color_write
     end
   end
 
-  // STAGE A
-  logic           a_valid_q;
-  logic           a_tile_end_q;
-  mdr_tile_info_t a_tile_q;
-  op_t            a_q;
-  logic           a_advance;
-  logic           a_free;
-  logic           b_valid_q;
-  logic           c_valid_q;
-  logic           d_valid_q;
-  op_t            b_q;
-  op_t            c_q;
-  op_t            d_q;
-  logic [QuadBits-1:0] d_dst_q;
-  logic           in_quad;
-  op_t            a_next;
-  logic [15:0]    in_be_any;
-  logic           in_write;
-
-  assign a_free     = !a_valid_q || a_advance;
-  assign in_ready_o = active_q && a_free;
-  assign in_quad    = in_i.kind == TokQuad;
-
-  always_comb begin
-    for (int k = 0; k < 16; k++) begin
-      in_be_any[k] = in_i.frag.quad.cov[k] && (in_i.draw.color_mask != '0);
-    end
-    a_next.draw  = in_i.draw;
-    a_next.color = in_i.frag.color;
-    a_next.cov   = in_i.frag.quad.cov;
-    a_next.addr  = {in_i.tile.half, in_i.frag.quad.qy, in_i.frag.quad.qx};
-    in_write     = in_quad && (in_be_any != '0);
-    a_next.read  = in_write && (in_i.draw.blend_en || in_i.draw.logic_en);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      a_valid_q    <= 1'b0;
-      a_tile_end_q <= 1'b0;
-    end else if (a_free && active_q) begin
-      a_valid_q    <= in_valid_i && (in_quad ? in_write : (in_i.kind == TokTileEnd));
-      a_tile_end_q <= in_i.kind == TokTileEnd;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (a_free && in_valid_i) begin
-      a_q      <= a_next;
-      a_tile_q <= in_i.tile;
-    end
-  end
-
-  // WRITE QUEUE
-  // Five entries with one-hot pointers
-  wr_entry_t [WrDepth-1:0] wq_q;
-  logic [WrDepth-1:0]      wq_valid_q;
-  logic [WrDepth-1:0]      wq_rd_q;
-  logic [WrDepth-1:0]      wq_wr_q;
-  logic [WrCntW-1:0]       wq_count_q;
-  logic                    wq_push;
-  logic                    wq_pop;
-  wr_entry_t               wq_in;
-  wr_entry_t               wq_head;
-
-  always_comb begin
-    wq_head = '0;
-    for (int i = 0; i < WrDepth; i++) begin
-      if (wq_rd_q[i]) begin
-        wq_head = wq_q[i];
-      end
-    end
-  end
-
-  assign wq_pop = ((wq_valid_q & wq_rd_q) != '0) && tb_wr_rsp_i.ready;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wq_valid_q <= '0;
-      wq_rd_q    <= WrDepth'(1);
-      wq_wr_q    <= WrDepth'(1);
-      wq_count_q <= '0;
-    end else begin
-      wq_valid_q <= (wq_valid_q & ~(wq_pop ? wq_rd_q : '0)) | (wq_push ? wq_wr_q : '0);
-      if (wq_pop) begin
-        wq_rd_q <= {wq_rd_q[WrDepth-2:0], wq_rd_q[WrDepth-1]};
-      end
-      if (wq_push) begin
-        wq_wr_q <= {wq_wr_q[WrDepth-2:0], wq_wr_q[WrDepth-1]};
-      end
-      if (wq_push && !wq_pop) begin
-        wq_count_q <= wq_count_q + 1'b1;
-      end else if (wq_pop && !wq_push) begin
-        wq_count_q <= wq_count_q - 1'b1;
-      end
-    end
-  end
-
-  for (genvar i = 0; i < WrDepth; i++) begin : g_wq
-    always_ff @(posedge clk_i) begin
-      if (wq_push && wq_wr_q[i]) begin
-        wq_q[i] <= wq_in;
-      end
-    end
-  end
-
-  assign tb_wr_req_o.valid = (wq_valid_q & wq_rd_q) != '0;
-  assign tb_wr_req_o.addr  = quad_addr(wq_head.addr);
-  assign tb_wr_req_o.data  = wq_head.data;
-  assign tb_wr_req_o.be    = wq_head.be;
+  // ISSUE STATE
+  // Only what the issue decision needs, loaded when a draw item issues
+  logic [3:0] issue_mask_q;
+  logic       issue_read_q;
 
   // ISSUE
-  // Reads do not wait for older writes of their quad: stage C merges them in
-  // from the write history and from the write leaving stage D.
-  logic [2:0] inflight;
-  logic       wq_credit;
-  logic       drained;
+  // The head enters stage B only against a free entry of the write queue for
+  // every stage in flight, so the stages never wait. The tile buffer's ready
+  // moves only the queue pointers.
+  // verilator lint_off UNUSEDSIGNAL
+  // The late mark is spent in the sequencer, and a draw item holds more than the issue reads
+  mdr_color_quad_t  in_quad;
+  mdr_draw_state_t  in_draw;
+  // verilator lint_on UNUSEDSIGNAL
+  logic             is_quad;
+  logic             is_draw;
+  logic             is_end;
+  logic             writes;
+  logic             reads;
+  logic [2:0]       inflight;
+  logic             credit;
+  logic             drained;
+  logic             issue;
+  logic             b_valid_q;
+  logic             c_valid_q;
+  logic             d_valid_q;
+  logic             e_write;
+  logic [WrCntW-1:0] wq_count;
 
-  assign inflight  = 3'(b_valid_q) + 3'(c_valid_q) + 3'(d_valid_q);
-  assign wq_credit = (32'(wq_count_q) + 32'(inflight)) < WrDepth;
-  assign drained   = !b_valid_q && !c_valid_q && !d_valid_q && (wq_count_q == '0);
+  assign in_quad = mdr_color_quad_t'(in_i.data);
+  assign in_draw = mdr_draw_state_t'({in_i.data[BlendW-1:0], BlendLsb'(0)});
+  assign is_quad = in_i.kind == TokQuad;
+  assign is_draw = in_i.kind == TokDraw;
+  assign is_end  = in_i.kind == TokTileEnd;
+  assign writes  = is_quad && (in_quad.cov != '0) && (issue_mask_q != '0) && !abort_i;
+  assign reads   = writes && issue_read_q;
 
-  assign tb_rd_req_o.valid = a_valid_q && !a_tile_end_q && a_q.read && wq_credit;
-  assign tb_rd_req_o.addr  = quad_addr(a_q.addr);
-
-  assign tile_end_valid_o = a_valid_q && a_tile_end_q && drained;
-  assign tile_end_o       = a_tile_q;
+  assign inflight = 3'(b_valid_q) + 3'(c_valid_q) + 3'(d_valid_q) + 3'(e_write);
+  assign credit   = (32'(wq_count) + 32'(inflight)) < WrDepth;
+  assign drained  = (inflight == '0) && (wq_count == '0);
 
   always_comb begin
-    if (!a_valid_q) begin
-      a_advance = 1'b0;
-    end else if (a_tile_end_q) begin
-      a_advance = tile_end_valid_o && tile_end_ready_i;
-    end else if (a_q.read) begin
-      a_advance = tb_rd_req_o.valid && tb_rd_rsp_i.ready;
+    if (is_end) begin
+      in_ready_o = active_q && drained && tile_end_ready_i;
+    end else if (reads) begin
+      in_ready_o = active_q && credit && tb_rd_rsp_i.ready;
     end else begin
-      a_advance = wq_credit;
+      in_ready_o = active_q && credit;
+    end
+  end
+
+  assign issue = in_valid_i && in_ready_o;
+
+  assign tb_rd_req_o.valid = active_q && in_valid_i && reads && credit;
+  assign tb_rd_req_o.addr  = in_quad.addr;
+
+  assign tile_end_valid_o = active_q && in_valid_i && is_end && drained;
+  assign tile_end_o       = mdr_tile_info_t'(in_i.data[TileW-1:0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_mask_q <= '0;
+      issue_read_q <= 1'b0;
+    end else if (issue && is_draw) begin
+      issue_mask_q <= in_draw.color_mask;
+      issue_read_q <= in_draw.blend_en || in_draw.logic_en;
     end
   end
 
   // STAGES B TO D
-  // The stored color arrives in stage C and is registered before the blend.
+  // Data registers load every cycle. The stored color arrives in stage C and
+  // is registered before the blend.
+  op_t b_q;
+  op_t c_q;
+  op_t d_q;
+  op_t issue_op;
+
+  always_comb begin
+    issue_op.load_draw = is_draw;
+    issue_op.cov       = in_quad.cov;
+    issue_op.addr      = in_quad.addr;
+    issue_op.color     = in_quad.color;
+    if (is_draw) begin
+      issue_op.color = $bits(issue_op.color)'(in_i.data[BlendW-1:0]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_valid_q <= 1'b0;
       c_valid_q <= 1'b0;
       d_valid_q <= 1'b0;
     end else begin
-      b_valid_q <= a_advance && !a_tile_end_q;
+      b_valid_q <= issue && (writes || is_draw);
       c_valid_q <= b_valid_q;
       d_valid_q <= c_valid_q;
     end
   end
 
-  // WRITE HISTORY
-  // The last writes, youngest first. A read issues only while the queue and
-  // the stages ahead of it hold fewer than WrDepth writes, so every write it
-  // cannot see in the returned data is among them or leaves stage D in the
-  // same cycle.
-  localparam int unsigned HistDepth = WrDepth;
+  always_ff @(posedge clk_i) begin
+    b_q <= issue_op;
+    c_q <= b_q;
+    d_q <= c_q;
+  end
 
-  wr_entry_t [HistDepth-1:0] hist_q;
-  logic [HistDepth-1:0]      hist_valid_q;
-  logic [QuadBits-1:0]       stored;
+  // WRITE HISTORY
+  // A read issues only while the write queue and the stages hold fewer than
+  // WrDepth items. When its data arrives in stage C, every older write that
+  // the data may miss is among the last WrDepth - 1 writes, is leaving the
+  // blend in this cycle, or is in stage D and is merged there a cycle later.
+  mdr_quad_addr_t      e_addr;
+  logic [QuadBits-1:0] e_data;
+  logic [ByteW-1:0]    e_be;
+  logic [QuadBits-1:0] stored;
+  logic [QuadBits-1:0] d_stored_q;
+  logic                d_forward_q;
+
+  mdr_wr_history #(
+    .Depth    (WrDepth - 1),
+    .QuadAddrW(QuadAddrW)
+  ) u_history (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (e_write),
+    .push_addr_i(e_addr),
+    .push_data_i(e_data),
+    .push_be_i  (e_be),
+    .rd_addr_i  (c_q.addr),
+    .rd_data_i  (tb_rd_rsp_i.data),
+    .merged_o   (stored)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hist_valid_q <= '0;
-    end else if (wq_push) begin
-      hist_valid_q <= {hist_valid_q[HistDepth-2:0], 1'b1};
+      d_forward_q <= 1'b0;
+    end else begin
+      d_forward_q <= c_valid_q && !c_q.load_draw && d_valid_q && !d_q.load_draw &&
+                     (c_q.addr == d_q.addr);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (wq_push) begin
-      hist_q <= {hist_q[HistDepth-2:0], wq_in};
+    d_stored_q <= stored;
+  end
+
+  // STAGE D: BLEND
+  mdr_draw_state_t     blend_draw_q;
+  logic [BlendW-1:0]   d_blend;
+  logic [QuadBits-1:0] dst;
+
+  assign d_blend = BlendW'(d_q.color);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blend_draw_q <= '0;
+    end else if (d_valid_q && d_q.load_draw) begin
+      blend_draw_q <= mdr_draw_state_t'({d_blend, BlendLsb'(0)});
     end
   end
 
-  // Oldest first, so the youngest write of each byte wins
-  always_comb begin
-    stored = tb_rd_rsp_i.data;
-    for (int i = HistDepth - 1; i >= 0; i--) begin
-      if (hist_valid_q[i] && (hist_q[i].addr == c_q.addr)) begin
-        for (int b = 0; b < QuadBits / 8; b++) begin
-          if (hist_q[i].be[b]) begin
-            stored[8*b +: 8] = hist_q[i].data[8*b +: 8];
-          end
-        end
-      end
-    end
-    if (wq_push && (wq_in.addr == c_q.addr)) begin
-      for (int b = 0; b < QuadBits / 8; b++) begin
-        if (wq_in.be[b]) begin
-          stored[8*b +: 8] = wq_in.data[8*b +: 8];
-        end
-      end
-    end
-  end
+  assign dst = d_forward_q ? merge_bytes(d_stored_q, e_data, e_be) : d_stored_q;
 
-  always_ff @(posedge clk_i) begin
-    b_q     <= a_q;
-    c_q     <= b_q;
-    d_q     <= c_q;
-    d_dst_q <= stored;
-  end
+  mdr_color_blend u_blend (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(d_valid_q && !d_q.load_draw),
+    .draw_i (blend_draw_q),
+    .addr_i (d_q.addr),
+    .src_i  (d_q.color),
+    .dst_i  (dst),
+    .cov_i  (d_q.cov),
+    .valid_o(e_write),
+    .addr_o (e_addr),
+    .data_o (e_data),
+    .be_o   (e_be)
+  );
 
-  // BLEND
-  logic [QuadBits-1:0]   result;
-  logic [QuadBits/8-1:0] result_be;
+  // WRITE QUEUE
+  wr_entry_t wq_in;
+  wr_entry_t wq_head;
+  logic      wq_room;
+  logic      wq_valid;
 
-  for (genvar k = 0; k < SamplesPerQuad; k++) begin : g_sample
-    logic [31:0] blended;
+  assign wq_in = '{addr: e_addr, data: e_data, be: e_be};
 
-    mdr_color_blend u_blend (
-      .draw_i (d_q.draw),
-      .src_i  (d_q.color[k/4]),
-      .dst_i  (d_dst_q[SampleW*k +: SampleW]),
-      .color_o(blended)
-    );
+  mdr_fifo #(
+    .data_t(wr_entry_t),
+    .Depth (WrDepth)
+  ) u_write_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (e_write),
+    .in_ready_o (wq_room),
+    .in_data_i  (wq_in),
+    .out_valid_o(wq_valid),
+    .out_ready_i(tb_wr_rsp_i.ready),
+    .out_data_o (wq_head),
+    .count_o    (wq_count)
+  );
 
-    assign result[SampleW*k +: SampleW] = d_q.read ? blended : d_q.color[k/4];
-    assign result_be[4*k +: 4]          = d_q.cov[k] ? d_q.draw.color_mask : 4'h0;
-  end
+  assign tb_wr_req_o.valid = wq_valid;
+  assign tb_wr_req_o.addr  = wq_head.addr;
+  assign tb_wr_req_o.data  = wq_head.data;
+  assign tb_wr_req_o.be    = wq_head.be;
 
-  assign wq_push = d_valid_q;
-  assign wq_in   = '{addr: d_q.addr, data: result, be: result_be};
-
-  assign idle_o = !a_valid_q && drained;
+  assign idle_o = drained;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   // From the second edge in reset, since a random start without a reset edge clears at the first clock
   a_rst_quiet : assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |->
-    !tb_rd_req_o.valid && !tb_wr_req_o.valid && !tile_end_valid_o);
+    !in_ready_o && !tb_rd_req_o.valid && !tb_wr_req_o.valid && !tile_end_valid_o);
   a_wr_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
     tb_wr_req_o.valid && !tb_wr_rsp_i.ready |=> tb_wr_req_o.valid && $stable(tb_wr_req_o));
   a_tile_end_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
     tile_end_valid_o && !tile_end_ready_i |=> tile_end_valid_o && $stable(tile_end_o));
   a_read_data : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (c_valid_q && c_q.read) == tb_rd_rsp_i.data_valid);
+    tb_rd_req_o.valid && tb_rd_rsp_i.ready |-> ##2 tb_rd_rsp_i.data_valid);
+  a_read_only_when_asked : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tb_rd_rsp_i.data_valid |-> $past(tb_rd_req_o.valid && tb_rd_rsp_i.ready, 2));
   a_wq_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wq_push |-> (wq_count_q != WrCntW'(WrDepth)) || wq_pop);
-  a_wq_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot(wq_rd_q) && $onehot(wq_wr_q));
+    e_write |-> wq_room);
+  a_inflight : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(wq_count) + 32'(inflight) <= WrDepth);
+  a_stages : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(inflight) <= Stages);
+  a_issue_at_head : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue |-> in_valid_i);
 `endif
 
 endmodule
