@@ -26,7 +26,7 @@ UNIT_OF = [
     ("mdr_recip", "recip"), ("mdr_tri_", "tri_setup"), ("mdr_interp_persp", "interp_persp"),
     ("mdr_bin", "binner"), ("mdr_tile_state", "binner"), ("mdr_tile_sched", "tile_sched"),
     ("mdr_sched_", "tile_sched"), ("mdr_tile_", "tile_buf"), ("mdr_raster", "raster"),
-    ("mdr_interp", "interp"), ("mdr_depth", "depth_color"), ("mdr_color", "depth_color"),
+    ("mdr_interp", "interp"), ("mdr_depth", "depth_color"), ("mdr_color", "color"),
 ]
 
 # Fault operators, tried in order on a drawn line; the first that applies is used

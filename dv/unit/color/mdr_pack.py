@@ -46,11 +46,9 @@ class Layout:
 
 TILE = Layout(("index", 14), ("tx", 7), ("ty", 7), ("half", 1), ("last", 1))
 QUAD = Layout(("smooth", 32), ("cov", 16), ("qx", 4), ("qy", 4))
-FRAG = Layout(("kill", 16), ("attr", 1024), ("color", 128), ("z", 384), ("quad", QUAD.width))
-FRAG_TOK = Layout(("kind", 3), ("tile", TILE.width), ("draw", 256), ("hdr", 128), ("late", 1),
-                  ("frag", FRAG.width))
-RASTER_TOK = Layout(("kind", 3), ("tile", TILE.width), ("draw", 256), ("hdr", 128),
-                    ("geom", 128), ("quad", QUAD.width))
+PRIM_INFO = Layout(("rec_kind", 2), ("front", 1), ("draw_idx", 8), ("seq", 16))
+DEPTH_QUAD = Layout(("ext", 1), ("late", 1), ("color", 128), ("quad", QUAD.width))
+DTOK = Layout(("kind", 3), ("data", 256))
 SH_OUT = Layout(("attr", 1024), ("front", 1), ("seq", 16), ("draw_idx", 8), ("cov", 16),
                 ("y", 13), ("x", 13))
 SH_RET = Layout(("kill", 16), ("color", 128))

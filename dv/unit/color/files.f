@@ -1,14 +1,11 @@
 ../../../rtl/mdr_pkg.sv
 ../../../rtl/mdr_fifo.sv
-../../../rtl/mdr_skid.sv
-../../../rtl/mdr_beat_buf.sv
 ../../../rtl/mdr_ram_sp.sv
-../../../rtl/mdr_depth_test.sv
-../../../rtl/mdr_depth.sv
+../../../rtl/mdr_wr_history.sv
 ../../../rtl/mdr_color_blend.sv
 ../../../rtl/mdr_color_write.sv
 ../../../rtl/mdr_color_pend.sv
 ../../../rtl/mdr_color_dispatch.sv
 ../../../rtl/mdr_color_seq.sv
 ../../../rtl/mdr_color.sv
-tb_depth_color.sv
+tb_color.sv
