@@ -2,7 +2,8 @@
 module mdr_color_dispatch
   import mdr_pkg::*;
 #(
-  parameter mdr_cfg_t Cfg = MdrDefaultCfg
+  parameter mdr_cfg_t    Cfg       = MdrDefaultCfg,
+  parameter int unsigned SendDepth = 16   // covers the attributes trailing their quads
 ) (
   input  logic             clk_i,
   // verilator lint_off SYNCASYNCNET
@@ -31,6 +32,7 @@ module mdr_color_dispatch
 
   localparam int unsigned Depth     = Cfg.ShadeInFlight;
   localparam int unsigned CountW    = $clog2(Depth + 1);
+  localparam int unsigned SendCntW  = $clog2(SendDepth + 1);
   localparam int unsigned QuadW     = $bits(mdr_depth_quad_t);
   localparam int unsigned TileW     = $bits(mdr_tile_info_t);
   localparam int unsigned PrimW     = $bits(mdr_prim_info_t);
@@ -115,13 +117,13 @@ module mdr_color_dispatch
   // CLASSIFY
   // A late quad always takes an entry, because the depth unit holds it until
   // its late request. Other quads without coverage, and all of them during an
-  // abort, leave here. An external quad pops its attributes in every case.
-  // Tile begin and primitive tokens end here.
+  // abort, leave here. Tile begin and primitive tokens end here.
   logic covered;
   logic send;
   logic keep;
   logic need_attr;
   logic room;
+  logic send_room;
   logic accept;
   logic push;
 
@@ -129,23 +131,67 @@ module mdr_color_dispatch
   assign send      = is_quad && quad.ext && covered && !abort_i;
   assign keep      = is_draw || is_end || (is_quad && (quad.late || (covered && !abort_i)));
   assign need_attr = is_quad && quad.ext;
-  assign accept    = (!need_attr || attr_valid_i) && (!keep || room) &&
-                     (!send || sh_out_ready_i);
+  assign accept    = (!need_attr || send_room) && (!keep || room);
 
-  assign tok_ready_o  = active_q && accept;
-  assign fire         = tok_valid_i && tok_ready_o;
-  assign attr_ready_o = fire && need_attr;
-  assign push         = fire && keep;
+  assign tok_ready_o = active_q && accept;
+  assign fire        = tok_valid_i && tok_ready_o;
+  assign push        = fire && keep;
 
   // SHADING OUTPUT
-  assign sh_out_valid_o    = fire && send;
+  // Attributes trail their quads by the interpolator's perspective stage, so
+  // an external quad waits for them in the send queue and not at the input.
+  // Every external quad pops its attributes there, sent or not.
+  typedef struct packed {
+    logic                  send;
+    logic                  front;
+    logic [SeqW-1:0]       seq;
+    logic [DrawIdxW-1:0]   draw_idx;
+    logic [15:0]           cov;
+    logic [CoordW-1:0]     y;
+    logic [CoordW-1:0]     x;
+  } send_t;
+
+  send_t              send_in;
+  send_t              send_head;
+  logic               send_valid;
+  logic               send_pop;
+  logic [SendCntW-1:0] send_count;
+
+  assign send_in = '{send:     send,
+                     front:    prim_q.front,
+                     seq:      prim_q.seq,
+                     draw_idx: prim_q.draw_idx,
+                     cov:      quad.quad.cov,
+                     y:        CoordW'({tile_ty_q, quad.quad.qy, 1'b0}),
+                     x:        CoordW'({tile_tx_q, quad.quad.qx, 1'b0})};
+
+  mdr_fifo #(
+    .data_t(send_t),
+    .Depth (SendDepth)
+  ) u_send_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (fire && need_attr),
+    .in_ready_o (send_room),
+    .in_data_i  (send_in),
+    .out_valid_o(send_valid),
+    .out_ready_i(send_pop),
+    .out_data_o (send_head),
+    .count_o    (send_count)
+  );
+
+  assign send_pop     = send_valid && attr_valid_i && (!send_head.send || sh_out_ready_i);
+  assign attr_ready_o = send_pop;
+
+  assign sh_out_valid_o    = send_valid && attr_valid_i && send_head.send;
   assign sh_out_o.attr     = attr_i;
-  assign sh_out_o.front    = prim_q.front;
-  assign sh_out_o.seq      = prim_q.seq;
-  assign sh_out_o.draw_idx = prim_q.draw_idx;
-  assign sh_out_o.cov      = quad.quad.cov;
-  assign sh_out_o.x        = CoordW'({tile_tx_q, quad.quad.qx, 1'b0});
-  assign sh_out_o.y        = CoordW'({tile_ty_q, quad.quad.qy, 1'b0});
+  assign sh_out_o.front    = send_head.front;
+  assign sh_out_o.seq      = send_head.seq;
+  assign sh_out_o.draw_idx = send_head.draw_idx;
+  assign sh_out_o.cov      = send_head.cov;
+  assign sh_out_o.x        = send_head.x;
+  assign sh_out_o.y        = send_head.y;
 
   // QUEUE ENTRY
   // A bypass quad of an anti-aliased line gets its alpha scaled here, a
@@ -207,7 +253,7 @@ module mdr_color_dispatch
     .count_o    (count)
   );
 
-  assign idle_o = count == '0;
+  assign idle_o = (count == '0) && (send_count == '0);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -218,10 +264,12 @@ module mdr_color_dispatch
     tok_valid_i && !tok_ready_o |=> tok_valid_i && $stable(tok_i));
   a_sh_cov : assert property (@(posedge clk_i) disable iff (!rst_ni)
     sh_out_valid_o |-> sh_out_o.cov != '0);
-  a_sh_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sh_out_valid_o |-> sh_out_ready_i && push);
-  a_attr_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    attr_ready_o |-> attr_valid_i && fire && is_quad && quad.ext);
+  a_sh_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sh_out_valid_o && !sh_out_ready_i |=> sh_out_valid_o && $stable(sh_out_o));
+  a_attr_taken : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    attr_ready_o |-> attr_valid_i && send_valid);
+  a_send_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fire && need_attr |-> send_room);
   a_ext_draw : assert property (@(posedge clk_i) disable iff (!rst_ni)
     fire && is_quad && quad.ext |-> shade_ext_q);
   a_late_draw : assert property (@(posedge clk_i) disable iff (!rst_ni)
