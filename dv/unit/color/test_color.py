@@ -201,6 +201,7 @@ class Env:
         tok_item = None
         sh_ret = None
         late_rsp = None
+        attr_offer = False
         idle_run = 0
         while True:
             await FallingEdge(d.clk_i)
@@ -216,8 +217,8 @@ class Env:
                 tok = tok_item.pack(self.abort) if isinstance(tok_item, Quad) else tok_item.pack()
             d.tok_valid_i.value = int(tok is not None)
             d.tok_i.value = tok if tok is not None else 0
-            # attribute stream, ahead of its quads or behind them
-            attr_offer = bool(attrs) and self.chance(self.attr_rate)
+            # attribute stream, ahead of its quads or behind them; an offer stays until taken
+            attr_offer = bool(attrs) and (attr_offer or self.chance(self.attr_rate))
             d.attr_valid_i.value = int(attr_offer)
             d.attr_i.value = attrs[0] if attr_offer else 0
             # shading stage
@@ -253,6 +254,7 @@ class Env:
                 self.accepted += 1
             if attr_offer and d.attr_ready_o.value:
                 attrs.popleft()
+                attr_offer = False
             if d.sh_out_valid_o.value and d.sh_out_ready_i.value:
                 out = SH_OUT.unpack(int(d.sh_out_o.value))
                 color, kill = shade(out["seq"], out["x"], out["y"], self.kill_rate)
@@ -530,7 +532,7 @@ async def test_same_quad_mixed(dut):
 
 @cocotb.test()
 async def test_attr_lag(dut):
-    """Attributes that come late and in bursts hold back only external quads."""
+    """Attributes that come late and in bursts delay only sh_out, and each is taken once."""
     rnd = random.Random(20)
     draws = draw_set(rnd, 6, shade_ext=1) + draw_set(rnd, 2, shade_ext=0)
     stream = make_stream(rnd, draws, tiles=3, prims=30, span=4)
