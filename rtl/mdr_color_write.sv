@@ -26,7 +26,7 @@ module mdr_color_write
 );
 
   localparam int unsigned Stages    = 4;    // B, C, D and the blend output E
-  localparam int unsigned WrDepth   = 6;    // the stages, the write leaving and the next issue
+  localparam int unsigned WrDepth   = 5;    // the stages and the next issue
   localparam int unsigned WrCntW    = $clog2(WrDepth + 1);
   localparam int unsigned QuadAddrW = $bits(mdr_quad_addr_t);
   localparam int unsigned ByteW     = QuadBits / 8;
@@ -245,30 +245,51 @@ module mdr_color_write
   );
 
   // WRITE QUEUE
-  wr_entry_t wq_in;
-  wr_entry_t wq_head;
-  logic      wq_room;
-  logic      wq_valid;
+  // The blend output always enters the queue, and an empty queue offers it
+  // in the same cycle. The tile buffer's ready moves only the pointers, so it
+  // never reaches the entry enables.
+  localparam int unsigned PtrW = $clog2(WrDepth);
 
-  assign wq_in = '{addr: e_addr, data: e_data, be: e_be};
+  wr_entry_t         wq_q [WrDepth];
+  wr_entry_t         wq_in;
+  wr_entry_t         wq_head;
+  logic [PtrW-1:0]   wq_wr_q;
+  logic [PtrW-1:0]   wq_rd_q;
+  logic [WrCntW-1:0] wq_count_q;
+  logic              wq_pop;
 
-  mdr_fifo #(
-    .data_t(wr_entry_t),
-    .Depth (WrDepth)
-  ) u_write_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (e_write),
-    .in_ready_o (wq_room),
-    .in_data_i  (wq_in),
-    .out_valid_o(wq_valid),
-    .out_ready_i(tb_wr_rsp_i.ready),
-    .out_data_o (wq_head),
-    .count_o    (wq_count)
-  );
+  function automatic logic [PtrW-1:0] next_ptr(input logic [PtrW-1:0] ptr);
+    return (ptr == PtrW'(WrDepth - 1)) ? '0 : ptr + 1'b1;
+  endfunction
 
-  assign tb_wr_req_o.valid = wq_valid;
+  assign wq_in    = '{addr: e_addr, data: e_data, be: e_be};
+  assign wq_head  = (wq_count_q == '0) ? wq_in : wq_q[wq_rd_q];
+  assign wq_pop   = tb_wr_req_o.valid && tb_wr_rsp_i.ready;
+  assign wq_count = wq_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wq_wr_q    <= '0;
+      wq_rd_q    <= '0;
+      wq_count_q <= '0;
+    end else begin
+      if (e_write) begin
+        wq_wr_q <= next_ptr(wq_wr_q);
+      end
+      if (wq_pop) begin
+        wq_rd_q <= next_ptr(wq_rd_q);
+      end
+      wq_count_q <= wq_count_q + WrCntW'(e_write) - WrCntW'(wq_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (e_write) begin
+      wq_q[wq_wr_q] <= wq_in;
+    end
+  end
+
+  assign tb_wr_req_o.valid = (wq_count_q != '0) || e_write;
   assign tb_wr_req_o.addr  = wq_head.addr;
   assign tb_wr_req_o.data  = wq_head.data;
   assign tb_wr_req_o.be    = wq_head.be;
@@ -289,7 +310,9 @@ module mdr_color_write
   a_read_only_when_asked : assert property (@(posedge clk_i) disable iff (!rst_ni)
     tb_rd_rsp_i.data_valid |-> $past(tb_rd_req_o.valid && tb_rd_rsp_i.ready, 2));
   a_wq_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    e_write |-> wq_room);
+    e_write |-> (wq_count_q != WrCntW'(WrDepth)) || wq_pop);
+  a_wq_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(wq_count_q) <= WrDepth);
   a_inflight : assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(wq_count) + 32'(inflight) <= WrDepth);
   a_stages : assert property (@(posedge clk_i) disable iff (!rst_ni)
