@@ -132,11 +132,12 @@ class Plan:
 class Env:
     def __init__(self, dut, seed, shade_lat=(16, 16), ret_rate=1.0, sh_ready=1.0, tb_ready=1.0,
                  te_ready=1.0, in_rate=1.0, kill_rate=0.2, attr_rate=1.0, late_ready=1.0,
-                 late_lat=(5, 8), late_rate=1.0):
+                 late_lat=(5, 8), late_rate=1.0, wr_ready=None):
         self.dut = dut
         self.rnd = random.Random(seed)
         self.shade_lat, self.ret_rate, self.sh_ready = shade_lat, ret_rate, sh_ready
         self.tb_ready, self.te_ready, self.in_rate = tb_ready, te_ready, in_rate
+        self.wr_ready = tb_ready if wr_ready is None else wr_ready
         self.kill_rate, self.attr_rate = kill_rate, attr_rate
         self.late_ready, self.late_lat, self.late_rate = late_ready, late_lat, late_rate
         self.hold_returns = False
@@ -241,7 +242,7 @@ class Env:
             d.cb_rd_rsp_i.value = TB_RD_RSP.pack(ready=int(rd_ready),
                                                  data=data if data is not None else 0,
                                                  data_valid=int(data is not None))
-            d.cb_wr_ready_i.value = int(self.chance(self.tb_ready))
+            d.cb_wr_ready_i.value = int(self.chance(self.wr_ready))
             d.tile_end_ready_i.value = int(self.chance(self.te_ready))
 
             await ReadOnly()
@@ -517,6 +518,23 @@ async def test_same_quad(dut):
     assert span <= 64 + 40
     # writes held back by the tile buffer are still merged
     await run_case(dut, 9, stream, clock=False, kill_rate=0.0, tb_ready=0.3)
+
+
+@cocotb.test()
+async def test_history_depth(dut):
+    """Single-sample xor writes cycling over four samples of one quad while writes are held back."""
+    rnd = random.Random(23)
+    draw = draw_set(rnd, 1, msaa4=1, shade_ext=0, late_z=0, depth_en=0, stencil_en=0,
+                    blend_en=0, logic_en=1, logic_op=6, color_mask=0xF)[0]
+    tile = pack_tile(0, 0, 0)
+    prim = dict(rec_kind=0, front=1, draw_idx=0, seq=1)
+    stream = [Tok(TOK_TILE_BEGIN, tile), Tok(TOK_DRAW, draw), Tok(TOK_PRIM, PRIM_INFO.pack(**prim))]
+    for q in range(200):
+        stream.append(Quad(tile, draw, prim, 2, 3, 1 << (q % 4), [0] * 16,
+                           [rnd.getrandbits(32)] * 4, [255] * 4))
+    stream.append(Tok(TOK_TILE_END, tile))
+    for seed, wr_ready in ((15, 0.1), (16, 0.3), (17, 0.6)):
+        await run_case(dut, seed, stream, clock=seed == 15, kill_rate=0.0, wr_ready=wr_ready)
 
 
 @cocotb.test()
