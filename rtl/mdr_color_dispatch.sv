@@ -3,7 +3,7 @@ module mdr_color_dispatch
   import mdr_pkg::*;
 #(
   parameter mdr_cfg_t    Cfg       = MdrDefaultCfg,
-  parameter int unsigned SendDepth = 16   // covers the attributes trailing their quads
+  parameter int unsigned SendDepth = 8    // covers the attributes trailing their quads
 ) (
   input  logic             clk_i,
   // verilator lint_off SYNCASYNCNET
