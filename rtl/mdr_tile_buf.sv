@@ -165,30 +165,36 @@ module mdr_tile_buf
 
   // STORE
   logic           store_start;
-  logic           store_busy;
-  logic           store_done;
+  logic           store_ready;
+  logic           store_reading;
+  logic           store_read_done;
+  logic           store_idle;
   mdr_tile_info_t store_tile;
 
   mdr_tile_store #(
     .wr_req_t(wr_req_t),
     .wr_rsp_t(wr_rsp_t)
   ) u_store (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .pass_i    (pass_i),
-    .start_i   (store_start),
-    .tile_i    (store_tile),
-    .busy_o    (store_busy),
-    .done_o    (store_done),
-    .half_o    (st_half),
-    .rows_read_o(rows_read),
-    .ld_half_i (ld_half),
-    .ld_en_i   (ld_en),
-    .st_en_o   (st_en),
-    .st_word_o (st_word),
-    .st_rdata_i(st_rdata),
-    .wr_req_o  (store_wr_req_o),
-    .wr_rsp_i  (store_wr_rsp_i)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .pass_i      (pass_i),
+    .start_i     (store_start),
+    .tile_i      (store_tile),
+    .ready_o     (store_ready),
+    .reading_o   (store_reading),
+    .read_done_o (store_read_done),
+    .half_o      (st_half),
+    .rows_read_o (rows_read),
+    .ld_half_i   (ld_half),
+    .ld_en_i     (ld_en),
+    .st_en_o     (st_en),
+    .st_word_o   (st_word),
+    .st_rdata_i  (st_rdata),
+    .wr_req_o    (store_wr_req_o),
+    .wr_rsp_i    (store_wr_rsp_i),
+    .stored_o    (tile_stored_o),
+    .stored_idx_o(tile_stored_idx_o),
+    .idle_o      (store_idle)
   );
 
   // TILE BEGIN
@@ -196,32 +202,32 @@ module mdr_tile_buf
   logic begin_fire;
 
   assign begin_half    = begin_i.tile.half;
-  // A half takes its next tile as soon as its store runs. Each color row is
-  // cleared once the store has read it, and in a color-load pass the load
-  // follows the store quad row by quad row. Without a load the half is ready
-  // once the store has read its last row.
+  // A half takes its next tile as soon as its resolve runs. Each color row is
+  // cleared once the resolve has read it, and in a color-load pass the load
+  // follows the resolve quad row by quad row. Without a load the half is
+  // ready once the resolve has read its last row.
   logic       chase;
   logic       chase_q;
   logic       chase_half_q;
   logic [4:0] chase_cleared_q;
-  logic [1:0] chase_load_q;   // the tile begun behind the store loads color
-  logic       store_read;
+  logic [4:0] chase_rows;      // quad rows of the chased half read by the resolve
+  logic [1:0] chase_load_q;    // the tile begun behind the resolve loads color
 
-  assign chase         = state_q[begin_half] == HalfStore;
-  assign store_read    = rows_read == 5'd16;
-  assign begin_ready_o = port_en_q && !zb_pending[begin_half] && !cb_pending[begin_half] &&
-                         ((state_q[begin_half] == HalfFree) || chase) &&
-                         !(begin_i.load && load_busy);
-  assign begin_fire    = begin_valid_i && begin_ready_o;
-  assign load_start    = begin_fire && begin_i.load;
-  assign load_rows_free = chase_q ? rows_read : 5'd16;
+  assign chase          = state_q[begin_half] == HalfStore;
+  assign chase_rows     = (store_reading && (st_half == chase_half_q)) ? rows_read : 5'd16;
+  assign begin_ready_o  = port_en_q && !zb_pending[begin_half] && !cb_pending[begin_half] &&
+                          ((state_q[begin_half] == HalfFree) || chase) &&
+                          !(begin_i.load && load_busy);
+  assign begin_fire     = begin_valid_i && begin_ready_o;
+  assign load_start     = begin_fire && begin_i.load;
+  assign load_rows_free = chase_q ? chase_rows : 5'd16;
 
   always_comb begin
     zb_clear_rows = '0;
     cb_clear_rows = '0;
     if (chase_q) begin
       for (int r = 0; r < 16; r++) begin
-        cb_clear_rows[chase_half_q][r] = (5'(r) >= chase_cleared_q) && (5'(r) < rows_read);
+        cb_clear_rows[chase_half_q][r] = (5'(r) >= chase_cleared_q) && (5'(r) < chase_rows);
       end
     end
     if (begin_fire) begin
@@ -250,15 +256,15 @@ module mdr_tile_buf
       chase_half_q    <= begin_half;
       chase_cleared_q <= '0;
     end else if (chase_q) begin
-      chase_cleared_q <= rows_read;
-      if (!store_busy) begin
+      chase_cleared_q <= chase_rows;
+      if (chase_rows == 5'd16) begin
         chase_q <= 1'b0;
       end
     end
   end
 
   // TILE END AND STORE ORDER
-  // Ended halves queue for the single store engine in the order they ended.
+  // Ended halves queue for the resolve in the order they ended
   logic end_fire;
   logic end_q_valid;
   logic end_q_ready;
@@ -286,14 +292,21 @@ module mdr_tile_buf
     .count_o    (end_q_count)
   );
 
-  // The store of a half waits for its buffered color writes to retire
-  assign store_go    = end_q_valid && !store_busy && !cb_pending[end_q_half];
+  // The resolve of a half waits for its buffered color writes to retire
+  assign store_go    = end_q_valid && store_ready && !cb_pending[end_q_half];
   assign end_q_ready = store_go;
   assign store_start = store_go && pass_i.store_en && !abort_i;
   assign store_tile  = tile_q[end_q_half];
 
   // HALF STATES
-  logic [1:0] loaded_q;   // the load of a half in its store has finished
+  logic [1:0] loaded_q;   // the load of a half under its resolve has finished
+  logic [1:0] read_done;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      read_done[h] = store_read_done && (st_half == h[0]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -337,23 +350,22 @@ module mdr_tile_buf
           end
           HalfStore: begin
             if (begin_fire && (begin_half == h[0])) begin
-              if (store_done && (st_half == h[0])) begin
+              if (read_done[h]) begin
                 state_q[h] <= begin_i.load ? HalfLoad : HalfReady;
               end else begin
                 state_q[h] <= HalfStoreLoad;
               end
-            end else if (store_done && (st_half == h[0])) begin
+            end else if (read_done[h]) begin
               state_q[h] <= HalfFree;
             end
           end
           HalfStoreLoad: begin
-            if (!chase_load_q[h]) begin
-              if (store_read && (st_half == h[0])) begin
+            if (read_done[h]) begin
+              if (!chase_load_q[h] || loaded_q[h] || (load_done && (ld_half == h[0]))) begin
                 state_q[h] <= HalfReady;
+              end else begin
+                state_q[h] <= HalfLoad;
               end
-            end else if (store_done && (st_half == h[0])) begin
-              state_q[h] <= (loaded_q[h] || (load_done && (ld_half == h[0]))) ? HalfReady :
-                                                                              HalfLoad;
             end
           end
           default: state_q[h] <= HalfFree;
@@ -362,31 +374,13 @@ module mdr_tile_buf
     end
   end
 
-  logic [TileIdxW-1:0] store_index_q;
   always_ff @(posedge clk_i) begin
     if (begin_fire) begin
       tile_q[begin_half] <= begin_i.tile;
     end
-    if (store_start) begin
-      store_index_q <= store_tile.index;
-    end
   end
 
   // OUTPUTS
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tile_stored_o <= 1'b0;
-    end else begin
-      tile_stored_o <= store_done;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (store_done) begin
-      tile_stored_idx_o <= store_index_q;
-    end
-  end
-
   always_comb begin
     for (int h = 0; h < 2; h++) begin
       half_ready_o[h] = (state_q[h] == HalfReady);
@@ -395,9 +389,9 @@ module mdr_tile_buf
     end
   end
 
-  assign store_idle_o = !store_busy && !end_q_valid;
+  assign store_idle_o = store_idle && !end_q_valid;
   assign idle_o       = (state_q[0] == HalfFree) && (state_q[1] == HalfFree) && !load_busy &&
-                        !store_busy && !end_q_valid && zb_idle && cb_idle && !tile_stored_o;
+                        store_idle && !end_q_valid && zb_idle && cb_idle;
 
   logic unused;
   assign unused = ^{Cfg, zb_st_unused, end_q_count};
@@ -419,6 +413,12 @@ module mdr_tile_buf
     (begin_valid_i && !begin_ready_o) |=> begin_valid_i && $stable(begin_i));
   a_load_start_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
     load_start |-> !load_busy);
+  a_store_of_ended_half : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    store_start |-> (state_q[end_q_half] == HalfEnded));
+  a_read_done_in_store : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    store_read_done |-> (state_q[st_half] inside {HalfStore, HalfStoreLoad}));
+  a_load_behind_resolve : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (store_reading && (ld_en != '0)) |-> (ld_half != st_half) || chase_q);
 `endif
 
 endmodule

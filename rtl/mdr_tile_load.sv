@@ -58,7 +58,8 @@ module mdr_tile_load
   logic              ar_valid_q;
   logic [AddrW-1:0]  ar_addr_q;
   logic [3:0]        ar_len_q;
-  logic              second_q;           // second burst of a split row pending
+  logic              second_q;           // second burst of a split row is next
+  logic              ar_row_end_q;       // the burst in the AR register ends its row
   logic              stopped_q;
   logic [8:0]        beats_out_q;        // beats requested and not yet returned
 
@@ -84,18 +85,17 @@ module mdr_tile_load
   // its fourth beat. Such a row is read as two bursts.
   assign row_split   = (row_addr_q[11:6] == '1) && (last_beat_q > BeatW'(3));
   assign ar_fire     = ar_valid_q && rd_rsp_i.ar_ready;
-  assign row_issue   = ar_fire && !second_q;
+  assign row_issue   = ar_fire && ar_row_end_q;
   assign all_issued  = (issued_q == rows_q) || stopped_q;
   assign last_row_in = rd_rsp_i.r_valid && (beat_q == last_beat_q);
-  logic [RowW-1:0] next_row;
 
-  // In a color-load pass the half may still be in its store. A row is only
-  // requested once the store has read its quads, and the reads return 40
-  // cycles later at the earliest.
-  assign next_row    = issued_q + RowW'(ar_valid_q);
-  assign next_ar     = (state_q == LoadRun) && (!ar_valid_q || ar_fire) && !abort_i &&
-                       !stopped_q && (second_q || ((next_row < rows_q) &&
-                                                   ({1'b0, next_row[4:1]} < rows_free_i)));
+  // In a color-load pass the half may still be under its resolve. A row is
+  // only requested once the resolve has read its quads, and the reads return
+  // 40 cycles later at the earliest. The AR register loads only while empty,
+  // so the read ready reaches no address enable.
+  assign next_ar     = (state_q == LoadRun) && !ar_valid_q && !abort_i && !stopped_q &&
+                       (second_q || ((issued_q < rows_q) &&
+                                     ({1'b0, issued_q[4:1]} < rows_free_i)));
 
   // CONTROL
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -134,14 +134,9 @@ module mdr_tile_load
           end
           if (next_ar) begin
             ar_valid_q <= 1'b1;
+            second_q   <= !second_q && row_split;
           end else if (ar_fire) begin
             ar_valid_q <= 1'b0;
-          end
-          if (ar_fire) begin
-            second_q <= 1'b0;
-          end
-          if (next_ar && row_split && !second_q) begin
-            second_q <= 1'b1;
           end
           if (rd_rsp_i.r_valid) begin
             beat_q <= last_row_in ? '0 : beat_q + 1'b1;
@@ -172,6 +167,7 @@ module mdr_tile_load
       row_addr_q <= pass_i.target_base + AddrW'({row_offset_q, 5'd0}) + AddrW'({tx_q, 7'd0});
     end
     if (next_ar) begin
+      ar_row_end_q <= second_q || !row_split;
       if (second_q) begin
         ar_addr_q  <= row_addr_q + 32'd64;
         ar_len_q   <= 4'(last_beat_q - BeatW'(4));
@@ -260,6 +256,11 @@ module mdr_tile_load
     rd_rsp_i.r_valid |-> (state_q == LoadRun) && (beats_out_q != '0));
   a_burst_in_page : assert property (@(posedge clk_i) disable iff (!rst_ni)
     ar_valid_q |-> ({1'b0, ar_addr_q[11:4]} + 9'(ar_len_q) < 9'h100));
+  // A quad row is written only after the resolve has read it
+  a_rows_behind : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_valid_q |-> ({1'b0, wr_row_q[4:1]} < rows_free_i));
+  a_writes_in_target : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_valid_q |-> ({1'b0, wr_row_q} < rows_q));
 `endif
 
 endmodule

@@ -6,6 +6,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
 LATENCY = 40
+PIPE_DELAY = 48    # rasterizer to color write, in the pace test
+STORE_DRAIN = 288  # last color write to last store beat: the last tile's 256 beats and 32 cycles
 SEED_OFFSET = int(os.environ.get("MDR_SEED", "0"))  # fixed unless set for a sweep
 MEM_SIZE = 1 << 20
 QUAD_BYTES = 64
@@ -163,6 +165,7 @@ class Memory:
         self.writes = []
         self.reads = []
         self.outstanding_b = 0
+        self.last_w_cycle = None
 
     def check_burst(self, addr, length):
         assert addr % 16 == 0, f"unaligned burst {addr:x}"
@@ -211,6 +214,7 @@ class Memory:
         if self.aw_queue and self.aw_queue[0][2] > 0 and not w_valid and self.w_ready:
             self.w_gaps += 1
         if w_valid and self.w_ready:
+            self.last_w_cycle = cycle
             assert self.aw_queue, "write beat without a burst"
             burst = self.aw_queue[0]
             a = burst[0] + 16 * burst[2]
@@ -296,7 +300,7 @@ class Bench:
             dut.begin_ty_i.value = ty
             dut.begin_half_i.value = half
             dut.begin_load_i.value = load
-        end = self.ends[0] if self.ends else None
+        end = self.ends[0] if self.ends and self.end_due(self.ends[0]) else None
         dut.tile_end_valid_i.value = 1 if end else 0
         if end:
             dut.tile_end_index_i.value = end[0]
@@ -319,6 +323,31 @@ class Bench:
             self.stored.append(val(dut.tile_stored_idx_o))
             self.stored_at[val(dut.tile_stored_idx_o)] = self.cycle
         self.cycle += 1
+
+    async def reset(self, cycles=3):
+        """Reset in mid-traffic: the memory drops its bursts in flight like the block."""
+        await FallingEdge(self.dut.clk_i)
+        self.dut.rst_ni.value = 0
+        for name in ("begin_valid_i", "tile_end_valid_i", "zb_rd_valid_i", "zb_wr_valid_i",
+                     "cb_rd_valid_i", "cb_wr_valid_i", "r_valid_i", "b_valid_i"):
+            getattr(self.dut, name).value = 0
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk_i)
+            self.cycle += 1
+        for port in (self.zb, self.cb):
+            port.reads, port.writes, port.expect = [], [], []
+        self.mem.r_beats, self.mem.aw_queue, self.mem.b_due = [], [], []
+        self.mem.outstanding_b = 0
+        self.begins, self.ends = [], []
+        self.depth.clear(0)
+        self.depth.clear(1)
+        self.color.clear(0)
+        self.color.clear(1)
+        self.dut.rst_ni.value = 1
+
+    def end_due(self, end):
+        """A tile end given with a write count waits until that many color writes are accepted."""
+        return len(end) < 3 or self.cb.writes_done >= end[2]
 
     def model_load(self, half, tx, ty):
         pas = self.pas
@@ -348,7 +377,7 @@ class Bench:
             top = self.dut.u_dut
             return (f"halves {top.state_q.value} load {top.u_load.state_q.value} "
                     f"issued {top.u_load.issued_q.value} out {top.u_load.beats_out_q.value} "
-                    f"store {top.u_store.state_q.value} loaded {top.loaded_q.value} "
+                    f"resolve {top.u_store.res_busy_q.value} jobs {top.u_store.aw_state_q.value} loaded {top.loaded_q.value} "
                     f"chase {top.chase_q.value}")
         except AttributeError:
             return "internal state not visible"
@@ -744,13 +773,16 @@ async def test_load_follows_store(dut):
         accepted = bench.cycle
         await bench.run_until(lambda: val(dut.half_ready_o) >> half & 1)
         if storing:
-            # The load runs beside the store: the half is ready shortly after the
-            # store ends, unless the begin came too late for a whole load.
-            after_store = bench.cycle - bench.stored_at[index - 2]
+            # The load runs beside the store: the half is ready before or shortly
+            # after the store ends, unless the begin came too late for a whole load.
             after_begin = bench.cycle - accepted
-            dut._log.info(f"tile {index}: ready {after_store} cycles after the store, "
-                          f"{after_begin} after the begin")
-            assert after_store < 120 or after_begin < 360, f"tile {index}: load did not overlap"
+            if (index - 2) in bench.stored_at:
+                after_store = bench.cycle - bench.stored_at[index - 2]
+                dut._log.info(f"tile {index}: ready {after_store} cycles after the store, "
+                              f"{after_begin} after the begin")
+                assert after_store < 120 or after_begin < 360, f"tile {index}: load did not overlap"
+            else:
+                dut._log.info(f"tile {index}: ready before the store ended, {after_begin} after the begin")
         overlaps += storing
         await render_streams(bench, half, 3, rng)
         pending.append((index, bench.expected_tile(half, tx, ty)))
@@ -765,3 +797,90 @@ async def test_load_follows_store(dut):
     assert bench.stored == [t[0] for t in tiles]
     assert overlaps > 0, "no load overlapped a store"
     await bench.run_until(lambda: val(dut.idle_o))
+
+
+@cocotb.test()
+async def test_store_keeps_pace(dut):
+    """Sixteen tiles of a 128x128 target, each written in full at a quad a cycle, and the store keeps pace."""
+    bench = await setup(dut, 10, base=0x40000, stride=0x200, width=128, height=128)
+    rng = bench.rng
+    tiles = [(index, index % 4, index // 4) for index in range(16)]
+    expected = []
+    waits = []
+    raster_free = None   # cycle at which the rasterizer has emitted the tile before
+    first_write = None
+    writes = 0
+    for index, tx, ty in tiles:
+        half = index & 1
+        # the scheduler begins a tile once its half is free
+        await bench.run_until(lambda: (val(dut.half_free_o) >> half & 1) and not bench.begins)
+        bench.begins.append((index, tx, ty, half, 0))
+        await bench.run_until(lambda: not bench.begins)
+        await bench.run_until(lambda: val(dut.half_ready_o) >> half & 1)
+        # The rasterizer starts the tile once its half is ready and the tile
+        # before has left it. Its color writes follow PIPE_DELAY cycles later.
+        start = bench.cycle if raster_free is None else max(bench.cycle, raster_free)
+        if raster_free is not None:
+            waits.append(start - raster_free)
+        order = list(range(256))
+        rng.shuffle(order)
+        quads = {}
+        for i, q in enumerate(order):
+            qx, qy = q // 16, q % 16
+            data = rng.getrandbits(512)
+            quads[(qx, qy)] = data
+            bench.cb.writes.append((start + PIPE_DELAY + i, quad_addr(half, qx, qy), data, FULL_BE))
+        if first_write is None:
+            first_write = start + PIPE_DELAY
+        writes += 256
+        bench.ends.append((index, half, writes))
+        raster_free = start + 256
+        for (qx, qy), data in quads.items():
+            for p in range(4):
+                x, y = 32 * tx + 2 * qx + (p & 1), 32 * ty + 2 * qy + (p >> 1)
+                expected.append((bench.pas.base + y * bench.pas.stride + 4 * x, resolve(data, p)))
+    await bench.run_until(lambda: len(bench.stored) == len(tiles), limit=4000)
+    span = bench.mem.last_w_cycle - first_write
+    bound = 256 * len(tiles) + STORE_DRAIN
+    dut._log.info(f"{len(tiles)} tiles: {span} cycles from the first color write to the last store "
+                  f"beat, bound {bound}; rasterizer waits for a half {waits}; "
+                  f"{bench.cb.stalls} write stalls")
+    bench.check_tile(expected, {})
+    assert bench.stored == [t[0] for t in tiles]
+    assert bench.mem.w_gaps == 0, f"{bench.mem.w_gaps} gaps inside write bursts"
+    assert span <= bound, f"store fell behind: {span} cycles against {bound}"
+    await bench.run_until(lambda: val(dut.idle_o))
+
+
+@cocotb.test()
+async def test_reset_mid_store(dut):
+    """A reset while a tile is resolved and written out, then a begin from the first cycle after it."""
+    bench = await setup(dut, 11, ready_prob=0.8)
+    rng = bench.rng
+    await bench.begin_tile(0, 0, 0, 0)
+    await render_streams(bench, 0, 6, rng)
+    await bench.begin_tile(1, 1, 0, 1)
+    await render_streams(bench, 1, 3, rng)
+    await end_and_store(bench, 0, 0)
+    await end_and_store(bench, 1, 1)
+    await bench.run_until(lambda: len(bench.mem.writes) >= 12)
+    assert not bench.stored, "the stores ended before the reset"
+    await bench.reset()
+    # the begin is offered from the first cycle after the reset
+    bench.begins.append((4, 1, 1, 0, 0))
+    writes_before = len(bench.mem.writes)
+    await bench.step()
+    assert val(dut.store_idle_o), "a store survived the reset"
+    await bench.run_until(lambda: not bench.begins, limit=20)
+    await bench.run_until(lambda: val(dut.half_ready_o) & 1)
+    await render_streams(bench, 0, 5, rng)
+    expected = bench.expected_tile(0, 1, 1)
+    keep = bench.snapshot_outside(1, 1)
+    await end_and_store(bench, 4, 0)
+    await bench.run_until(lambda: bench.stored)
+    bench.check_tile(expected, keep)
+    assert bench.stored == [4]
+    assert len(bench.mem.writes) - writes_before == 32, "bursts other than the new tile's rows"
+    await bench.run_until(lambda: val(dut.idle_o))
+    assert val(dut.half_free_o) == 3
+
