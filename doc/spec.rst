@@ -271,3 +271,10 @@ Perspective stage
 ~~~~~~~~~~~~~~~~~
 
 The perspective stage evaluates each plane once per quad at the quad's origin and reaches the four pixels by adding gradients scaled once per primitive by the pixel and sample offsets. It takes one reciprocal of ``rhw`` per pixel and multiplies it into each attribute, at one quad a clock with eight attributes, within the error bound above.
+
+Tile store
+~~~~~~~~~~
+
+The store of a tile runs in two parts. The resolve reads the ended half at two quads a cycle (all four banks, one pixel row of each quad) and writes resolved rows into a staging RAM that holds one whole tile (64 entries of four beats). The half is free once the resolve has read it, which takes 128 cycles for a full tile, while the W channel still carries the tile at one beat a cycle. Each color row of the half is cleared once it is read, so the next-but-one tile can be begun in the half while the resolve runs, and in a color-load pass the load writes a quad row only after the resolve has read it.
+
+A write burst is one row of the tile, or two where the row crosses a 4 KB page. It is requested only once all its beats are in the staging RAM, so its beats follow the address without a gap. The staging RAM is written and read in alternate cycles, so the resolve and the W channel never wait on each other. A tile counts as stored once the responses of all its bursts are in, and tiles are stored in the order they ended.
