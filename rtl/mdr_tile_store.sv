@@ -594,8 +594,10 @@ module mdr_tile_store
     ({1'b0, stage_free_q} + {1'b0, stage_unread_q} <= (StageCountW + 1)'(StageWords)));
   a_prefetch_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
     pre_inflight_q |-> pre_in_ready);
-  a_avail_written : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    stage_avail_q <= StageCountW'(StageWords));
+  // Entries not yet given to a burst are still in the staging RAM or the prefetch
+  a_avail_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    {1'b0, stage_avail_q} <= {1'b0, stage_unread_q} + (StageCountW + 1)'(pre_inflight_q) +
+                             (StageCountW + 1)'(pre_count));
   a_aw_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (aw_valid_q && !wr_rsp_i.aw_ready) |=> aw_valid_q && $stable(aw_addr_q) && $stable(aw_len_q));
   a_w_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
