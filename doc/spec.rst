@@ -359,3 +359,10 @@ The perspective stage evaluates each plane once per quad at the quad's origin an
 The interpolator's head takes a token only against a credit of its token queue (four entries, behind two stages), and a quad of an external-shading draw also against one of its attribute queue (64 entries in RAM). So at most 64 such quads are between the head and the shading dispatch, and the head waits while all 64 are there. Depth and Gouraud color of a quad reach the token queue two cycles after the head takes it, and its attributes reach the attribute queue nine cycles after.
 
 Each plane is evaluated in binary32 at the centre of the quad's top-left pixel. The pixel and sample offsets are taken on a fixed-point grid of the plane's larger gradient exponent, with six bits below the mantissa, so they are exact sums of the gradients. Each lane offset is then added to the reference value with one rounding. The vertex values for the clamp come from the same stage: the primitive's own slot probes v1 and v0 and the slot behind it probes v2, so the head takes no token in the two cycles after an external-shading primitive. The reciprocal of ``rhw`` is a seed from a 128-entry table and one Newton-Raphson step, exact where the mantissa of ``rhw`` is one, and the product keeps 17 fraction bits of the attribute and 16 of the reciprocal. The largest error measured by the unit tests is about a tenth of the bound (``make unit-interp_persp``).
+
+Tile store
+~~~~~~~~~~
+
+The store of a tile runs in two parts. The resolve reads the ended half at two quads a cycle (all four banks, one pixel row of each quad) and writes resolved rows into a staging RAM that holds one whole tile (64 entries of four beats). The half is free once the resolve has read it, which takes 128 cycles for a full tile, while the W channel still carries the tile at one beat a cycle. Each color row of the half is cleared once it is read, so the next-but-one tile can be begun in the half while the resolve runs, and in a color-load pass the load writes a quad row only after the resolve has read it.
+
+A write burst is one row of the tile, or two where the row crosses a 4 KB page. It is requested only once all its beats are in the staging RAM, so its beats follow the address without a gap. The staging RAM is written and read in alternate cycles, so the resolve and the W channel never wait on each other. A tile counts as stored once the responses of all its bursts are in, and tiles are stored in the order they ended.
