@@ -1,0 +1,41 @@
+# Layout of one unit of the block on IHP SG13G2, from the netlist that synthesis wrote for it.
+# The make call gives PNR_TOP (the unit's module) and PNR_NETLIST.
+
+PNR_DIR  := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+
+export PLATFORM            = ihp-sg13g2
+export DESIGN_NAME         = $(PNR_TOP)
+export DESIGN_NICKNAME     = $(PNR_TOP)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE            = $(PNR_DIR)/mdr_unit.sdc
+
+# CORNERS
+export CORNERS = slow fast
+
+# SRAM MACROS
+# Only the macros that the unit's netlist instantiates are read.
+PNR_MACROS := $(sort $(shell grep -ohE 'RM_IHPSG13_1P_[0-9]+x[0-9]+_c[0-9]_bm_bist' $(PNR_NETLIST)))
+
+export ADDITIONAL_LEFS      = $(foreach m,$(PNR_MACROS),$(SRAM_DIR)/lef/$(m).lef)
+export ADDITIONAL_GDS       = $(foreach m,$(PNR_MACROS),$(SRAM_DIR)/gds/$(m).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach m,$(PNR_MACROS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach m,$(PNR_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
+export ADDITIONAL_TYP_LIBS  = $(foreach m,$(PNR_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
+
+# FLOORPLAN
+export CORE_UTILIZATION  = 45
+export PLACE_DENSITY     = 0.60
+export MACRO_PLACE_HALO  = 20 20
+export PDN_TCL           = $(PNR_DIR)/pdn.tcl
+
+# Fill cells alone, because the decap cells break rule M1.b of the kit's DRC deck
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
+
+# TIMING REPAIR
+export HOLD_SLACK_MARGIN = 0.2
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)/corners.tcl
+
+export NUM_CORES ?= 3
