@@ -18,7 +18,7 @@ TOP_TESTS := \
   test_rast_flow \
   test_rast_sys
 
-.PHONY: all lint elab test test-model test-units test-top coverage formal mutants synth clean
+.PHONY: all lint elab test test-model test-units test-top coverage formal mutants synth pnr gate clean
 
 all: lint elab test
 
@@ -69,6 +69,27 @@ mutants:
 
 # SYNTHESIS
 synth:
+	$(SYNTH_CMD)
+
+# LAYOUT
+# Units are laid out one by one from pnr/config.mk and pnr/mdr_unit.sdc, each at the
+# configuration named by its PNR_PARAMS entry (the product configuration without one).
+# A unit whose flow stops leaves reports missing, which the report reader fails on.
+PNR_UNITS := cmd_proc mem_arb binner
+PNR_PARAMS_binner ?= Cfg=mdr_pkg::MdrLayoutCfg
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	python3 pnr/check_reports.py $(BUILD)/pnr $(PNR_UNITS)
+
+pnr-%:
+	$(PNR_CMD) $* $(BUILD)/pnr/$* $(PNR_PARAMS_$*) || true
+
+# GATE LEVEL
+# The full-size netlist of synthesis runs the frame of dv/gate from unknown start values
+gate: $(BUILD)/synth/$(TOP).v
+	$(GATE_CMD) $(BUILD)/synth/$(TOP).v $(BUILD)/gate
+
+$(BUILD)/synth/$(TOP).v: $(FILELIST) $(wildcard rtl/*.sv)
 	$(SYNTH_CMD)
 
 clean:
