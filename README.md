@@ -46,10 +46,33 @@ make elab        # structural checks: no latch, loop, undriven or multiply drive
 make coverage    # line and branch coverage of the top-level tests on Verilator
 make formal      # SymbiYosys proofs
 make mutants     # one-line RTL faults against their tests
-make synth       # full-size synthesis to the slow corner
+make synth       # full-size synthesis to the slow corner, with cells, registers and area by unit
+make pnr         # layout of single units at both corners, report check, equivalence of the routed netlists
+make gate        # the netlist of make synth from unknown start values, one frame against the model
 ```
 
-CI runs `bash .ci/run`, which installs the Python packages of `dv/requirements.txt` and calls `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and `make mutants`. The simulator, synthesis and the other team tools are reached through [tools/](tools/README.rst). The testbench is cocotb with pyuvm and cocotbext-axi, described in [doc/verification.rst](doc/verification.rst). The reference model (`dv/model`) is written from the specification and gives the expected memory image of every test.
+CI runs `bash .ci/run`, which installs the Python packages of `dv/requirements.txt` and calls `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and `make mutants`. `make synth`, `make pnr` and `make gate` run outside CI. The simulator, synthesis and the other team tools are reached through [tools/](tools/README.rst). The testbench is cocotb with pyuvm and cocotbext-axi, described in [doc/verification.rst](doc/verification.rst). The reference model (`dv/model`) is written from the specification and gives the expected memory image of every test.
+
+## Layout
+
+The block is far past 40,000 cells, so `make pnr` lays it out unit by unit. Each unit is synthesized on its own and then placed and routed by the stock OpenROAD flow for IHP SG13G2 with its SRAM macros, at the slow (1.08 V, 125 °C) and fast (1.32 V, -40 °C) corners. Every unit uses the same flow settings (`pnr/config.mk`) and constraints (`pnr/mdr_unit.sdc`): the 12.5 ns clock, and a maximum delay of 3.75 ns and a minimum delay of 0.5 ns on every other input and output, as if a register of the neighbouring unit sat behind each port. Hold repair keeps a margin of 0.2 ns, macros have a halo of 20 um, and a macro grid joins `VDD!`, `VDDARRAY!` and `VSS!` of each SRAM from its Metal4 pins by Metal5 stripes. `pnr/check_reports.py` reads the reports of every unit and fails on a missing report or section, an unparsed line, an unrouted net, a DRC violation of the router, negative setup or hold slack at either corner, or a routed netlist that was not proved equal to its RTL.
+
+We lay out three units:
+
+- the command processor and the memory arbiter at the product configuration,
+- the binner at `MdrLayoutCfg`, which keeps the product sizes but for a tile-state table of 1024 entries in one 1024x64 macro. The product table of 16384 entries takes eight 2048x64 macros, and at that size the binner misses the clock by 2.33 ns at the slow corner on the read of the table (`make pnr-binner PNR_PARAMS_binner=`, listed in the known issues).
+
+The render path (tile scheduler, rasterizer, interpolator, depth, color and tile buffer), primitive assembly, the setup units, the draw table, the register slices between units and the block as a whole are not laid out.
+
+| unit | configuration | cells after synthesis | cells after layout | die (mm2) | setup slack slow / fast (ns) | hold slack slow / fast (ns) | router DRC violations | routed netlist equal to RTL |
+|---|---|---|---|---|---|---|---|---|
+| `mdr_cmd_proc` | product | 20,647 | 29,439 | 0.88 | 3.46 / 6.42 | 0.25 / 0.20 | 0 | yes |
+| `mdr_mem_arb` | product | 12,280 | 17,216 | 0.49 | 3.05 / 4.04 | 0.29 / 0.18 | 0 | yes |
+| `mdr_binner` | `MdrLayoutCfg`, one macro | 76,664 | 107,390 | 3.66 | 0.43 / 3.00 | 0.31 / 0.15 | 0 | yes |
+
+All figures are from `make pnr`, which took 7 minutes on 3 cores. Every net is routed in all three. Cells after layout count the buffers of timing repair, most of them hold buffers (about 20,000 in the binner). The routed netlist is proved equal to the synthesized netlist, and that one to the RTL, from a reset.
+
+`make gate` runs the full-size netlist of `make synth` in the simulator, with the kit's cell and SRAM models, from unknown start values. Every valid and ready output and `irq_o` is low in reset and known for the 64 cycles after it, and one frame of two triangles on a 64x64 target renders to the reference model's memory image.
 
 ## Measured results
 
@@ -66,3 +89,8 @@ Targets are the customer's. Each figure names the make target that measured it.
 | proofs of ordering and bin-chain integrity | 8 of 8 pass: two unbounded proofs, four bounded (depths in `formal/README.rst`) and two cover checks | `make formal` |
 | 30 mutants caught | 28 killed, 2 equivalent and waived with their reasons | `make mutants` |
 | 80 MHz at the slow corner | missed by 12.7 ns by the layout estimate, 2.0 million cells (listed in the known issues) | `make synth` |
+| 80 MHz after layout, slow and fast corners, every net routed, no router DRC violation | met by the three units laid out (table above); the binner at the product size misses by 2.33 ns | `make pnr` |
+| routed netlists equal to their RTL | 3 of 3 proved | `make pnr` |
+| netlist from unknown start values: control outputs known, one frame | every control output known, the frame matches the model | `make gate` |
+
+`make synth` ends its log with the cells, registers and area of each unit, counting each logic cell to the unit whose registers, macros or ports it feeds. The interpolator takes 23 % of the area (709,000 cells), the tile buffer 19 % with 128 of the 238 macros, and the binner 12 %.
