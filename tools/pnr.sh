@@ -14,10 +14,7 @@ kit=$PDK_ROOT/ihp-sg13g2/libs.ref
 sram_libs=("$kit"/sg13g2_sram/lib/RM_IHPSG13_1P_*x64_c2_bm_bist_slow_1p08V_125C.lib)
 
 # SYNTHESIS
-params=()
-for param in "$@"; do
-  params+=("$param")
-done
+params=("$@")
 if ! gatesyn "$root/tools/synth_unit.tcl" "$top" rtl/mdr_rast.f pnr/mdr_unit.sdc "$out/synth" "${params[@]}" \
      > "$out/synth.log" 2>&1; then
   echo "$unit: synthesis failed, see $out/synth.log"
