@@ -76,8 +76,8 @@ module mdr_interp
   // Two record slots, filled and used in turn, so the beats of the next
   // records are taken while the current primitive's quads flow. A primitive
   // without beats leaves a record already taken in place. The slot of a
-  // perspective primitive stays held two cycles after it leaves, for the
-  // attribute planes.
+  // perspective primitive stays held three cycles after it leaves, until the
+  // attribute planes have loaded it.
   logic [BeatIdxW-1:0]                 beat_idx_q;
   logic [1:0]                          rec_ready_q;   // per slot
   logic [1:0]                          hold_q;        // per slot
@@ -175,7 +175,7 @@ module mdr_interp
     logic slot;
   } release_t;
 
-  release_t release_q [2];
+  release_t release_q [3];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -186,11 +186,13 @@ module mdr_interp
       beat_idx_q  <= '0;
       release_q[0] <= '0;
       release_q[1] <= '0;
+      release_q[2] <= '0;
     end else begin
       release_q[0] <= '{valid: take_ext_prim && in_has_beats, slot: use_slot_q};
       release_q[1] <= release_q[0];
-      if (release_q[1].valid) begin
-        hold_q[release_q[1].slot] <= 1'b0;
+      release_q[2] <= release_q[1];
+      if (release_q[2].valid) begin
+        hold_q[release_q[2].slot] <= 1'b0;
       end
       if (take_prim && in_has_beats) begin
         rec_ready_q[use_slot_q] <= 1'b0;
@@ -224,6 +226,7 @@ module mdr_interp
   // verilator lint_off UNUSEDSIGNAL
   // Nine planes fill 864 of the 896 buffered bits
   logic [BufBeats*DataW-1:0]  use_buf;
+  logic [BufBeats*DataW-1:0]  rhw_buf;
   logic [BufBeats*DataW-1:0]  held_buf;
   // verilator lint_on UNUSEDSIGNAL
   logic                       gouraud;
@@ -233,7 +236,8 @@ module mdr_interp
   mdr_ftok_t                  fixed_tok;
 
   assign use_buf      = slot_buf_q[use_slot_q];
-  assign held_buf     = slot_buf_q[release_q[1].slot];
+  assign rhw_buf      = slot_buf_q[release_q[0].slot];
+  assign held_buf     = slot_buf_q[release_q[2].slot];
   assign gouraud      = (in_hdr.nplanes == '0) && !in_hdr.color_flat && in_has_beats;
   assign depth_beat   = in_has_beats ? zbeat_q[use_slot_q] : '0;
   assign color_planes = gouraud ? mdr_color_planes_t'(use_buf[2*DataW-1:0]) : '0;
@@ -316,34 +320,12 @@ module mdr_interp
     end
   end
 
-  // Exact for the 22-bit offsets
-  function automatic logic [31:0] int_to_fp(input logic signed [RefW-1:0] value);
-    logic [RefW-1:0] mag;
-    logic [4:0]      lz;
-    logic [RefW-2:0] norm;   // below the leading one
-    logic            found;
-    if (value == '0) begin
-      return 32'd0;
-    end
-    mag   = value[RefW-1] ? RefW'(-value) : RefW'(value);
-    lz    = '0;
-    found = 1'b0;
-    for (int bit_idx = RefW - 1; bit_idx >= 0; bit_idx--) begin
-      if (!found && mag[bit_idx]) begin
-        lz    = 5'(RefW - 1 - bit_idx);
-        found = 1'b1;
-      end
-    end
-    norm = (RefW-1)'(mag << lz);
-    return {value[RefW-1], 8'(127 + RefW - 1) - 8'(lz), norm, (24 - RefW)'(0)};
-  endfunction
-
   mdr_persp_plane_t [1:0][PerspPlanes-1:0] slot_planes;
   logic                                    persp_valid;
   mdr_attr_quad_t                          persp_attr;
   logic                                    persp_idle;
 
-  assign slot_planes[0] = use_buf[PerspPlanes*96-1:0];
+  assign slot_planes[0] = rhw_buf[PerspPlanes*96-1:0];
   assign slot_planes[1] = held_buf[PerspPlanes*96-1:0];
 
   mdr_interp_persp u_persp (
@@ -352,12 +334,12 @@ module mdr_interp
     .quad_i        (take_ext_quad),
     .first_probe_i (take_ext_prim),
     .second_probe_i(second_probe_q),
-    .ref_x_i       (int_to_fp(ref_x)),
-    .ref_y_i       (int_to_fp(ref_y)),
+    .ref_x_i       (ref_x),
+    .ref_y_i       (ref_y),
     .point_i       (point),
     .nplanes_i     (in_hdr.nplanes),
-    .rhw_plane_i   (in_has_beats ? slot_planes[0][0] : '0),
     .sample_pos_i  (sample_pos_q),
+    .rhw_plane_i   (slot_planes[0][0]),
     .attr_planes_i (slot_planes[1][PerspPlanes-1:1]),
     .attr_valid_o  (persp_valid),
     .attr_o        (persp_attr),

@@ -3,10 +3,14 @@ module mdr_interp_persp
   import mdr_pkg::*;
   import mdr_fp_pkg::*;
 #(
-  localparam int unsigned Lanes   = 4,
-  localparam int unsigned Stages  = 9,   // slot in, attributes out of the last stage
-  localparam int unsigned RcpFrac   = 16,  // fraction bits of the reciprocal
-  localparam int unsigned ValueFrac = 17   // fraction bits of a value into the product
+  localparam int unsigned Lanes  = 4,
+  localparam int unsigned Stages = 8,    // slot in stage 1, attributes out of stage 8
+  localparam int unsigned RefW   = 22,   // reference offset from v0, 1/16 pixel, signed
+  localparam int unsigned MagW   = 21,
+  localparam int unsigned LenW   = 5,
+  localparam int unsigned TopW   = 11,
+  localparam int unsigned MantW  = 20,   // lane mantissa of a plane
+  localparam int unsigned RcpW   = 18    // mantissa of the reciprocal
 ) (
   input  logic                            clk_i,
   // verilator lint_off SYNCASYNCNET
@@ -16,22 +20,24 @@ module mdr_interp_persp
 
   // Slot entering stage 1: a quad, or a primitive's vertex probes
   input  logic                            quad_i,
-  input  logic                            first_probe_i,   // primitive: loads its planes, probes v1 and v0
+  input  logic                            first_probe_i,   // primitive: probes v1 and v0
   input  logic                            second_probe_i,  // probes v2 of the primitive before
-  input  logic [31:0]                     ref_x_i,         // binary32 offset from v0, 1/16 pixel
-  input  logic [31:0]                     ref_y_i,
+  input  logic signed [RefW-1:0]          ref_x_i,         // offset from v0, 1/16 pixel
+  input  logic signed [RefW-1:0]          ref_y_i,
   input  logic [Lanes-1:0][2:0]           point_i,         // 0 centre, 1 + s sample s
   input  logic [3:0]                      nplanes_i,       // with the first probe
-  input  mdr_persp_plane_t                rhw_plane_i,     // with the first probe
   input  logic [3:0][7:0]                 sample_pos_i,    // with the first probe
 
-  // Attribute planes of the primitive whose first probe entered two cycles before
+  // Planes of the primitive whose first probe is in stage 1 (1/w) and in stage 3 (attributes)
+  input  mdr_persp_plane_t                rhw_plane_i,
   input  mdr_persp_plane_t [MaxAttrs-1:0] attr_planes_i,
 
   output logic                            attr_valid_o,
   output mdr_attr_quad_t                  attr_o,
   output logic                            idle_o
 );
+
+  typedef logic signed [TopW-1:0] top_t;
 
   typedef struct packed {
     logic                  quad;
@@ -43,7 +49,7 @@ module mdr_interp_persp
 
   // CONTROL PIPELINE
   // The plane of 1/w runs two stages ahead of the attribute planes, which
-  // meet its reciprocal in stage 8.
+  // meet its reciprocal in stage 7.
   ctl_t ctl_q [1:Stages];
   ctl_t ctl_in;
 
@@ -68,17 +74,47 @@ module mdr_interp_persp
     end
   end
 
-  // REFERENCE POINTS AND SAMPLE POSITIONS
-  logic [31:0]     ref_x_q [1:2];
-  logic [31:0]     ref_y_q [1:2];
-  logic [3:0][7:0] sample_rhw_q;
-  logic [3:0][7:0] sample_attr_q;
+  // REFERENCE OFFSETS
+  // Normalized once per slot for all planes, so that each product keeps the
+  // top of its bits in place.
+  logic signed [1:0][RefW-1:0] ref_q;
+  logic [1:0][MagW-1:0]        ref_mag_q [2:4];
+  logic [1:0][LenW-1:0]        ref_len_q [2:4];
+  logic [1:0]                  ref_neg_q [2:4];
+  logic [3:0][7:0]             sample_rhw_q;
+  logic [3:0][7:0]             sample_attr_q;
+
+  function automatic logic [LenW-1:0] bit_length(input logic [MagW-1:0] value);
+    logic [LenW-1:0] length;
+    logic            found;
+    length = '0;
+    found  = 1'b0;
+    for (int bit_idx = MagW - 1; bit_idx >= 0; bit_idx--) begin
+      if (!found && value[bit_idx]) begin
+        length = LenW'(bit_idx + 1);
+        found  = 1'b1;
+      end
+    end
+    return length;
+  endfunction
 
   always_ff @(posedge clk_i) begin
-    ref_x_q[1] <= ref_x_i;
-    ref_y_q[1] <= ref_y_i;
-    ref_x_q[2] <= ref_x_q[1];
-    ref_y_q[2] <= ref_y_q[1];
+    ref_q <= {ref_y_i, ref_x_i};
+    for (int axis = 0; axis < 2; axis++) begin
+      logic [MagW-1:0] mag;
+      logic [LenW-1:0] length;
+      mag    = ref_q[axis][RefW-1] ? MagW'(-ref_q[axis]) : MagW'(ref_q[axis]);
+      length = bit_length(mag);
+      ref_mag_q[2][axis] <= mag << (LenW'(MagW) - length);
+      ref_len_q[2][axis] <= length;
+      ref_neg_q[2][axis] <= ref_q[axis][RefW-1];
+    end
+    ref_mag_q[3] <= ref_mag_q[2];
+    ref_len_q[3] <= ref_len_q[2];
+    ref_neg_q[3] <= ref_neg_q[2];
+    ref_mag_q[4] <= ref_mag_q[3];
+    ref_len_q[4] <= ref_len_q[3];
+    ref_neg_q[4] <= ref_neg_q[3];
     if (first_probe_i) begin
       sample_rhw_q <= sample_pos_i;
     end
@@ -88,49 +124,67 @@ module mdr_interp_persp
   end
 
   // PLANE OF 1/W, STAGES 1 TO 5
-  logic [Lanes-1:0][31:0] rhw;
+  logic                              rhw_nan;
+  logic [Lanes-1:0]                  rhw_zero;
+  logic [Lanes-1:0]                  rhw_neg;
+  logic [Lanes-1:0][TopW-1:0]        rhw_exp;
+  logic [Lanes-1:0][MantW-1:0]       rhw_mant;
 
   mdr_interp_persp_plane u_rhw (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
-    .load_i          (first_probe_i),
+    .prim_s1_i       (ctl_q[1].first),
     .plane_i         (rhw_plane_i),
-    .ref_x_i         (ref_x_i),
-    .ref_y_i         (ref_y_i),
     .prim_s2_i       (ctl_q[2].first),
     .prim_s3_i       (ctl_q[3].first),
     .sample_pos_i    (sample_rhw_q),
+    .ref_mag_i       (ref_mag_q[2]),
+    .ref_len_i       (ref_len_q[2]),
+    .ref_neg_i       (ref_neg_q[2]),
     .point_s3_i      (ctl_q[3].point),
     .probe_s3_i      (ctl_q[3].first || ctl_q[3].second),
-    .first_probe_s5_i(ctl_q[5].first),
-    .value_o         (rhw)
+    .first_probe_s4_i(ctl_q[4].first),
+    .nan_o           (rhw_nan),
+    .zero_o          (rhw_zero),
+    .neg_o           (rhw_neg),
+    .exp_o           (rhw_exp),
+    .mant_o          (rhw_mant)
   );
 
   // ATTRIBUTE PLANES, STAGES 3 TO 7
-  logic [MaxAttrs-1:0][Lanes-1:0][31:0] value;
+  logic [MaxAttrs-1:0]                         attr_nan;
+  logic [MaxAttrs-1:0][Lanes-1:0]              attr_zero;
+  logic [MaxAttrs-1:0][Lanes-1:0]              attr_neg;
+  logic [MaxAttrs-1:0][Lanes-1:0][TopW-1:0]    attr_exp;
+  logic [MaxAttrs-1:0][Lanes-1:0][MantW-1:0]   attr_mant;
 
   for (genvar attr = 0; attr < MaxAttrs; attr++) begin : g_attr
     mdr_interp_persp_plane u_plane (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .load_i          (ctl_q[2].first),
+      .prim_s1_i       (ctl_q[3].first),
       .plane_i         (attr_planes_i[attr]),
-      .ref_x_i         (ref_x_q[2]),
-      .ref_y_i         (ref_y_q[2]),
       .prim_s2_i       (ctl_q[4].first),
       .prim_s3_i       (ctl_q[5].first),
       .sample_pos_i    (sample_attr_q),
+      .ref_mag_i       (ref_mag_q[4]),
+      .ref_len_i       (ref_len_q[4]),
+      .ref_neg_i       (ref_neg_q[4]),
       .point_s3_i      (ctl_q[5].point),
       .probe_s3_i      (ctl_q[5].first || ctl_q[5].second),
-      .first_probe_s5_i(ctl_q[7].first),
-      .value_o         (value[attr])
+      .first_probe_s4_i(ctl_q[6].first),
+      .nan_o           (attr_nan[attr]),
+      .zero_o          (attr_zero[attr]),
+      .neg_o           (attr_neg[attr]),
+      .exp_o           (attr_exp[attr]),
+      .mant_o          (attr_mant[attr])
     );
   end
 
   // RECIPROCAL OF 1/W, STAGES 6 AND 7
-  // A table seed and one Newton-Raphson step give 1/m within 2^-16 for the
-  // mantissa m of 1/w, well inside the attribute error bound. A mantissa of
-  // exactly one is taken as exact, so that w = 1 passes values unchanged.
+  // A seed from a 128-entry table and one Newton-Raphson step. The step
+  // never overshoots, so half its largest shortfall (2^-17) is added back.
+  // A mantissa of exactly one gives exactly one.
   typedef logic [127:0][14:0] seed_table_t;
 
   function automatic seed_table_t seed_table();
@@ -143,87 +197,103 @@ module mdr_interp_persp
 
   localparam seed_table_t SeedTable = seed_table();
 
-  logic [Lanes-1:0][38:0] rcp_prod_q;   // m * seed, 2^38 is one
-  logic [Lanes-1:0][14:0] rcp_seed_q;   // 2^15 is one
-  logic [Lanes-1:0][7:0]  rcp_exp_q;
-  logic [Lanes-1:0]       rcp_sign_q;
-  logic [Lanes-1:0]       rcp_one_q;    // mantissa exactly one
-  logic [Lanes-1:0]       rcp_zero_q;   // 1/w zero or denormal
-  logic [Lanes-1:0]       rcp_inf_q;
-  logic [Lanes-1:0]       rcp_nan_q;
+  logic [Lanes-1:0][MantW+14:0] rcp_prod_q;   // mantissa times seed, 2^34 is one
+  logic [Lanes-1:0][14:0]       rcp_seed_q;   // 2^15 is one
+  logic [Lanes-1:0][TopW-1:0]   rcp_exp_q;
+  logic [Lanes-1:0]             rcp_neg_q;
+  logic [Lanes-1:0]             rcp_one_q;    // mantissa exactly one
+  logic [Lanes-1:0]             rcp_inf_q;    // 1/w zero
+  logic                         rcp_nan_q;
 
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < Lanes; lane++) begin
       logic [14:0] seed;
-      seed = SeedTable[rhw[lane][22:16]];
-      rcp_prod_q[lane] <= 39'({1'b1, rhw[lane][22:0]}) * 39'(seed);
+      seed = SeedTable[rhw_mant[lane][MantW-2 -: 7]];
+      rcp_prod_q[lane] <= rhw_mant[lane] * seed;
       rcp_seed_q[lane] <= seed;
-      rcp_exp_q[lane]  <= rhw[lane][30:23];
-      rcp_sign_q[lane] <= rhw[lane][31];
-      rcp_one_q[lane]  <= rhw[lane][22:0] == '0;
-      rcp_zero_q[lane] <= fp_is_zero(rhw[lane]);
-      rcp_inf_q[lane]  <= fp_is_inf(rhw[lane]);
-      rcp_nan_q[lane]  <= fp_is_nan(rhw[lane]);
+      rcp_exp_q[lane]  <= rhw_exp[lane];
+      rcp_neg_q[lane]  <= rhw_neg[lane];
+      rcp_one_q[lane]  <= rhw_mant[lane][MantW-2:0] == '0;
+      rcp_inf_q[lane]  <= rhw_zero[lane];
     end
+    rcp_nan_q <= rhw_nan;
   end
 
-  logic [Lanes-1:0][31:0] rcp_q;
+  logic [Lanes-1:0][RcpW-1:0] rcp_mant_q;   // leading one at the top
+  logic [Lanes-1:0][TopW-1:0] rcp_exp_out_q;
+  logic [Lanes-1:0]           rcp_neg_out_q;
+  logic [Lanes-1:0]           rcp_inf_out_q;
+  logic                       rcp_nan_out_q;
 
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      logic signed [39:0]    error;
-      logic signed [54:0]    correction;
+      logic signed [13:0] shortfall;    // 2^34 - product, from bit 14
+      logic signed [28:0] correction;
       // verilator lint_off UNUSEDSIGNAL
       // Only the bits under the leading one are kept
-      logic [39:0]           estimate;     // about 2^38 / m, below it
+      logic [33:0]        estimate;     // about 2^33 / m
       // verilator lint_on UNUSEDSIGNAL
-      logic [RcpFrac-1:0]    frac;
-      logic signed [9:0]     exp_r;
-      error      = 40'sd1 <<< 38;
-      error      = error - $signed({1'b0, rcp_prod_q[lane]});
-      correction = 55'($signed({1'b0, rcp_seed_q[lane]})) * 55'(error);
-      estimate   = 40'({rcp_seed_q[lane], 23'd0}) + 40'(correction >>> 15);
+      // The product is within 2^26 of 2^34, so its inverted low bits are the
+      // shortfall less one.
+      shortfall  = $signed(~rcp_prod_q[lane][27:14]);
+      correction = $signed({1'b0, rcp_seed_q[lane]}) * 29'(shortfall);
+      estimate   = 34'({rcp_seed_q[lane], 18'd0}) + 34'(correction >>> 2) +
+                   34'({rcp_seed_q[lane], 1'b0});
       if (rcp_one_q[lane]) begin
-        frac  = '0;
-        exp_r = 10'sd254 - $signed({2'b00, rcp_exp_q[lane]});
-      end else if (estimate[37]) begin
-        frac  = estimate[36:37-RcpFrac];
-        exp_r = 10'sd253 - $signed({2'b00, rcp_exp_q[lane]});
+        rcp_mant_q[lane]    <= {1'b1, (RcpW - 1)'(0)};
+        rcp_exp_out_q[lane] <= top_t'(254) - $signed(rcp_exp_q[lane]);
+      end else if (estimate[32]) begin
+        rcp_mant_q[lane]    <= estimate[32 -: RcpW];
+        rcp_exp_out_q[lane] <= top_t'(253) - $signed(rcp_exp_q[lane]);
       end else begin
-        // Newton-Raphson stays below 1/m, so a mantissa just under two
-        // gives an estimate under one half and its leading one at bit 36.
-        frac  = estimate[35:36-RcpFrac];
-        exp_r = 10'sd252 - $signed({2'b00, rcp_exp_q[lane]});
+        // A mantissa just under two gives an estimate under one half
+        rcp_mant_q[lane]    <= estimate[31 -: RcpW];
+        rcp_exp_out_q[lane] <= top_t'(252) - $signed(rcp_exp_q[lane]);
       end
-      if (rcp_nan_q[lane]) begin
-        rcp_q[lane] <= FpQNaN;
-      end else if (rcp_zero_q[lane]) begin
-        rcp_q[lane] <= {rcp_sign_q[lane], 8'hff, 23'd0};
-      end else if (rcp_inf_q[lane] || (exp_r <= 10'sd0)) begin
-        rcp_q[lane] <= {rcp_sign_q[lane], 31'd0};
-      end else begin
-        rcp_q[lane] <= {rcp_sign_q[lane], exp_r[7:0], frac, (23 - RcpFrac)'(0)};
-      end
+      rcp_neg_out_q[lane] <= rcp_neg_q[lane];
+      rcp_inf_out_q[lane] <= rcp_inf_q[lane];
     end
+    rcp_nan_out_q <= rcp_nan_q;
   end
 
-  // STAGE 8: ATTRIBUTE TIMES RECIPROCAL
-  // The value keeps 17 fraction bits, since the reciprocal carries 16 and the
-  // product needs no more than the error bound allows.
+  // STAGE 7: ATTRIBUTE TIMES RECIPROCAL
+  // Exponents outside binary32 flush to zero or saturate to infinity.
   logic [Lanes-1:0][MaxAttrs-1:0][31:0] prod_q;
 
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < Lanes; lane++) begin
       for (int attr = 0; attr < MaxAttrs; attr++) begin
-        prod_q[lane][attr] <= fp_mul({value[attr][lane][31:23-ValueFrac], (23 - ValueFrac)'(0)},
-                                     rcp_q[lane]);
+        logic [MantW+RcpW-1:0] product;
+        logic [22:0]           frac;
+        top_t                  exp_r;
+        logic                  neg;
+        product = attr_mant[attr][lane] * rcp_mant_q[lane];
+        neg     = attr_neg[attr][lane] ^ rcp_neg_out_q[lane];
+        exp_r   = $signed(attr_exp[attr][lane]) + $signed(rcp_exp_out_q[lane]) - top_t'(127);
+        if (product[MantW+RcpW-1]) begin
+          frac  = product[MantW+RcpW-2 -: 23];
+          exp_r = exp_r + top_t'(1);
+        end else begin
+          frac  = product[MantW+RcpW-3 -: 23];
+        end
+        if (attr_nan[attr] || rcp_nan_out_q || (attr_zero[attr][lane] && rcp_inf_out_q[lane])) begin
+          prod_q[lane][attr] <= FpQNaN;
+        end else if (attr_zero[attr][lane]) begin
+          prod_q[lane][attr] <= {neg, 31'd0};
+        end else if (rcp_inf_out_q[lane] || (exp_r >= top_t'(255))) begin
+          prod_q[lane][attr] <= {neg, 8'hff, 23'd0};
+        end else if (exp_r <= top_t'(0)) begin
+          prod_q[lane][attr] <= {neg, 31'd0};
+        end else begin
+          prod_q[lane][attr] <= {neg, exp_r[7:0], frac};
+        end
       end
     end
   end
 
-  // STAGE 9: CLAMP TO THE VERTEX RANGE
+  // STAGE 8: CLAMP TO THE VERTEX RANGE
   // The first probe leaves the range of v0 and v1 (lanes 1 and 0) and the
-  // second widens it by v2, two stages before the primitive's first quad.
+  // second widens it by v2, before the primitive's first quad.
   logic [MaxAttrs-1:0][31:0] range_lo_q;
   logic [MaxAttrs-1:0][31:0] range_hi_q;
   logic [3:0]                nplanes_q;
@@ -285,13 +355,16 @@ module mdr_interp_persp
 `ifndef SYNTHESIS
   a_one_kind : assert property (@(posedge clk_i) disable iff (!rst_ni)
     $onehot0({quad_i, first_probe_i, second_probe_i}));
-  // Plane tables are read until the third stage of their primitive
+  // Plane registers are read until the third stage of their primitive
   a_probes_apart : assert property (@(posedge clk_i) disable iff (!rst_ni)
     first_probe_i |-> !ctl_q[1].first && !ctl_q[2].first);
   a_second_follows : assert property (@(posedge clk_i) disable iff (!rst_ni)
     second_probe_i |-> ctl_q[1].first);
   a_nplanes_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
     first_probe_i |-> nplanes_i <= 4'(MaxAttrs + 1));
+  a_ref_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    quad_i || first_probe_i || second_probe_i |->
+    (ref_x_i != {1'b1, (RefW - 1)'(0)}) && (ref_y_i != {1'b1, (RefW - 1)'(0)}));
   a_out_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
     attr_valid_o |-> !$isunknown(attr_o));
   // From the second edge in reset, since a random start without a reset edge clears at the first clock
