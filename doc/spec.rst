@@ -267,7 +267,7 @@ Depth plane access
 
 The depth plane of a half is four banks of 64 quads, selected by ``(qx + 2*qy) mod 4``. The depth unit has two lanes, early and late, each with its own read and write port to the plane. Accesses of the two lanes proceed in the same cycle when they fall in different banks. When they meet in one bank the late lane goes first, and the early lane's access waits one cycle. An early access to a quad with a late access outstanding waits for it, so every sample is written in primitive order. The write history that merges recent writes over read data is one module used by the depth and the color write paths.
 
-Each lane reads a quad at its head, tests it two cycles later when the data arrives, and writes it in the next cycle. A bank takes one access a cycle, so a read also waits while either lane writes its bank. Quads in the rasterizer's order never meet such a write, while a stream of quads on one position runs at half rate, because each of them needs a read and a write of the same bank. A lane's own writes of the last cycles reach its test through the write history, and a read waits while the other lane tests the same quad.
+Each lane reads a quad at its head, tests it two cycles later when the data arrives, and writes it in the next cycle. A bank takes one access a cycle. A write that meets a read of its bank slides one cycle and then goes first, so a read waits only for such a slid write and, on the early lane, for the late lane's read. A stream of quads on one position runs at half rate, because each of them needs a read and a write of the same bank. A lane's own writes of the last cycles reach its test through the write history, and a read waits while the other lane has a test or an unwritten result of the same quad.
 
 The late queue holds twice as many quads as the shading stage (128). The depth unit takes a late quad from the interpolator only with room in the queue, and it holds at most 15 late accesses of one position, so a further late quad of that position waits at the unit's input until the oldest is issued. The late lane never waits for the early lane, so a full late queue always drains through the late requests.
 
