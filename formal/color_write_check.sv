@@ -78,76 +78,94 @@ module color_write_check
 `endif
 
   // DUT PORTS
-  logic           in_valid;
-  logic           in_ready;
-  mdr_frag_tok_t  in_tok;
-  mdr_tb_rd_req_t tb_rd_req;
-  mdr_tb_rd_rsp_t tb_rd_rsp;
-  mdr_tb_wr_req_t tb_wr_req;
-  mdr_tb_wr_rsp_t tb_wr_rsp;
-  logic           tile_end_valid;
-  mdr_tile_info_t tile_end;
-  logic           idle;
+  logic            in_valid;
+  logic            in_ready;
+  mdr_color_item_t in_item;
+  mdr_tb_rd_req_t  tb_rd_req;
+  mdr_tb_rd_rsp_t  tb_rd_rsp;
+  mdr_tb_wr_req_t  tb_wr_req;
+  mdr_tb_wr_rsp_t  tb_wr_rsp;
+  logic            tile_end_valid;
+  mdr_tile_info_t  tile_end;
+  logic            idle;
 
   // QUAD NUMBERS
+  // Quads are written only after the first draw item sets the channel mask,
+  // so numbering starts there.
+  mdr_color_quad_t in_quad;
+  logic            first_draw_q;
   logic            take;
   logic            take_quad;
   logic            write;
   logic [OrdW-1:0] taken_q;
   logic [OrdW-1:0] written_q;
 
+  assign in_quad   = mdr_color_quad_t'(in_item.data);
   assign take      = in_valid && in_ready;
-  assign take_quad = take && (in_tok.kind == TokQuad) && (in_tok.frag.quad.cov != '0);
+  assign take_quad = take && (in_item.kind == TokQuad) && (in_quad.cov != '0) && first_draw_q;
   assign write     = tb_wr_req.valid && tb_wr_rsp.ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      taken_q   <= '0;
-      written_q <= '0;
-      written   <= 0;
+      taken_q      <= '0;
+      written_q    <= '0;
+      written      <= 0;
+      first_draw_q <= 1'b0;
     end else begin
-      taken_q   <= taken_q + OrdW'(take_quad);
-      written_q <= written_q + OrdW'(write);
-      written   <= written + 32'(write);
+      taken_q      <= taken_q + OrdW'(take_quad);
+      written_q    <= written_q + OrdW'(write);
+      written      <= written + 32'(write);
+      first_draw_q <= first_draw_q || (take && (in_item.kind == TokDraw));
     end
   end
 
-  // TOKEN SOURCE
-  // A quad covers sample 0 or nothing. A blended quad reads the stored color
-  // and blends with factors one and zero, so the number survives.
-  mdr_frag_tok_t tok_new;
-  mdr_frag_tok_t tok_hold_q;
-  logic          tok_hold_valid_q;
+  // ITEM SOURCE
+  // A quad covers sample 0 or nothing. A draw item turns blending on or off,
+  // with factors one and zero, so the number survives a blend.
+  mdr_color_item_t item_new;
+  mdr_color_quad_t quad_new;
+  mdr_draw_state_t draw_new;
+  mdr_tile_info_t  tile_new;
+  mdr_color_item_t item_hold_q;
+  logic            item_hold_valid_q;
 
   always_comb begin
-    tok_new                    = '0;
-    tok_new.kind               = (kind > 3'(TokTileEnd)) ? TokQuad : kind;
-    tok_new.tile.half          = half;
-    tok_new.draw.color_mask    = 4'hF;
-    tok_new.draw.blend_en      = blend;
-    tok_new.draw.blend_src_rgb = BfOne;
-    tok_new.draw.blend_src_a   = BfOne;
-    tok_new.draw.blend_dst_rgb = BfZero;
-    tok_new.draw.blend_dst_a   = BfZero;
-    tok_new.draw.blend_eq_rgb  = BeAdd;
-    tok_new.draw.blend_eq_a    = BeAdd;
-    tok_new.frag.color[0][OrdW-1:0] = taken_q;
-    tok_new.frag.quad.cov[1:0] = cov[0] ? cov : '0;
-    tok_new.frag.quad.qx       = taken_q;
+    quad_new                    = '0;
+    quad_new.color[0][OrdW-1:0] = taken_q;
+    quad_new.cov[1:0]           = cov[0] ? cov : '0;
+    quad_new.addr.half          = half;
+    quad_new.addr.qx            = taken_q;
+    draw_new                    = '0;
+    draw_new.color_mask         = 4'hF;
+    draw_new.blend_en           = blend;
+    draw_new.blend_src_rgb      = BfOne;
+    draw_new.blend_src_a        = BfOne;
+    draw_new.blend_dst_rgb      = BfZero;
+    draw_new.blend_dst_a        = BfZero;
+    draw_new.blend_eq_rgb       = BeAdd;
+    draw_new.blend_eq_a         = BeAdd;
+    tile_new                    = '0;
+    tile_new.half               = half;
+    item_new.kind               = (kind == 3'(TokDraw) || kind == 3'(TokTileEnd)) ? kind : TokQuad;
+    unique case (item_new.kind)
+      TokDraw:    item_new.data = $bits(mdr_color_quad_t)'(draw_new[255:160]);
+      TokTileEnd: item_new.data = $bits(mdr_color_quad_t)'(tile_new);
+      default:    item_new.data = quad_new;
+    endcase
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tok_hold_valid_q <= 1'b0;
-      tok_hold_q       <= '0;
+      item_hold_valid_q <= 1'b0;
+      item_hold_q       <= '0;
     end else begin
-      tok_hold_valid_q <= in_valid && !in_ready;
-      tok_hold_q       <= in_tok;
+      item_hold_valid_q <= in_valid && !in_ready;
+      item_hold_q       <= in_item;
     end
   end
 
-  assign in_valid = tok_hold_valid_q || offer;
-  assign in_tok   = tok_hold_valid_q ? tok_hold_q : tok_new;
+  assign in_valid = item_hold_valid_q || offer;
+  assign in_item  = item_hold_valid_q ? item_hold_q : item_new;
 
   // TILE BUFFER
   // Read data comes two cycles after the request is taken.
@@ -169,9 +187,10 @@ module color_write_check
   mdr_color_write u_write (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
+    .abort_i         (1'b0),
     .in_valid_i      (in_valid),
     .in_ready_o      (in_ready),
-    .in_i            (in_tok),
+    .in_i            (in_item),
     .tb_rd_req_o     (tb_rd_req),
     .tb_rd_rsp_i     (tb_rd_rsp),
     .tb_wr_req_o     (tb_wr_req),
@@ -183,17 +202,20 @@ module color_write_check
   );
 
   // CHECKS
-  // Sample 0 of every write is covered and carries the quad number.
+  // Sample 0 of every write is covered and carries the quad number. A tile
+  // end leaves only after every quad before it is written.
   logic match;
   logic order_ok;
   logic source_ok;
   logic drain_ok;
+  logic end_ok;
 
   assign match     = (tb_wr_req.data[OrdW-1:0] == written_q) && (tb_wr_req.be[3:0] == 4'hF) &&
                      (tb_wr_req.addr.qx == written_q);
   assign order_ok  = !write || match;
   assign source_ok = !write || (written_q != taken_q);
   assign drain_ok  = !idle || (written_q == taken_q);
+  assign end_ok    = !tile_end_valid || (written_q == taken_q);
 
   // PROPERTIES
 `ifdef FORMAL
@@ -202,6 +224,7 @@ module color_write_check
       a_order  : assert (order_ok);
       a_source : assert (source_ok);
       a_drain  : assert (drain_ok);
+      a_end    : assert (end_ok);
     end
   end
 `else
@@ -211,6 +234,8 @@ module color_write_check
     write |-> written_q != taken_q);
   a_drain : assert property (@(posedge clk_i) disable iff (!rst_ni)
     idle |-> written_q == taken_q);
+  a_end : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tile_end_valid |-> written_q == taken_q);
 `endif
 
 endmodule
