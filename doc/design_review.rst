@@ -31,7 +31,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A late-depth draw then an early-depth draw over the same quads: the early access stalls for the whole shading round trip at every switch.
      - medium
      - Planned as demotion of the early access to late. In the design the early access waits for the outstanding late access instead (see R2-5), because demotion made ``sh_out`` depend on the shading latency. The wait happens only where late and early draws meet on one quad.
-     - ``test_rast_sys.test_sys_late_early_latency`` and the unit test ``test_depth_color.test_late_early_shared``. See also R2-5: the early access now waits for the outstanding late access instead of being demoted
+     - ``test_rast_sys.test_sys_late_early_latency`` and the unit test ``test_color.test_late_early_shared``. See also R2-5: the early access now waits for the outstanding late access instead of being demoted
    * - DR-5
      - The binner could not take a triangle every 4 cycles with one-word entry bursts and a 2-cycle tile-state read-modify-write.
      - high
@@ -46,7 +46,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - Abort with a late-depth quad in the shading stage: its return is discarded and its in-flight count stays at 1, so the next pass stalls forever on that quad.
      - high
      - On abort tokens keep flowing with coverage cleared, every tile that began ends, and every quad sent comes back.
-     - ``test_rast_sys.test_sys_time_limit`` (external shading with late depth, then a pass over the same quads), ``test_depth_color.test_abort``
+     - ``test_rast_sys.test_sys_time_limit`` (external shading with late depth, then a pass over the same quads), ``test_color.test_abort``
    * - DR-8
      - Abort in the geometry phase leaves the ring read pointer inside the pass, so the command processor resumes mid-pass without its layout.
      - high
@@ -96,9 +96,9 @@ The architecture was reviewed before design work by reviewers who had no part in
      - Depth after a shader kill in an early draw depended on whether the draw was demoted to late, so one ring gave two images depending on shading latency.
      - medium
      - An early access to a quad with a late access outstanding waits until that access has been issued, instead of being demoted. Demotion would send the quad to the shading stage with its coverage before the depth test, so ``sh_out`` would depend on the shading latency. In an early draw the kill mask removes only color, and depth and stencil are updated as if nothing were killed. The wait costs up to one shading round trip where early and late draws meet on a quad.
-     - ``test_rast_sys.test_sys_late_early_latency`` (two shading latencies, identical images), ``test_depth_color.test_late_early_shared``
+     - ``test_rast_sys.test_sys_late_early_latency`` (two shading latencies, identical images), ``test_color.test_late_early_shared``
    * - R2-6
      - Early and late depth accesses deadlock when a late draw fills the tag FIFO and an early quad blocks the depth pipeline's output.
      - high
      - Late accesses have priority and an early access enters the depth pipeline only with output space reserved.
-     - ``test_rast_sys.test_sys_shading_window_full`` (shading latency 400, no hang), ``test_depth_color.test_full_tag_fifo``
+     - ``test_rast_sys.test_sys_shading_window_full`` (shading latency 400, no hang), ``test_color.test_full_tag_fifo``

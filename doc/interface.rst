@@ -66,7 +66,7 @@ Shading-stage payloads
      - 16
      - samples to discard, same bit order as ``sh_out_cov``
 
-A quad is sent on ``sh_out`` only for draws with external shading (``shade_ext`` = 1) and only with a non-zero coverage. At most 64 quads are outstanding between ``sh_out`` and ``sh_ret``. The block accepts ``sh_ret`` whenever a quad is outstanding, except while its color write pipeline is stalled.
+A quad is sent on ``sh_out`` only for draws with external shading (``shade_ext`` = 1), only with a non-zero coverage, and not during an abort. At most 64 quads are outstanding between ``sh_out`` and ``sh_ret``, because each holds an entry of the color back end's in-order queue of 64 entries, which bypass quads and tokens share. The block accepts ``sh_ret`` while its input slice of two entries has room. The slice passes a return on when that quad is the oldest item of the in-order queue and the order queue behind it has room, so ``sh_ret_ready`` can fall while bypass quads ahead of the returned quad wait, while the tile buffer holds back color writes, and while late depth responses are outstanding.
 
 Registers
 ---------

@@ -260,12 +260,53 @@ Pipelines that do not stall
 
 Each long pipeline (the rasterizer's front end and fine stage, the interpolator with its perspective stage, the depth and stencil read-modify-write, the color blend and write) advances every cycle. Its head admits a token only against a credit of the queue at its tail, which holds at least as many entries as the pipeline has stages, so no ready signal from the next unit reaches a stage register. Each unit boundary has a two-entry register slice with a registered ready, and so has every channel of the block's ports (AXI4-Lite, AXI4, ``sh_out`` and ``sh_ret``).
 
-Every queue or table over 4,096 bits is a single-port RAM wrapper (``mdr_ram_sp``), which maps to SRAM macros, with its read latency designed into the pipeline around it. The interpolator's attribute queue, the depth unit's late queue and the color unit's pending and bypass queues are such RAMs.
+Every queue or table over 4,096 bits is a single-port RAM wrapper (``mdr_ram_sp``), which maps to SRAM macros, with its read latency designed into the pipeline around it. The interpolator's attribute queue, the depth unit's late queue and the color unit's in-order queue are such RAMs.
 
 Depth plane access
 ~~~~~~~~~~~~~~~~~~
 
 The depth plane of a half is four banks of 64 quads, selected by ``(qx + 2*qy) mod 4``. The depth unit has two lanes, early and late, each with its own read and write port to the plane. Accesses of the two lanes proceed in the same cycle when they fall in different banks. When they meet in one bank the late lane goes first, and the early lane's access waits one cycle. An early access to a quad with a late access outstanding waits for it, so every sample is written in primitive order. The write history that merges recent writes over read data is one module used by the depth and the color write paths.
+
+Color back end
+~~~~~~~~~~~~~~
+
+The shading dispatch puts every quad it keeps, every draw-state token and every tile end into one in-order queue, in stream order. A quad of an external-shading draw with coverage is also sent to ``sh_out``, and its entry waits in the queue for the return. The attributes trail their quads by the interpolator's perspective stage, so the fields of an external quad wait for them in a send queue, and every external quad pops its entry of the attribute stream there, whether it is sent or not. Other quads wait in the in-order queue with their Gouraud color, already scaled by the anti-aliased coverage. The free entries of the in-order queue are the credits of ``sh_out``, so at most 64 quads are at shading, and fewer while bypass quads and tokens are queued. Tile begin and primitive tokens end at the dispatch, and so do quads without coverage unless they are late.
+
+The sequencer takes the head of the in-order queue, a shaded quad only together with its return, so a bypass quad never overtakes a shaded one. An early quad loses its killed samples here. A late quad sends its kill mask as the late request and waits in the order queue for the late response, whose coverage it takes. The order queue covers the round trip through the depth unit, and every item leaves it in stream order.
+
+The blend and write pipeline takes an item from the order queue only when its write queue has a free entry for every item in its stages, and an empty write queue offers a write in the cycle it arrives. The stored color arrives two cycles after the read request and the blend result one stage later. The write history merges the last four writes over the stored color, and the blend merges the write of the quad just ahead of it, so blends of one quad run at one a clock. A tile end leaves when every write before it has been accepted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - queue
+     - entries
+     - bits
+     - storage
+   * - in-order queue
+     - 64
+     - 159
+     - two RAM banks of 32 words and a read-ahead of 4 entries
+   * - send queue
+     - 8
+     - 67
+     - flops
+   * - order queue
+     - 16
+     - 157
+     - flops
+   * - late kill masks
+     - 16
+     - 16
+     - flops
+   * - write queue
+     - 5
+     - 585
+     - flops
+   * - write history
+     - 4
+     - 585
+     - flops
 
 Perspective stage
 ~~~~~~~~~~~~~~~~~
