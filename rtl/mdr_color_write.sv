@@ -263,9 +263,20 @@ module mdr_color_write
   endfunction
 
   assign wq_in    = '{addr: e_addr, data: e_data, be: e_be};
-  assign wq_head  = (wq_count_q == '0) ? wq_in : wq_q[wq_rd_q];
   assign wq_pop   = tb_wr_req_o.valid && tb_wr_rsp_i.ready;
   assign wq_count = wq_count_q;
+
+  // The pointer never passes the last entry, so the select covers the entries only
+  always_comb begin
+    wq_head = wq_in;
+    if (wq_count_q != '0) begin
+      for (int i = 0; i < WrDepth; i++) begin
+        if (wq_rd_q == PtrW'(i)) begin
+          wq_head = wq_q[i];
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
