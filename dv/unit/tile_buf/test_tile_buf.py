@@ -842,9 +842,9 @@ async def test_store_keeps_pace(dut):
     await bench.run_until(lambda: len(bench.stored) == len(tiles), limit=4000)
     span = bench.mem.last_w_cycle - first_write
     bound = 256 * len(tiles) + STORE_DRAIN
-    dut._log.info(f"{len(tiles)} tiles: {span} cycles from the first color write to the last store "
-                  f"beat, bound {bound}; rasterizer waits for a half {waits}; "
-                  f"{bench.cb.stalls} write stalls")
+    dut._log.info(f"FIGURE test_store_keeps_pace.store_cycles {span} cycles target {bound} | "
+                  f"{len(tiles)} full tiles from the first color write to the last store beat, "
+                  f"rasterizer waits for a half {waits}, {bench.cb.stalls} write stalls")
     bench.check_tile(expected, {})
     assert bench.stored == [t[0] for t in tiles]
     assert bench.mem.w_gaps == 0, f"{bench.mem.w_gaps} gaps inside write bursts"
