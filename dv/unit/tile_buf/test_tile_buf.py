@@ -99,6 +99,7 @@ class PlanePort:
         self.stalls = 0
         self.reads_done = 0
         self.writes_done = 0
+        self.first_write_at = None
 
     def sig(self, name):
         return getattr(self.dut, f"{self.prefix}_{name}")
@@ -130,6 +131,8 @@ class PlanePort:
                 self.model.write(half, qx, qy, self.wr[2], self.wr[3])
                 self.writes.pop(0)
                 self.writes_done += 1
+                if self.first_write_at is None:
+                    self.first_write_at = cycle
             else:
                 self.stalls += 1
         if self.rd:
@@ -377,8 +380,8 @@ class Bench:
             top = self.dut.u_dut
             return (f"halves {top.state_q.value} load {top.u_load.state_q.value} "
                     f"issued {top.u_load.issued_q.value} out {top.u_load.beats_out_q.value} "
-                    f"resolve {top.u_store.res_busy_q.value} jobs {top.u_store.aw_state_q.value} loaded {top.loaded_q.value} "
-                    f"chase {top.chase_q.value}")
+                    f"resolve {top.u_store.res_busy_q.value} bursts {top.u_store.aw_state_q.value} "
+                    f"loaded {top.loaded_q.value} chase {top.chase_q.value}")
         except AttributeError:
             return "internal state not visible"
 
@@ -808,7 +811,6 @@ async def test_store_keeps_pace(dut):
     expected = []
     waits = []
     raster_free = None   # cycle at which the rasterizer has emitted the tile before
-    first_write = None
     writes = 0
     for index, tx, ty in tiles:
         half = index & 1
@@ -830,8 +832,6 @@ async def test_store_keeps_pace(dut):
             data = rng.getrandbits(512)
             quads[(qx, qy)] = data
             bench.cb.writes.append((start + PIPE_DELAY + i, quad_addr(half, qx, qy), data, FULL_BE))
-        if first_write is None:
-            first_write = start + PIPE_DELAY
         writes += 256
         bench.ends.append((index, half, writes))
         raster_free = start + 256
@@ -840,7 +840,7 @@ async def test_store_keeps_pace(dut):
                 x, y = 32 * tx + 2 * qx + (p & 1), 32 * ty + 2 * qy + (p >> 1)
                 expected.append((bench.pas.base + y * bench.pas.stride + 4 * x, resolve(data, p)))
     await bench.run_until(lambda: len(bench.stored) == len(tiles), limit=4000)
-    span = bench.mem.last_w_cycle - first_write
+    span = bench.mem.last_w_cycle - bench.cb.first_write_at
     bound = 256 * len(tiles) + STORE_DRAIN
     dut._log.info(f"FIGURE test_store_keeps_pace.store_cycles {span} cycles target {bound} | "
                   f"{len(tiles)} full tiles from the first color write to the last store beat, "
