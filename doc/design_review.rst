@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it and read only the requirements and the plan. They worked concrete cases through it (operations that meet on the same state, full queues, errors and resets in mid-operation) and recomputed its budgets. A second reading of the plan against the requirements added the R2 cases. Each finding below has its failing case, severity, the fix now in the specification, and the test or run that covers it.
+The architecture was reviewed before design work by reviewers who had no part in it and read only the requirements and the plan. They worked concrete cases through it (operations that meet on the same state, full queues, errors and resets in mid-operation) and recomputed its budgets. A second reading of the plan against the requirements added the R2 cases, and a review of the rebuilt render path's plan (narrow tokens, the attribute stream, the late queue in the depth unit and two depth lanes) added the R3 cases. Each finding below has its failing case, severity, the fix now in the specification, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -102,3 +102,68 @@ The architecture was reviewed before design work by reviewers who had no part in
      - high
      - Late accesses have priority and an early access enters the depth pipeline only with output space reserved. The late lane never waits for the early lane, and late quads wait at the depth unit's input for room in its late queue.
      - ``test_rast_sys.test_sys_shading_window_full`` (shading latency 400, no hang), ``test_depth.test_late_queue_full`` (late requests held until the late queue is full), ``test_color.test_full_tag_fifo``
+   * - R3-1
+     - The render-path rebuild sends a primitive as one 256-bit token of header and geometry, which cannot carry the z, Gouraud and perspective planes of a record with eight attributes.
+     - high
+     - The plane beats keep their own stream from the scheduler to the interpolator, in record order, and the interpolator loads them into its plane registers as the primitive token passes. The specification's render-pipeline section says so.
+     - ``test_rast_flow.test_attr_eight_small``, ``test_rast_order.test_order_centroid_eight_attrs``
+   * - R3-2
+     - A tile of single-quad triangles with eight attributes needs 10 record beats a primitive on the 16-byte read port against 6 cycles of allowance.
+     - high
+     - None. The customer's bound stands and the case stays in the known-issues list with its measured figure.
+     - ``test_rast_flow.test_attr_eight_small`` (allowed by name, listed)
+   * - R3-3
+     - Setup cannot accept a triangle every 4 cycles when its record is longer than 3 beats, because the write port carries one beat a cycle.
+     - high
+     - None beyond DR-5. The specification states the rate for 3-beat single-tile records and the port-bound rate for larger ones.
+     - ``test_rast_sys.test_sys_setup_rate_strip``, ``test_rast_sys.test_sys_setup_rate_scattered``
+   * - R3-4
+     - A queue held in one single-port RAM takes a push or a pop a cycle, not both, so a full-coverage tile runs at half a quad a clock.
+     - high
+     - Every RAM queue of the render path keeps alternate entries in two single-port RAMs with a short read-ahead, so a push and a pop proceed in the same cycle.
+     - ``test_rast_sys.test_sys_quads_per_clock`` and its three siblings (0.957 to 0.984 quads a clock), ``test_color.test_rate``, ``test_depth.test_rate``
+   * - R3-5
+     - With separate pending and bypass queues that hold no tokens, a draw-state token or a tile end can reach the write stage before the shaded quads ahead of it return, so they blend with the next draw's state or miss the tile's store.
+     - high
+     - The color back end keeps one in-order queue for every quad, draw-state token and tile end it passes on, and loads the blend state when a token leaves that queue.
+     - ``test_rast_order.test_order_state_mid_tile`` (13 state changes over quads at the shading stage), ``test_color.test_order_backpressure``
+   * - R3-6
+     - Late and early draws alternating on one quad: each early access waits for a whole shading round trip, about 25 cycles against 14 of allowance a pair.
+     - high
+     - None. Demotion to late would make ``sh_out`` depend on the shading latency (R2-5), so the wait stays and is listed in the known issues.
+     - ``test_rast_sys.test_sys_late_early_latency``
+   * - R3-7
+     - A late quad of tile 0 whose request arrives after tile 1 has begun writes into the wrong half if it takes the half from the current tile, and an early access that reads before an outstanding late write lands sees stale depth.
+     - high
+     - The late queue entry holds the quad's full address with its half. A per-quad count of outstanding late accesses, in flops, falls only when the late write is done, and an early test of a quad waits while its count is not zero.
+     - ``test_rast_order.test_order_late_across_tiles``, ``test_depth.test_late_early_shared``
+   * - R3-8
+     - Reads and writes of the depth plane meet in one bank on a vertical line for any even read-to-write distance, so an arbiter of early against late alone stalls the pipeline.
+     - medium
+     - A write that meets a read in its bank slides one cycle and then goes first, and each lane admits at its head with the bank rule, so no stage in the middle of a lane stalls.
+     - ``test_depth.test_lanes_together``, ``test_depth.test_same_quad``, ``test_rast_prim.test_lines_points_octants``
+   * - R3-9
+     - A render-time abort with quads at the shading stage and in the late queue: flushed queues would pair returns with the next frame's quads and lose credits.
+     - high
+     - No queue is flushed. Tokens keep flowing with coverage cleared, every late quad still gets its request and response, and every tile that began ends.
+     - ``test_rast_order.test_order_abort_late``, ``test_rast_sys.test_sys_time_limit``, ``test_depth.test_abort``, ``test_color.test_abort``
+   * - R3-10
+     - A register slice whose ready comes out of reset high would accept a transfer in reset and never answer it.
+     - medium
+     - Every slice resets its ready low and raises it one cycle after reset ends, and the shading stage and memory are reset with the block.
+     - ``test_rast_flow.test_reset_mid_traffic``, ``test_rast_sys.test_sys_reset_between_frames`` (a read presented in the first cycle after reset)
+   * - R3-11
+     - An external quad whose coverage the early depth test removes is dropped before the dispatch, so its attribute entry pairs with the next quad, and a head that checks only its token credit overflows the attribute queue while the shading stage stalls.
+     - medium
+     - Every quad of an external-shading draw reaches the dispatch, which pops its attribute entry whether it sends the quad or not. The interpolator's head takes such a quad only with a credit of the attribute queue too.
+     - ``test_rast_order.test_order_early_cull_attrs``, ``test_color.test_attr_lag``
+   * - R3-12
+     - Gouraud color or attributes extrapolated outside the primitive wrap or leave the vertex range.
+     - medium
+     - The interpolator keeps the clamps of the specification, with the vertex range of each attribute held per primitive.
+     - ``test_rast_prim.test_attr_overflow``, ``test_rast_tri.test_subpixel_conservative``
+   * - R3-13
+     - A tile with binned primitives and no covered quad has no last color write to close its window.
+     - low
+     - The window closes at the tile-end handshake, which follows the tile's last write and is there for every tile that began.
+     - ``test_rast_order.test_order_empty_tile_between``

@@ -302,14 +302,14 @@ The render units pass a stream of tokens: tile begin, draw state, primitive, qua
      - the coverage after the late test, one per late request
      -
 
-Attributes end at the shading dispatch. A late quad's depths, address and coverage and its draw's depth and stencil state stay in the depth unit's late queue, which the late requests take in order, so the queues behind ``sh_out`` hold only colors, coverage and addresses.
+The record's plane beats (depth, Gouraud color and perspective planes) do not travel in the primitive token. They keep their own stream from the scheduler to the interpolator in record order, and the interpolator loads them into its plane registers as the primitive token passes. Attributes end at the shading dispatch. A late quad's depths, address and coverage and its draw's depth and stencil state stay in the depth unit's late queue, which the late requests take in order, so the queues behind ``sh_out`` hold only colors, coverage and addresses.
 
 Pipelines that do not stall
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each long pipeline (the rasterizer's front end and fine stage, the interpolator with its perspective stage, the depth and stencil read-modify-write, the color blend and write) advances every cycle. Its head admits a token only against a credit of the queue at its tail, which holds at least as many entries as the pipeline has stages, so no ready signal from the next unit reaches a stage register. Each unit boundary has a two-entry register slice with a registered ready, and so has every channel of the block's ports (AXI4-Lite, AXI4, ``sh_out`` and ``sh_ret``).
 
-Every queue or table over 4,096 bits is a single-port RAM wrapper (``mdr_ram_sp``), which maps to SRAM macros, with its read latency designed into the pipeline around it. The interpolator's attribute queue, the depth unit's late queue and the color unit's in-order queue are such RAMs.
+Every queue or table over 4,096 bits is a single-port RAM wrapper (``mdr_ram_sp``), which maps to SRAM macros, with its read latency designed into the pipeline around it. A queue keeps alternate entries in two such RAMs with a short read-ahead, so that a push and a pop proceed in the same cycle. The interpolator's attribute queue, the depth unit's late queue and the color unit's in-order queue are such RAMs.
 
 Rasterizer
 ~~~~~~~~~~

@@ -1,6 +1,8 @@
 # 80 MHz, one clock
 create_clock -name clk -period 12.5 [get_ports clk_i]
-set_clock_uncertainty 0.25 [get_clocks clk]
+# 0.25 ns for the clock itself and 1.0 ns held back for placement and routing. Synthesis
+# spends any time left over on area, so the margin is kept only by asking for it.
+set_clock_uncertainty 1.25 [get_clocks clk]
 
 # Ports are registered on the far side: 30 % of the period outside, max and min
 set non_clock_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
