@@ -346,13 +346,10 @@ module mdr_interp
     .idle_o        (persp_idle)
   );
 
-  // QUEUES AT THE TAIL
-  // Their read sides are all that the output readies move.
+  // TOKEN QUEUE
+  // Its read side is all that the output ready moves.
   logic                  tok_in_ready;
   logic [TokCredW-1:0]   tok_count;
-  logic                  attr_in_ready;
-  logic [$clog2(AttrDepth+4)-1:0] attr_count;
-  logic [$bits(mdr_attr_quad_t)-1:0] attr_data;
 
   mdr_fifo #(
     .data_t(mdr_ftok_t),
@@ -370,23 +367,74 @@ module mdr_interp
     .count_o    (tok_count)
   );
 
-  mdr_beat_buf #(
-    .Width($bits(mdr_attr_quad_t)),
-    .Depth(AttrDepth)
-  ) u_attr_queue (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (persp_valid),
-    .in_ready_o (attr_in_ready),
-    .in_data_i  (persp_attr),
-    .out_valid_o(attr_valid_o),
-    .out_ready_i(attr_ready_i),
-    .out_data_o (attr_data),
-    .count_o    (attr_count)
-  );
+  // ATTRIBUTE QUEUE
+  // Two single-port RAM banks, even and odd entries. The output is the read
+  // data of the bank read last, which the RAM holds until that bank is read
+  // again, so the queue has no flops on its data. A write always wins its
+  // bank, and the read waits a cycle.
+  localparam int unsigned AttrPtrW = $clog2(AttrDepth);
+  localparam int unsigned AttrRows = AttrDepth / 2;
 
-  assign attr_o   = mdr_attr_quad_t'(attr_data);
+  logic [AttrPtrW-1:0] attr_wr_q;
+  logic [AttrPtrW-1:0] attr_rd_q;
+  logic [AttrPtrW:0]   attr_stored_q;   // written and not yet read
+  logic                attr_out_q;      // the output holds an entry
+  logic                attr_out_bank_q;
+  logic                attr_read;
+  logic [1:0][$bits(mdr_attr_quad_t)-1:0] attr_rdata;
+
+  assign attr_read = (attr_stored_q != '0) && (!attr_out_q || attr_pop) &&
+                     !(persp_valid && (attr_wr_q[0] == attr_rd_q[0]));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      attr_wr_q       <= '0;
+      attr_rd_q       <= '0;
+      attr_stored_q   <= '0;
+      attr_out_q      <= 1'b0;
+      attr_out_bank_q <= 1'b0;
+    end else begin
+      if (persp_valid) begin
+        attr_wr_q <= attr_wr_q + 1'b1;
+      end
+      if (attr_read) begin
+        attr_rd_q       <= attr_rd_q + 1'b1;
+        attr_out_bank_q <= attr_rd_q[0];
+      end
+      attr_stored_q <= attr_stored_q + (AttrPtrW + 1)'(persp_valid) - (AttrPtrW + 1)'(attr_read);
+      if (attr_read) begin
+        attr_out_q <= 1'b1;
+      end else if (attr_pop) begin
+        attr_out_q <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_attr_bank
+    logic                    bank_write;
+    logic                    bank_read;
+    logic [AttrPtrW-2:0]     bank_row;
+
+    assign bank_write = persp_valid && (attr_wr_q[0] == 1'(bank));
+    assign bank_read  = attr_read && (attr_rd_q[0] == 1'(bank));
+    assign bank_row   = bank_write ? attr_wr_q[AttrPtrW-1:1] : attr_rd_q[AttrPtrW-1:1];
+
+    mdr_ram_sp #(
+      .Words(AttrRows),
+      .Width($bits(mdr_attr_quad_t))
+    ) u_ram (
+      .clk_i  (clk_i),
+      .req_i  (bank_write || bank_read),
+      .we_i   (bank_write),
+      .addr_i (bank_row),
+      .wdata_i(persp_attr),
+      .wmask_i('1),
+      .rdata_o(attr_rdata[bank])
+    );
+  end
+
+  assign attr_valid_o = attr_out_q;
+  assign attr_o       = mdr_attr_quad_t'(attr_rdata[attr_out_bank_q]);
   assign tok_pop  = out_valid_o && out_ready_i;
   assign attr_pop = attr_valid_o && attr_ready_i;
 
@@ -407,11 +455,11 @@ module mdr_interp
   a_tok_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
     fixed_valid |-> tok_in_ready);
   a_attr_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    persp_valid |-> attr_in_ready);
+    persp_valid |-> attr_stored_q < (AttrPtrW + 1)'(AttrDepth));
   a_tok_credits : assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(tok_cred_q) + 32'(tok_count) <= TokDepth);
   a_attr_credits : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(attr_cred_q) + 32'(attr_count) <= AttrDepth);
+    32'(attr_cred_q) + 32'(attr_stored_q) + 32'(attr_out_q) <= AttrDepth);
   a_slots_apart : assert property (@(posedge clk_i) disable iff (!rst_ni)
     beat_take && take_prim && in_has_beats |-> fill_slot_q != use_slot_q);
   a_held_untouched : assert property (@(posedge clk_i) disable iff (!rst_ni)

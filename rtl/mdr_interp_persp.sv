@@ -81,6 +81,7 @@ module mdr_interp_persp
   logic [1:0][MagW-1:0]        ref_mag_q [2:4];
   logic [1:0][LenW-1:0]        ref_len_q [2:4];
   logic [1:0]                  ref_neg_q [2:4];
+  logic [3:0][7:0]             sample_in_q;
   logic [3:0][7:0]             sample_rhw_q;
   logic [3:0][7:0]             sample_attr_q;
 
@@ -115,10 +116,14 @@ module mdr_interp_persp
     ref_mag_q[4] <= ref_mag_q[3];
     ref_len_q[4] <= ref_len_q[3];
     ref_neg_q[4] <= ref_neg_q[3];
+    // Each plane reads them with its primitive in its stages 3 and 4
     if (first_probe_i) begin
-      sample_rhw_q <= sample_pos_i;
+      sample_in_q <= sample_pos_i;
     end
-    if (ctl_q[2].first) begin
+    if (ctl_q[1].first) begin
+      sample_rhw_q <= sample_in_q;
+    end
+    if (ctl_q[3].first) begin
       sample_attr_q <= sample_rhw_q;
     end
   end
@@ -137,6 +142,7 @@ module mdr_interp_persp
     .plane_i         (rhw_plane_i),
     .prim_s2_i       (ctl_q[2].first),
     .prim_s3_i       (ctl_q[3].first),
+    .prim_s4_i       (ctl_q[4].first),
     .sample_pos_i    (sample_rhw_q),
     .ref_mag_i       (ref_mag_q[2]),
     .ref_len_i       (ref_len_q[2]),
@@ -166,6 +172,7 @@ module mdr_interp_persp
       .plane_i         (attr_planes_i[attr]),
       .prim_s2_i       (ctl_q[4].first),
       .prim_s3_i       (ctl_q[5].first),
+      .prim_s4_i       (ctl_q[6].first),
       .sample_pos_i    (sample_attr_q),
       .ref_mag_i       (ref_mag_q[4]),
       .ref_len_i       (ref_len_q[4]),

@@ -21,12 +21,13 @@ module mdr_interp_persp_plane
   input  logic                             rst_ni,
   // verilator lint_on SYNCASYNCNET
 
-  // Primitive slot in stages 1 to 3
+  // Primitive slot in stages 1 to 4
   input  logic                             prim_s1_i,
   input  mdr_persp_plane_t                 plane_i,        // with prim_s1_i
   input  logic                             prim_s2_i,
   input  logic                             prim_s3_i,
-  input  logic [3:0][7:0]                  sample_pos_i,   // with prim_s3_i
+  input  logic                             prim_s4_i,
+  input  logic [3:0][7:0]                  sample_pos_i,   // with prim_s3_i and prim_s4_i
 
   // Stage 2: offset of the reference point from v0, per axis (x, y)
   input  logic [1:0][MagW-1:0]             ref_mag_i,      // leading one at the top
@@ -106,8 +107,9 @@ module mdr_interp_persp_plane
   // LANE GRID
   // The gradients go onto the grid of the larger one with two guard bits, so
   // that every pixel and sample offset is an exact sum of them. The grid
-  // magnitudes are built with the primitive in stage 2 and the signed offsets
-  // in stage 3, both before its first quad reaches stage 3.
+  // magnitudes are built with the primitive in stage 2, and the signed
+  // offsets in stages 3 and 4, two samples at a time, all before its first
+  // quad reaches stage 3.
   typedef logic signed [LaneW-1:0] lane_t;
 
   logic [1:0][GridW-1:0] grid_mag_q;     // x, y
@@ -136,15 +138,20 @@ module mdr_interp_persp_plane
       pixel_x    = lane_t'({grid_mag_q[0], 4'd0});
       pixel_y    = lane_t'({grid_mag_q[1], 4'd0});
       pixel_xy_q <= (grid_neg_q[0] ? -pixel_x : pixel_x) + (grid_neg_q[1] ? -pixel_y : pixel_y);
-      for (int s = 0; s < 4; s++) begin
+    end
+    if (prim_s3_i || prim_s4_i) begin
+      for (int half = 0; half < 2; half++) begin
+        logic [7:0]        pos;
         logic signed [5:0] off_x;
         logic signed [5:0] off_y;
-        off_x = $signed({2'b00, sample_pos_i[s][3:0]}) - 6'sd8;
-        off_y = $signed({2'b00, sample_pos_i[s][7:4]}) - 6'sd8;
+        pos   = sample_pos_i[{prim_s4_i, 1'(half)}];
+        off_x = $signed({2'b00, pos[3:0]}) - 6'sd8;
+        off_y = $signed({2'b00, pos[7:4]}) - 6'sd8;
         off_x = grid_neg_q[0] ? -off_x : off_x;
         off_y = grid_neg_q[1] ? -off_y : off_y;
-        sample_off_q[s] <= lane_t'($signed({1'b0, grid_mag_q[0]})) * lane_t'(off_x) +
-                           lane_t'($signed({1'b0, grid_mag_q[1]})) * lane_t'(off_y);
+        sample_off_q[{prim_s4_i, 1'(half)}] <=
+          lane_t'($signed({1'b0, grid_mag_q[0]})) * lane_t'(off_x) +
+          lane_t'($signed({1'b0, grid_mag_q[1]})) * lane_t'(off_y);
       end
     end
   end
@@ -269,6 +276,8 @@ module mdr_interp_persp_plane
   // Plane registers change only between primitives three slots apart
   a_load_apart : assert property (@(posedge clk_i) disable iff (!rst_ni)
     prim_s1_i |-> !prim_s2_i && !prim_s3_i);
+  a_grid_apart : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    prim_s2_i |-> !prim_s3_i && !prim_s4_i);
   a_point_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !probe_s3_i |-> (point_s3_i[0] <= 3'd4) && (point_s3_i[1] <= 3'd4) &&
                     (point_s3_i[2] <= 3'd4) && (point_s3_i[3] <= 3'd4));

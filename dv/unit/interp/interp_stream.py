@@ -285,7 +285,7 @@ class Env:
         self.rnd = random.Random(seed)
         self.in_rate, self.plane_rate = in_rate, plane_rate
         self.out_rate, self.attr_rate = out_rate, attr_rate
-        self.out, self.out_cycles, self.attr = [], [], []
+        self.out, self.out_cycles, self.attr, self.attr_cycles = [], [], [], []
         self.cycle = 0
         self.hold_attr = False
         self.checked = self.skipped = 0
@@ -342,6 +342,7 @@ class Env:
                 self.out_cycles.append(self.cycle)
             if d.attr_valid_o.value and d.attr_ready_i.value:
                 self.attr.append(int(d.attr_o.value))
+                self.attr_cycles.append(self.cycle)
             busy = (self.tok is not None or self.beat is not None or self.toks or self.beats or
                     not d.idle_o.value)
             quiet = 0 if busy else quiet + 1

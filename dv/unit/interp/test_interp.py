@@ -48,8 +48,9 @@ async def test_rate(dut):
     check(dut, env, expect)
     quad_cycles = env.out_cycles[3:-1]
     span = quad_cycles[-1] - quad_cycles[0] + 1
-    dut._log.info(f"256 quads in {span} cycles")
-    assert span == 256
+    attr_span = env.attr_cycles[-1] - env.attr_cycles[0] + 1
+    dut._log.info(f"256 quads in {span} cycles, their attributes in {attr_span}")
+    assert span == 256 and attr_span == 256
 
 
 @cocotb.test()
