@@ -9,12 +9,6 @@ Each row is a failing test, a missed target or a feature not yet built, with its
 
    * - item
      - reason
-   * - ``test_rast_order.test_order_abort_late``
-     - The pass that follows a host abort is not bit-exact. The abort lands 7 cycles after the first shaded quad of the pass comes back, with 7 late-depth quads of the first primitive back and 60 still at the shading stage, all in tile 0. In the next pass over the same primitives 11 pixels in the corner of tile 0 are wrong, and 10 of them match the model with the first four ``sh_out`` quads of that pass (the first primitive, late depth) left out. The render-time abort earlier in the same test is followed by a bit-exact pass.
-   * - ``test_rast_sys.test_sys_quads_per_clock_depth1``
-     - 0.862 quads per clock against 0.9 on full-coverage 4x triangles at depth complexity one with Gouraud bypass. A tile window holds 256 quads in about 300 cycles, and the windows open every 304 cycles, the period of the tile stores. Each 256-beat store starts 46 cycles after the last beat of the store before it, so a tile waits for its free half. Resolving a beat a cycle right behind the render or a store staging buffer would let the stores run back to back.
-   * - ``test_rast_sys.test_sys_quads_per_clock_shaded_depth1``
-     - 0.856 quads per clock against 0.9 for the same scene with external shading at the nominal 16-cycle latency, for the same reason. At depth complexity three both shading modes meet the target (0.986 and 0.985), and ``test_rast_flow.test_dense_msaa_blend`` reaches 0.847 (0.732 counting only quads sent to the shading stage).
    * - ``test_rast_sys.test_sys_setup_rate_scattered``
      - 6.04 cycles a record against 4 for indexed strips of three constant-color triangles, each strip on a tile that the 15 strips before it did not touch. Index and vertex reads take 3.58 beats a record and do not bind. The first record of each strip evicts an open block, and the eviction writes the whole 4-beat block.
    * - ``test_binner.test_rate_scattered_misses``

@@ -226,20 +226,20 @@ module mdr_cmd_regs
   assign lite_rsp_o.r_resp   = r_resp_q;
 
   // WRITE DECODE
-  function automatic logic write_to(input reg_e target);
-    return wr_fire && (aw_word_q == target);
+  function automatic logic write_to(input logic fire, input logic [9:0] word, input reg_e target);
+    return fire && (word == target);
   endfunction
 
-  assign abort_wr_o    = write_to(RegCtrl) && w_strb_q[0] && w_data_q[1];
-  assign rptr_wr_o     = write_to(RegRingRptr);
+  assign abort_wr_o    = write_to(wr_fire, aw_word_q, RegCtrl) && w_strb_q[0] && w_data_q[1];
+  assign rptr_wr_o     = write_to(wr_fire, aw_word_q, RegRingRptr);
   assign rptr_wdata_o  = merge(rptr_i, w_data_q, w_strb_q);
-  assign pool_arm_wr_o = write_to(RegPoolExtArm);
+  assign pool_arm_wr_o = write_to(wr_fire, aw_word_q, RegPoolExtArm);
 
   // INTERRUPTS
   // A new event wins over a clear of the same bit.
   always_comb begin
     irq_clear = '0;
-    if (write_to(RegIrqStatus) && w_strb_q[0]) begin
+    if (write_to(wr_fire, aw_word_q, RegIrqStatus) && w_strb_q[0]) begin
       irq_clear = w_data_q[IrqW-1:0];
     end
     irq_events          = irq_set_i;
@@ -271,28 +271,28 @@ module mdr_cmd_regs
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_events;
       irq_q        <= |(irq_status_q & irq_enable_q);
 
-      if (write_to(RegCtrl) && w_strb_q[0]) begin
+      if (write_to(wr_fire, aw_word_q, RegCtrl) && w_strb_q[0]) begin
         enable_q <= w_data_q[0];
       end
-      if (write_to(RegIrqEnable)) begin
+      if (write_to(wr_fire, aw_word_q, RegIrqEnable)) begin
         irq_enable_q <= IrqW'(merge(32'(irq_enable_q), w_data_q, w_strb_q));
       end
-      if (write_to(RegRingBase)) begin
+      if (write_to(wr_fire, aw_word_q, RegRingBase)) begin
         ring_base_q <= merge(ring_base_q, w_data_q, w_strb_q) & ~32'hF;
       end
-      if (write_to(RegRingSize)) begin
+      if (write_to(wr_fire, aw_word_q, RegRingSize)) begin
         ring_size_q <= merge(ring_size_q, w_data_q, w_strb_q);
       end
-      if (write_to(RegRingWptr)) begin
+      if (write_to(wr_fire, aw_word_q, RegRingWptr)) begin
         ring_wptr_q <= merge(ring_wptr_q, w_data_q, w_strb_q);
       end
-      if (write_to(RegTimeLimit)) begin
+      if (write_to(wr_fire, aw_word_q, RegTimeLimit)) begin
         time_limit_q <= merge(time_limit_q, w_data_q, w_strb_q);
       end
-      if (write_to(RegPoolExtBase)) begin
+      if (write_to(wr_fire, aw_word_q, RegPoolExtBase)) begin
         pool_ext_base_q <= merge(pool_ext_base_q, w_data_q, w_strb_q);
       end
-      if (write_to(RegPoolExtEnd)) begin
+      if (write_to(wr_fire, aw_word_q, RegPoolExtEnd)) begin
         pool_ext_end_q <= merge(pool_ext_end_q, w_data_q, w_strb_q);
       end
 
@@ -304,12 +304,12 @@ module mdr_cmd_regs
       end
 
       // Counters: a write wins over an increment
-      if (write_to(RegCntReject)) begin
+      if (write_to(wr_fire, aw_word_q, RegCntReject)) begin
         cnt_reject_q <= merge(cnt_reject_q, w_data_q, w_strb_q);
       end else begin
         cnt_reject_q <= cnt_reject_q + 32'(reject_inc_i[0]) + 32'(reject_inc_i[1]);
       end
-      if (write_to(RegCntCull)) begin
+      if (write_to(wr_fire, aw_word_q, RegCntCull)) begin
         cnt_cull_q <= merge(cnt_cull_q, w_data_q, w_strb_q);
       end else begin
         cnt_cull_q <= cnt_cull_q + 32'(cull_inc_i[0]) + 32'(cull_inc_i[1]);
