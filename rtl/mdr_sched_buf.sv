@@ -1,80 +1,70 @@
-// Beat buffer in two single-port RAM banks that takes a write every cycle without a ready.
+// Plane beat buffer in two single-port RAM banks whose read registers form the output stage.
 module mdr_sched_buf #(
   parameter int unsigned Width = 128,
-  parameter int unsigned Depth = 64,
+  parameter int unsigned Depth = 128,   // power of two, both banks together
   localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
   input  logic              clk_i,
+  // verilator lint_off SYNCASYNCNET
+  // The assertions also sample the reset in their disable condition.
   input  logic              rst_ni,
+  // verilator lint_on SYNCASYNCNET
   input  logic              flush_i,
   input  logic              in_valid_i,
   input  logic [Width-1:0]  in_data_i,
+  input  logic              in_last_i,
   output logic              out_valid_o,
   input  logic              out_ready_i,
   output logic [Width-1:0]  out_data_o,
-  output logic [CountW-1:0] count_o
+  output logic              out_last_o,
+  output logic [CountW-1:0] count_o      // beats written and not yet taken
 );
 
-  // Entries alternate between the banks. A write always gets its bank, and
-  // the reader takes two entries in a cycle without a write, so it keeps up
-  // with one entry a cycle either way.
-  localparam int unsigned BankWords = Depth / 2;
-  localparam int unsigned PtrW = $clog2(Depth);
-  localparam int unsigned OutDepth = 4;
-  localparam int unsigned OutPtrW = 2;
-  localparam int unsigned OutCountW = 3;
+  localparam int unsigned PtrW  = $clog2(Depth);
+  localparam int unsigned Words = Depth / 2;
+  localparam int unsigned WordW = PtrW - 1;
 
-  logic [PtrW-1:0]    wr_ptr_q;
-  logic [PtrW-1:0]    rd_ptr_q;
-  logic [CountW-1:0]  ram_count_q;
-  logic [1:0]         ram_req;
-  logic [1:0]         ram_we;
-  logic [1:0][PtrW-2:0] ram_addr;
+  // Beat k sits in bank k[0]. Each bank keeps its last read on its data
+  // output, so the two outputs hold the next two beats without a flop stage,
+  // and the output ready moves only pointers and the RAM enables.
+  logic [PtrW:0]         wr_ptr_q;
+  logic [PtrW:0]         rd_ptr_q;    // next beat to read from the RAM
+  logic [PtrW:0]         out_ptr_q;   // beat on the output
+  logic [Depth-1:0]      last_q;
+  logic [PtrW:0]         held;
+  logic                  pop;
+  logic                  read;
+  logic [1:0]            ram_req;
+  logic [1:0]            ram_we;
+  logic [1:0][WordW-1:0] ram_addr;
   logic [1:0][Width-1:0] ram_rdata;
-  logic [PtrW-2:0]    rd_next_word;
-  logic               rd_first;
-  logic               rd_second;
-  logic [1:0]         fetched_q;   // reads landing this cycle, in order
-  logic               fetched_bank_q;
 
-  logic [OutDepth-1:0][Width-1:0] out_q;
-  logic [OutPtrW-1:0]   out_head_q;
-  logic [OutCountW-1:0] out_count_q;
-  logic [OutCountW-1:0] out_room;
-  logic                 pop;
+  assign held = rd_ptr_q - out_ptr_q;
+  assign pop  = out_valid_o && out_ready_i;
 
   // READ SCHEDULE
-  assign out_room  = OutCountW'(OutDepth) - out_count_q - OutCountW'(fetched_q[0]) -
-                     OutCountW'(fetched_q[1]);
-  assign rd_first  = (ram_count_q != '0) && (out_room != '0) &&
-                     !(in_valid_i && (wr_ptr_q[0] == rd_ptr_q[0]));
-  assign rd_second = rd_first && !in_valid_i && (ram_count_q > CountW'(1)) &&
-                     (out_room > OutCountW'(1));
-
-  assign rd_next_word = rd_ptr_q[PtrW-1:1] + (PtrW - 1)'(rd_ptr_q[0]);
+  // A write keeps its bank, and a read waits while both outputs hold beats.
+  assign read = (wr_ptr_q != rd_ptr_q) && !(in_valid_i && (wr_ptr_q[0] == rd_ptr_q[0])) &&
+                ((held < (PtrW + 1)'(2)) || pop) && !flush_i;
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
       ram_req[b]  = 1'b0;
       ram_we[b]   = 1'b0;
-      ram_addr[b] = '0;
+      ram_addr[b] = rd_ptr_q[PtrW-1:1];
       if (in_valid_i && (wr_ptr_q[0] == b[0])) begin
         ram_req[b]  = 1'b1;
         ram_we[b]   = 1'b1;
         ram_addr[b] = wr_ptr_q[PtrW-1:1];
-      end else if (rd_first && (rd_ptr_q[0] == b[0])) begin
-        ram_req[b]  = 1'b1;
-        ram_addr[b] = rd_ptr_q[PtrW-1:1];
-      end else if (rd_second) begin
-        ram_req[b]  = 1'b1;
-        ram_addr[b] = rd_next_word;
+      end else if (read && (rd_ptr_q[0] == b[0])) begin
+        ram_req[b] = 1'b1;
       end
     end
   end
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     mdr_ram_sp #(
-      .Words(BankWords),
+      .Words(Words),
       .Width(Width)
     ) u_ram (
       .clk_i  (clk_i),
@@ -90,68 +80,42 @@ module mdr_sched_buf #(
   // POINTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_ptr_q       <= '0;
-      rd_ptr_q       <= '0;
-      ram_count_q    <= '0;
-      fetched_q      <= '0;
-      fetched_bank_q <= 1'b0;
+      wr_ptr_q  <= '0;
+      rd_ptr_q  <= '0;
+      out_ptr_q <= '0;
     end else if (flush_i) begin
-      wr_ptr_q       <= '0;
-      rd_ptr_q       <= '0;
-      ram_count_q    <= '0;
-      fetched_q      <= '0;
-      fetched_bank_q <= 1'b0;
+      wr_ptr_q  <= '0;
+      rd_ptr_q  <= '0;
+      out_ptr_q <= '0;
     end else begin
-      wr_ptr_q       <= wr_ptr_q + PtrW'(in_valid_i);
-      rd_ptr_q       <= rd_ptr_q + PtrW'(rd_first) + PtrW'(rd_second);
-      ram_count_q    <= ram_count_q + CountW'(in_valid_i) - CountW'(rd_first) -
-                        CountW'(rd_second);
-      fetched_q      <= {rd_second, rd_first};
-      fetched_bank_q <= rd_ptr_q[0];
+      wr_ptr_q  <= wr_ptr_q + (PtrW + 1)'(in_valid_i);
+      rd_ptr_q  <= rd_ptr_q + (PtrW + 1)'(read);
+      out_ptr_q <= out_ptr_q + (PtrW + 1)'(pop);
     end
   end
-
-  // OUTPUT QUEUE
-  assign pop         = out_valid_o && out_ready_i;
-  assign out_valid_o = (out_count_q != '0);
-  assign out_data_o  = out_q[out_head_q];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_head_q  <= '0;
-      out_count_q <= '0;
-    end else if (flush_i) begin
-      out_head_q  <= '0;
-      out_count_q <= '0;
-    end else begin
-      out_head_q  <= out_head_q + OutPtrW'(pop);
-      out_count_q <= out_count_q + OutCountW'(fetched_q[0]) + OutCountW'(fetched_q[1]) -
-                     OutCountW'(pop);
-    end
-  end
-
-  logic [OutPtrW-1:0] out_tail;
-
-  assign out_tail = out_head_q + OutPtrW'(out_count_q);
 
   always_ff @(posedge clk_i) begin
-    if (fetched_q[0]) begin
-      out_q[out_tail] <= ram_rdata[fetched_bank_q];
-    end
-    if (fetched_q[1]) begin
-      out_q[out_tail+1'b1] <= ram_rdata[!fetched_bank_q];
+    if (in_valid_i) begin
+      last_q[wr_ptr_q[PtrW-1:0]] <= in_last_i;
     end
   end
 
-  assign count_o = ram_count_q + CountW'(fetched_q[0]) + CountW'(fetched_q[1]) +
-                   CountW'(out_count_q);
+  // OUTPUT
+  assign out_valid_o = (held != '0);
+  assign out_data_o  = ram_rdata[out_ptr_q[0]];
+  assign out_last_o  = last_q[out_ptr_q[PtrW-1:0]];
+  assign count_o     = wr_ptr_q - out_ptr_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_no_overflow : assert property (@(posedge clk_i) disable iff (!rst_ni)
     in_valid_i |-> (count_o < CountW'(Depth)));
-  a_out_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    out_count_q <= OutCountW'(OutDepth));
+  a_held_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    held <= (PtrW + 1)'(2));
+  a_out_hold : assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    (out_valid_o && !out_ready_i) |=> out_valid_o && $stable(out_data_o) && $stable(out_last_o));
+  a_read_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rd_ptr_q - out_ptr_q) <= (wr_ptr_q - out_ptr_q));
 `endif
 
 endmodule

@@ -1,12 +1,18 @@
-// Token emit: builds the per-tile token stream from the commands and the record beats.
+// Token emit: builds the per-tile token stream from the commands and the record pairs.
 module mdr_sched_emit
   import mdr_pkg::*;
 #(
-  localparam int unsigned CmdW = 7
+  parameter int unsigned  PairDepth  = 32,
+  localparam int unsigned PairCountW = $clog2(PairDepth + 1),
+  localparam int unsigned CmdW       = 7
 ) (
   input  logic                  clk_i,
+  // verilator lint_off SYNCASYNCNET
+  // The assertions also sample the reset in their disable condition.
   input  logic                  rst_ni,
+  // verilator lint_on SYNCASYNCNET
   input  logic                  abort_i,
+  input  logic                  flush_i,
 
   // Tiles whose tile-buffer begin was accepted
   input  logic                  tile_valid_i,
@@ -18,10 +24,11 @@ module mdr_sched_emit
   output logic                  cmd_ready_o,
   input  logic [CmdW-1:0]       cmd_i,
 
-  // Header and geometry pairs
+  // Header and geometry of each record, with a flag for a draw slot change
   input  logic                  pair_valid_i,
-  output logic                  pair_ready_o,
   input  logic [2*DataW-1:0]    pair_i,
+  input  logic                  pair_new_draw_i,
+  output logic [PairCountW-1:0] pair_count_o,
 
   output logic                  dt_re_o,
   output logic [DrawIdxW-1:0]   dt_raddr_o,
@@ -40,6 +47,7 @@ module mdr_sched_emit
   localparam logic [1:0] CmdBegin = 2'd0;
   localparam logic [1:0] CmdRec   = 2'd1;
   localparam logic [1:0] CmdEnd   = 2'd2;
+  localparam int unsigned PtrW    = $clog2(PairDepth);
 
   typedef enum logic [2:0] {
     EmitIdle,
@@ -49,31 +57,72 @@ module mdr_sched_emit
     EmitAbortEnd
   } emit_state_e;
 
-  emit_state_e         state_q;
-  mdr_tile_info_t      tile_q;
-  mdr_draw_state_t     draw_q;
-  logic [DrawIdxW-1:0] slot_q;
-  logic                draw_known_q;
-  logic                tok_valid_q;
-  mdr_sched_tok_t      tok_q;
+  // PAIR RAM
+  // The RAM's read data is the header and geometry of the token on the
+  // output. The next pair is read once the token before it is taken, so the
+  // read data of a shown primitive never changes.
+  logic [PtrW:0]          wr_ptr_q;
+  logic [PtrW:0]          head_ptr_q;     // next pair to emit
+  logic                   loaded_q;       // read data holds the head pair, not yet shown
+  logic                   draw_done_q;    // draw token of the head pair is out
+  logic [PairDepth-1:0]   new_draw_q;
+  logic [2*DataW-1:0]     pair_rdata;
+  logic                   pair_held;
+  logic                   pair_read;
+  logic                   pair_ready;
+  logic                   head_new_draw;
+  logic                   shown_busy;
 
-  logic [1:0]          cmd_kind;
-  logic                cmd_has_rec;
-  logic [RecLenW-1:0]  cmd_len;
+  emit_state_e            state_q;
+  logic                   tok_valid_q;
+  logic [2:0]             kind_q;
+  mdr_tile_info_t         tile_q;
+  mdr_draw_state_t        draw_q;
+
+  logic [1:0]             cmd_kind;
+  logic                   cmd_has_rec;
+  logic [RecLenW-1:0]     cmd_len;
   // verilator lint_off UNUSEDSIGNAL
   // Only the draw slot and the length of the header are read here
-  mdr_rec_hdr_t        hdr;
+  mdr_rec_hdr_t           hdr;
   // verilator lint_on UNUSEDSIGNAL
-  logic                slot_free;
-  logic                tile_ok;
+  logic                   slot_free;
+  logic                   tile_ok;
 
   assign {cmd_kind, cmd_has_rec, cmd_len} = cmd_i;
-  assign hdr       = mdr_rec_hdr_t'(pair_i[DataW-1:0]);
-  assign slot_free = !tok_valid_q || tok_ready_i;
+  assign hdr           = mdr_rec_hdr_t'(pair_rdata[DataW-1:0]);
+  assign slot_free     = !tok_valid_q || tok_ready_i;
+  assign pair_held     = (wr_ptr_q != head_ptr_q);
+  assign head_new_draw = new_draw_q[head_ptr_q[PtrW-1:0]] && !draw_done_q;
+  assign shown_busy    = tok_valid_q && (kind_q == TokPrim) && !tok_ready_i;
+  assign pair_read     = pair_held && !loaded_q && !pair_valid_i && !shown_busy && !flush_i;
+  assign pair_ready    = loaded_q || pair_read;
+  assign pair_count_o  = wr_ptr_q - head_ptr_q;
 
-  // A tile starts once its half is ready and its first record is on chip
-  assign tile_ok   = tile_valid_i && half_ready_i[tile_i.half] && cmd_valid_i &&
-                     (cmd_kind == CmdBegin) && (!cmd_has_rec || pair_valid_i);
+  mdr_ram_sp #(
+    .Words(PairDepth),
+    .Width(2 * DataW)
+  ) u_pair_ram (
+    .clk_i  (clk_i),
+    .req_i  (pair_valid_i || pair_read),
+    .we_i   (pair_valid_i),
+    .addr_i (pair_valid_i ? wr_ptr_q[PtrW-1:0] : head_ptr_q[PtrW-1:0]),
+    .wdata_i(pair_i),
+    .wmask_i('1),
+    .rdata_o(pair_rdata)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (pair_valid_i) begin
+      new_draw_q[wr_ptr_q[PtrW-1:0]] <= pair_new_draw_i;
+    end
+  end
+
+  // A tile starts once its half is ready and its first record is on chip.
+  // Its begin waits for an empty output, so the tile register never depends
+  // on the output ready.
+  assign tile_ok = tile_valid_i && half_ready_i[tile_i.half] && cmd_valid_i &&
+                   (cmd_kind == CmdBegin) && (!cmd_has_rec || pair_held);
 
   logic emit_begin;
   logic emit_draw;
@@ -90,17 +139,16 @@ module mdr_sched_emit
     read_draw    = 1'b0;
     abort_begin  = 1'b0;
     cmd_ready_o  = 1'b0;
-    pair_ready_o = 1'b0;
     tile_ready_o = 1'b0;
     case (state_q)
       EmitIdle: begin
         if (abort_i) begin
           // A tile the tile buffer has begun still gets its begin and end
-          if (tile_valid_i && half_ready_i[tile_i.half] && slot_free) begin
+          if (tile_valid_i && half_ready_i[tile_i.half] && !tok_valid_q) begin
             abort_begin  = 1'b1;
             tile_ready_o = 1'b1;
           end
-        end else if (tile_ok && slot_free) begin
+        end else if (tile_ok && !tok_valid_q) begin
           emit_begin   = 1'b1;
           tile_ready_o = 1'b1;
           cmd_ready_o  = 1'b1;
@@ -112,13 +160,12 @@ module mdr_sched_emit
         end else if (cmd_valid_i && (cmd_kind == CmdEnd)) begin
           emit_end    = slot_free;
           cmd_ready_o = slot_free;
-        end else if (cmd_valid_i && (cmd_kind == CmdRec) && pair_valid_i) begin
-          if (!draw_known_q || (hdr.draw_idx != slot_q)) begin
-            read_draw = 1'b1;
-          end else if (slot_free) begin
-            emit_prim    = 1'b1;
-            cmd_ready_o  = 1'b1;
-            pair_ready_o = 1'b1;
+        end else if (cmd_valid_i && (cmd_kind == CmdRec) && pair_held) begin
+          if (head_new_draw) begin
+            read_draw = loaded_q;
+          end else if (slot_free && pair_ready) begin
+            emit_prim   = 1'b1;
+            cmd_ready_o = 1'b1;
           end
         end
       end
@@ -136,26 +183,41 @@ module mdr_sched_emit
   assign dt_re_o    = read_draw;
   assign dt_raddr_o = hdr.draw_idx;
 
+  // CONTROL
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= EmitIdle;
-      draw_known_q <= 1'b0;
-      tok_valid_q  <= 1'b0;
-      last_end_o   <= 1'b0;
+      state_q     <= EmitIdle;
+      tok_valid_q <= 1'b0;
+      kind_q      <= TokTileBegin;
+      last_end_o  <= 1'b0;
+      wr_ptr_q    <= '0;
+      head_ptr_q  <= '0;
+      loaded_q    <= 1'b0;
+      draw_done_q <= 1'b0;
     end else begin
       last_end_o <= 1'b0;
       if (tok_valid_q && tok_ready_i) begin
         tok_valid_q <= 1'b0;
-        last_end_o  <= (tok_q.kind == TokTileEnd) && tok_q.tile.last && !abort_i;
+        last_end_o  <= (kind_q == TokTileEnd) && tile_q.last && !abort_i;
       end
       if (emit_begin || abort_begin || emit_draw || emit_prim || emit_end) begin
         tok_valid_q <= 1'b1;
       end
+
+      if (emit_begin || abort_begin) begin
+        kind_q <= TokTileBegin;
+      end else if (emit_draw) begin
+        kind_q <= TokDraw;
+      end else if (emit_prim) begin
+        kind_q <= TokPrim;
+      end else if (emit_end) begin
+        kind_q <= TokTileEnd;
+      end
+
       case (state_q)
         EmitIdle: begin
           if (emit_begin) begin
-            state_q      <= EmitTile;
-            draw_known_q <= 1'b0;
+            state_q <= EmitTile;
           end else if (abort_begin) begin
             state_q <= EmitAbortEnd;
           end
@@ -168,8 +230,7 @@ module mdr_sched_emit
           end
         end
         EmitDrawRead: begin
-          state_q      <= EmitDraw;
-          draw_known_q <= 1'b1;
+          state_q <= EmitDraw;
         end
         EmitDraw: begin
           if (emit_draw) begin
@@ -183,48 +244,57 @@ module mdr_sched_emit
         end
         default: state_q <= EmitIdle;
       endcase
+
+      if (flush_i) begin
+        wr_ptr_q    <= '0;
+        head_ptr_q  <= '0;
+        loaded_q    <= 1'b0;
+        draw_done_q <= 1'b0;
+      end else begin
+        wr_ptr_q   <= wr_ptr_q + (PtrW + 1)'(pair_valid_i);
+        head_ptr_q <= head_ptr_q + (PtrW + 1)'(emit_prim);
+        if (emit_prim) begin
+          loaded_q    <= 1'b0;
+          draw_done_q <= 1'b0;
+        end else begin
+          if (pair_read) begin
+            loaded_q <= 1'b1;
+          end
+          if (emit_draw) begin
+            draw_done_q <= 1'b1;
+          end
+        end
+      end
     end
   end
 
+  // DATA
   always_ff @(posedge clk_i) begin
     if (emit_begin || abort_begin) begin
       tile_q <= tile_i;
     end
-    if (read_draw) begin
-      slot_q <= hdr.draw_idx;
-    end
     if (state_q == EmitDrawRead) begin
       draw_q <= dt_rdata_i;
     end
-    if (emit_begin || abort_begin) begin
-      tok_q.kind <= TokTileBegin;
-      tok_q.tile <= tile_i;
-      tok_q.draw <= draw_q;
-      tok_q.hdr  <= '0;
-      tok_q.geom <= '0;
-    end else if (emit_draw) begin
-      tok_q.kind <= TokDraw;
-      tok_q.tile <= tile_q;
-      tok_q.draw <= draw_q;
-      tok_q.hdr  <= '0;
-      tok_q.geom <= '0;
-    end else if (emit_prim) begin
-      tok_q.kind <= TokPrim;
-      tok_q.tile <= tile_q;
-      tok_q.draw <= draw_q;
-      tok_q.hdr  <= pair_i[DataW-1:0];
-      tok_q.geom <= pair_i[2*DataW-1:DataW];
-    end else if (emit_end) begin
-      tok_q.kind <= TokTileEnd;
-      tok_q.tile <= tile_q;
-      tok_q.draw <= draw_q;
-      tok_q.hdr  <= '0;
-      tok_q.geom <= '0;
+  end
+
+  // OUTPUT
+  // Fields a token kind does not carry are zero, so that the token stays
+  // unchanged while it waits even when the pair RAM or the draw state moves.
+  always_comb begin
+    tok_o      = '0;
+    tok_o.kind = kind_q;
+    tok_o.tile = tile_q;
+    if ((kind_q == TokDraw) || (kind_q == TokPrim)) begin
+      tok_o.draw = draw_q;
+    end
+    if (kind_q == TokPrim) begin
+      tok_o.hdr  = pair_rdata[DataW-1:0];
+      tok_o.geom = pair_rdata[2*DataW-1:DataW];
     end
   end
 
   assign tok_valid_o   = tok_valid_q;
-  assign tok_o         = tok_q;
   assign plane_grant_o = emit_prim && (cmd_len > RecLenW'(2));
   assign plane_beats_o = cmd_len - RecLenW'(2);
   assign idle_o        = (state_q == EmitIdle) && !tok_valid_q && !last_end_o;
@@ -240,7 +310,13 @@ module mdr_sched_emit
   a_tile_starts_with_begin : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (!abort_i && (state_q == EmitIdle) && cmd_valid_i) |-> (cmd_kind == CmdBegin));
   a_prim_length : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    emit_prim |-> (hdr.len == cmd_len));
+    emit_prim |=> (hdr.len == $past(cmd_len)));
+  a_pair_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pair_valid_i |-> (pair_count_o < PairCountW'(PairDepth)));
+  a_shown_pair_kept : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (tok_valid_q && (kind_q == TokPrim)) |-> !loaded_q);
+  a_draw_read_clear : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    read_draw |-> !(tok_valid_q && ((kind_q == TokPrim) || (kind_q == TokDraw))));
 `endif
 
 endmodule

@@ -16,7 +16,7 @@ module mdr_sched_list
   input  mdr_pass_t            pass_i,
   // verilator lint_on UNUSEDSIGNAL
 
-  // Tiles in render order
+  // Tiles in render order, each held until its last block is requested
   input  logic                 tile_valid_i,
   output logic                 tile_ready_o,
   // verilator lint_off UNUSEDSIGNAL
@@ -85,9 +85,6 @@ module mdr_sched_list
   logic                start_block;
   logic [Addr64W-1:0]  block_addr64;
   logic                block_first;
-  logic [TileIdxW-1:0] index_q;
-  logic [25:0]         tail64_q;
-  logic [3:0]          count_q;
 
   assign ar_fire      = ar_valid_q && rd_rsp_i.ar_ready;
   assign ar_free      = !ar_valid_q || ar_fire;
@@ -119,7 +116,7 @@ module mdr_sched_list
         block_first  = 1'b0;
         if (next_valid && ar_free && room && !abort_i) begin
           start_block  = 1'b1;
-          tile_ready_o = (next_addr64 == tail64_q);
+          tile_ready_o = (next_addr64 == tile_state_i.tail64);
         end
       end
       ListEmpty: begin
@@ -134,9 +131,9 @@ module mdr_sched_list
   assign tag_in_valid = start_block;
   always_comb begin
     tag_in.first = block_first;
-    tag_in.index = (state_q == ListIdle) ? tile_i.index : index_q;
-    tag_in.count = (state_q == ListIdle) ? tile_state_i.count : count_q;
-    tag_in.tail  = (block_addr64 == ((state_q == ListIdle) ? tile_state_i.tail64 : tail64_q));
+    tag_in.index = tile_i.index;
+    tag_in.count = tile_state_i.count;
+    tag_in.tail  = (block_addr64 == tile_state_i.tail64);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -199,11 +196,6 @@ module mdr_sched_list
     end
     if (link_valid) begin
       link_q <= link_addr64;
-    end
-    if ((state_q == ListIdle) && tile_valid_i) begin
-      index_q  <= tile_i.index;
-      tail64_q <= tile_state_i.tail64;
-      count_q  <= tile_state_i.count;
     end
   end
 
@@ -275,6 +267,8 @@ module mdr_sched_list
     !(rd_rsp_i.r_valid && (state_q == ListEmpty) && tile_ready_o));
   a_buffer_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
     item_valid_o |-> (buf_count_i < BufCountW'(BufDepth)));
+  a_tile_held : assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
+    (state_q == ListLink) |-> tile_valid_i);
 `endif
 
 endmodule

@@ -6,7 +6,7 @@ module mdr_sched_rec
   parameter type          rd_rsp_t   = mdr_rd_rsp_t,
   parameter int unsigned  ItemW      = DataW + 6,
   parameter int unsigned  TokDepth   = 32,
-  parameter int unsigned  PlaneDepth = 64,
+  parameter int unsigned  PlaneDepth = 128,
   parameter int unsigned  CmdDepth   = 32,
   localparam int unsigned TokCountW  = $clog2(TokDepth + 1),
   localparam int unsigned PlaneCountW = $clog2(PlaneDepth + 1),
@@ -28,14 +28,16 @@ module mdr_sched_rec
   input  rd_rsp_t                rd_rsp_i,
   // verilator lint_on UNUSEDSIGNAL
 
-  // Header and geometry pairs
+  // Header and geometry pairs, flagged where the draw slot changes
   output logic                   tok_valid_o,
   output logic [2*DataW-1:0]     tok_o,
+  output logic                   tok_new_draw_o,
   input  logic [TokCountW-1:0]   tok_count_i,
 
   // Plane beats
   output logic                   plane_valid_o,
-  output mdr_plane_beat_t        plane_o,
+  output logic [DataW-1:0]       plane_o,
+  output logic                   plane_last_o,
   input  logic [PlaneCountW-1:0] plane_count_i,
 
   // Commands to the emitter: {kind, has records, length}
@@ -108,7 +110,9 @@ module mdr_sched_rec
   logic        len_push;
   logic        len_in_ready;
   logic        len_out_valid;
+  logic        len_out_first;
   logic [RecLenW-1:0] len_out;
+  logic        fresh_q;        // the tile has no record taken yet
   logic [LenCountW-1:0] len_count;
   logic        len_pop;
 
@@ -191,6 +195,7 @@ module mdr_sched_rec
     if (!rst_ni) begin
       done_mask_q  <= '0;
       begun_q      <= 1'b0;
+      fresh_q      <= 1'b0;
       pend_valid_q <= 1'b0;
       ar_valid_q   <= 1'b0;
     end else begin
@@ -202,6 +207,7 @@ module mdr_sched_rec
       if (flush_i) begin
         done_mask_q  <= '0;
         begun_q      <= 1'b0;
+        fresh_q      <= 1'b0;
         pend_valid_q <= 1'b0;
       end else if (abort_i) begin
         pend_valid_q <= 1'b0;
@@ -215,6 +221,11 @@ module mdr_sched_rec
           begun_q <= 1'b1;
         end else if (push_end) begin
           begun_q <= 1'b0;
+        end
+        if (push_begin) begin
+          fresh_q <= 1'b1;
+        end else if (take_entry) begin
+          fresh_q <= 1'b0;
         end
         if (start_pend) begin
           pend_valid_q <= 1'b1;
@@ -262,7 +273,7 @@ module mdr_sched_rec
   );
 
   mdr_fifo #(
-    .data_t(logic [RecLenW-1:0]),
+    .data_t(logic [RecLenW:0]),
     .Depth (LenDepth)
   ) u_len_fifo (
     .clk_i      (clk_i),
@@ -270,18 +281,25 @@ module mdr_sched_rec
     .flush_i    (flush_i),
     .in_valid_i (len_push),
     .in_ready_o (len_in_ready),
-    .in_data_i  (entry.len),
+    .in_data_i  ({fresh_q, entry.len}),
     .out_valid_o(len_out_valid),
     .out_ready_i(len_pop),
-    .out_data_o (len_out),
+    .out_data_o ({len_out_first, len_out}),
     .count_o    (len_count)
   );
 
   // RETURNED BEATS
   // Beat 0 and 1 of a record form the token pair, the rest are plane beats.
-  logic [RecLenW-1:0] rbeat_q;
-  logic [DataW-1:0]   hdr_q;
-  logic               rec_last_beat;
+  logic [RecLenW-1:0]  rbeat_q;
+  logic [DataW-1:0]    hdr_q;
+  logic [DrawIdxW-1:0] last_draw_q;   // draw slot of the record before
+  logic                rec_last_beat;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the draw slot of the held header is compared here
+  mdr_rec_hdr_t        hdr;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign hdr = mdr_rec_hdr_t'(hdr_q);
 
   assign rec_last_beat = (rbeat_q == len_out - 1'b1);
   assign len_pop       = rd_rsp_i.r_valid && rec_last_beat;
@@ -308,13 +326,18 @@ module mdr_sched_rec
     if (rd_rsp_i.r_valid && (rbeat_q == '0)) begin
       hdr_q <= rd_rsp_i.r_data;
     end
+    if (tok_valid_o) begin
+      last_draw_q <= hdr.draw_idx;
+    end
   end
 
-  assign tok_valid_o   = rd_rsp_i.r_valid && (rbeat_q == RecLenW'(1));
-  assign tok_o         = {rd_rsp_i.r_data, hdr_q};
-  assign plane_valid_o = rd_rsp_i.r_valid && (rbeat_q > RecLenW'(1));
-  assign plane_o.data  = rd_rsp_i.r_data;
-  assign plane_o.last  = rec_last_beat;
+  // The first record of a tile always gets its draw token
+  assign tok_valid_o    = rd_rsp_i.r_valid && (rbeat_q == RecLenW'(1));
+  assign tok_o          = {rd_rsp_i.r_data, hdr_q};
+  assign tok_new_draw_o = len_out_first || (hdr.draw_idx != last_draw_q);
+  assign plane_valid_o  = rd_rsp_i.r_valid && (rbeat_q > RecLenW'(1));
+  assign plane_o        = rd_rsp_i.r_data;
+  assign plane_last_o   = rec_last_beat;
 
   assign drained_o = !ar_valid_q && (tok_reserved_q == '0) && (plane_reserved_q == '0);
   assign idle_o    = drained_o && !pend_valid_q && !begun_q && !item_valid_i &&

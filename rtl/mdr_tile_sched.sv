@@ -7,7 +7,10 @@ module mdr_tile_sched
   parameter type      rd_rsp_t = mdr_rd_rsp_t
 ) (
   input  logic                clk_i,
+  // verilator lint_off SYNCASYNCNET
+  // The assertions also sample the reset in their disable condition.
   input  logic                rst_ni,
+  // verilator lint_on SYNCASYNCNET
   input  logic                abort_i,
   input  mdr_pass_t           pass_i,
   input  logic                render_start_i,
@@ -44,18 +47,19 @@ module mdr_tile_sched
   output logic                idle_o
 );
 
-  localparam int unsigned TileQueueDepth = 4;
-  localparam int unsigned TileCountW = $clog2(TileQueueDepth + 1);
-  localparam int unsigned ListDepth = 16;
+  localparam int unsigned RingDepth = 4;
+  localparam int unsigned RingPtrW = $clog2(RingDepth);
+  localparam int unsigned RingCountW = $clog2(RingDepth + 1);
+  localparam int unsigned ListDepth = 8;
   localparam int unsigned ListCountW = $clog2(ListDepth + 1);
   localparam int unsigned ItemW = DataW + 6;
   localparam int unsigned PairDepth = 32;
   localparam int unsigned PairCountW = $clog2(PairDepth + 1);
-  localparam int unsigned PlaneDepth = 64;
+  localparam int unsigned PlaneDepth = 128;
   localparam int unsigned PlaneCountW = $clog2(PlaneDepth + 1);
-  localparam int unsigned PlaneW = DataW + 1;
   localparam int unsigned CmdW = 7;
   localparam int unsigned CreditW = 8;
+  localparam int unsigned BegunMax = 2;   // tiles begun in the tile buffer ahead of the tokens
 
   typedef struct packed {
     mdr_tile_info_t  tile;
@@ -65,19 +69,15 @@ module mdr_tile_sched
   logic flush;
 
   // TILE WALK
-  logic              walk_valid;
-  mdr_tile_info_t    walk_tile;
-  mdr_tile_state_t   walk_state;
-  logic              walk_none;
-  logic              walk_idle;
-  logic [TileCountW-1:0] begin_q_count;
-  logic [TileCountW-1:0] fetch_q_count;
-  logic [TileCountW-1:0] walk_count;
-
-  assign walk_count = (begin_q_count > fetch_q_count) ? begin_q_count : fetch_q_count;
+  logic                  walk_valid;
+  mdr_tile_info_t        walk_tile;
+  mdr_tile_state_t       walk_state;
+  logic                  walk_none;
+  logic                  walk_idle;
+  logic [RingCountW-1:0] ring_count;
 
   mdr_sched_walk #(
-    .Depth(TileQueueDepth)
+    .Depth(RingDepth)
   ) u_walk (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -88,113 +88,107 @@ module mdr_tile_sched
     .ts_idx_o    (ts_idx_o),
     .ts_rdata_i  (ts_rdata_i),
     .tile_valid_o(walk_valid),
-    .tile_count_i(walk_count),
+    .tile_count_i(ring_count),
     .tile_o      (walk_tile),
     .tile_state_o(walk_state),
     .none_o      (walk_none),
     .idle_o      (walk_idle)
   );
 
-  // TILE QUEUES
-  // Every tile goes both to the begin side and to the list fetch.
-  logic        begin_q_valid;
-  logic        begin_q_ready;
-  tile_entry_t begin_q_out;
-  logic        begin_q_in_ready;
-  logic        fetch_q_valid;
-  logic        fetch_q_ready;
-  tile_entry_t fetch_q_out;
-  logic        fetch_q_in_ready;
+  // TILE RING
+  // One entry per tile, read in place by the list fetch, the tile-buffer
+  // begin and the token emit. An entry is free once both the list fetch and
+  // the emit have passed it.
+  tile_entry_t         ring_q [RingDepth];
+  logic [RingPtrW:0]   ring_wr_q;
+  logic [RingPtrW:0]   ring_fetch_q;
+  logic [RingPtrW:0]   ring_begin_q;
+  logic [RingPtrW:0]   ring_emit_q;
+  logic [RingPtrW:0]   fetch_count;
+  logic [RingPtrW:0]   emit_count;
+  logic [RingPtrW:0]   begun_count;
+  logic [RingPtrW:0]   ring_keep;
+  tile_entry_t         fetch_entry;
+  mdr_tile_info_t      begin_tile;
+  mdr_tile_info_t      emit_tile;
+  logic                fetch_valid;
+  logic                fetch_ready;
+  logic                begin_valid;
+  logic                emit_tile_valid;
+  logic                emit_tile_ready;
 
-  mdr_fifo #(
-    .data_t(tile_entry_t),
-    .Depth (TileQueueDepth)
-  ) u_begin_queue (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (abort_i),
-    .in_valid_i (walk_valid),
-    .in_ready_o (begin_q_in_ready),
-    .in_data_i  ({walk_tile, walk_state}),
-    .out_valid_o(begin_q_valid),
-    .out_ready_i(begin_q_ready),
-    .out_data_o (begin_q_out),
-    .count_o    (begin_q_count)
-  );
+  assign fetch_count     = ring_wr_q - ring_fetch_q;
+  assign emit_count      = ring_wr_q - ring_emit_q;
+  assign begun_count     = ring_begin_q - ring_emit_q;
+  assign ring_count      = (fetch_count > emit_count) ? fetch_count : emit_count;
+  assign fetch_entry     = ring_q[ring_fetch_q[RingPtrW-1:0]];
+  assign begin_tile      = ring_q[ring_begin_q[RingPtrW-1:0]].tile;
+  assign emit_tile       = ring_q[ring_emit_q[RingPtrW-1:0]].tile;
+  assign fetch_valid     = (ring_fetch_q != ring_wr_q);
+  assign begin_valid     = (ring_begin_q != ring_wr_q);
+  assign emit_tile_valid = (ring_emit_q != ring_begin_q);
 
-  mdr_fifo #(
-    .data_t(tile_entry_t),
-    .Depth (TileQueueDepth)
-  ) u_fetch_queue (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (abort_i),
-    .in_valid_i (walk_valid),
-    .in_ready_o (fetch_q_in_ready),
-    .in_data_i  ({walk_tile, walk_state}),
-    .out_valid_o(fetch_q_valid),
-    .out_ready_i(fetch_q_ready),
-    .out_data_o (fetch_q_out),
-    .count_o    (fetch_q_count)
-  );
+  always_ff @(posedge clk_i) begin
+    if (walk_valid) begin
+      ring_q[ring_wr_q[RingPtrW-1:0]] <= {walk_tile, walk_state};
+    end
+  end
 
   // TILE-BUFFER BEGIN
   // Halves alternate. A tile's begin waits until the tile buffer frees its half.
-  logic          tb_valid_q;
-  mdr_tb_begin_t tb_begin_q;
-  logic          tb_fire;
-  logic          tb_load;
-  logic          begun_valid;
-  logic          begun_ready;
-  mdr_tile_info_t begun_tile;
-  logic          begun_in_ready;
-  logic [1:0]    begun_count;
+  logic tb_valid_q;
+  logic tb_load_q;
+  logic tb_fire;
+  logic tb_load;
 
-  assign tb_fire       = tb_valid_q && tb_begin_ready_i;
-  assign tb_load       = begin_q_valid && (!tb_valid_q || tb_fire) && !abort_i &&
-                         tb_half_free_i[begin_q_out.tile.half] &&
-                         (begun_count + 2'(tb_valid_q) < 2'd2);
-  assign begin_q_ready = tb_load;
+  assign tb_fire = tb_valid_q && tb_begin_ready_i;
+  assign tb_load = !tb_valid_q && begin_valid && !abort_i &&
+                   tb_half_free_i[begin_tile.half] &&
+                   (begun_count < (RingPtrW + 1)'(BegunMax));
+
+  // An abort drops the tiles that have no begin yet
+  assign ring_keep = ring_begin_q + (RingPtrW + 1)'(tb_valid_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tb_valid_q <= 1'b0;
-    end else if (tb_load) begin
-      tb_valid_q <= 1'b1;
-    end else if (tb_fire) begin
-      tb_valid_q <= 1'b0;
+      tb_valid_q   <= 1'b0;
+      ring_wr_q    <= '0;
+      ring_fetch_q <= '0;
+      ring_begin_q <= '0;
+      ring_emit_q  <= '0;
+    end else begin
+      if (tb_load) begin
+        tb_valid_q <= 1'b1;
+      end else if (tb_fire) begin
+        tb_valid_q <= 1'b0;
+      end
+
+      if (abort_i) begin
+        ring_wr_q    <= ring_keep;
+        ring_fetch_q <= ring_keep;
+      end else begin
+        ring_wr_q    <= ring_wr_q + (RingPtrW + 1)'(walk_valid);
+        ring_fetch_q <= ring_fetch_q + (RingPtrW + 1)'(fetch_ready);
+      end
+      ring_begin_q <= ring_begin_q + (RingPtrW + 1)'(tb_fire);
+      ring_emit_q  <= ring_emit_q + (RingPtrW + 1)'(emit_tile_ready);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (tb_load) begin
-      tb_begin_q.tile <= begin_q_out.tile;
-      tb_begin_q.load <= pass_i.color_load;
+      tb_load_q <= pass_i.color_load;
     end
   end
 
   assign tb_begin_valid_o = tb_valid_q;
-  assign tb_begin_o       = tb_begin_q;
-
-  mdr_fifo #(
-    .data_t(mdr_tile_info_t),
-    .Depth (2)
-  ) u_begun_queue (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (tb_fire),
-    .in_ready_o (begun_in_ready),
-    .in_data_i  (tb_begin_q.tile),
-    .out_valid_o(begun_valid),
-    .out_ready_i(begun_ready),
-    .out_data_o (begun_tile),
-    .count_o    (begun_count)
-  );
+  assign tb_begin_o.tile  = begin_tile;
+  assign tb_begin_o.load  = tb_load_q;
 
   // BIN LISTS
   logic                  item_in_valid;
   logic [ItemW-1:0]      item_in;
+  logic                  item_in_ready;
   logic                  item_valid;
   logic                  item_ready;
   logic [ItemW-1:0]      item;
@@ -210,10 +204,10 @@ module mdr_tile_sched
     .rst_ni      (rst_ni),
     .abort_i     (abort_i),
     .pass_i      (pass_i),
-    .tile_valid_i(fetch_q_valid),
-    .tile_ready_o(fetch_q_ready),
-    .tile_i      (fetch_q_out.tile),
-    .tile_state_i(fetch_q_out.state),
+    .tile_valid_i(fetch_valid),
+    .tile_ready_o(fetch_ready),
+    .tile_i      (fetch_entry.tile),
+    .tile_state_i(fetch_entry.state),
     .rd_req_o    (bin_rd_req_o),
     .rd_rsp_i    (bin_rd_rsp_i),
     .item_valid_o(item_in_valid),
@@ -224,14 +218,15 @@ module mdr_tile_sched
     .idle_o      (list_idle)
   );
 
-  mdr_sched_buf #(
-    .Width(ItemW),
-    .Depth(ListDepth)
+  mdr_fifo #(
+    .data_t(logic [ItemW-1:0]),
+    .Depth (ListDepth)
   ) u_list_buf (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .flush_i    (flush),
     .in_valid_i (item_in_valid),
+    .in_ready_o (item_in_ready),
     .in_data_i  (item_in),
     .out_valid_o(item_valid),
     .out_ready_i(item_ready),
@@ -240,17 +235,15 @@ module mdr_tile_sched
   );
 
   // RECORDS
-  logic                   pair_in_valid;
-  logic [2*DataW-1:0]     pair_in;
   logic                   pair_valid;
-  logic                   pair_ready;
   logic [2*DataW-1:0]     pair;
+  logic                   pair_new_draw;
   logic [PairCountW-1:0]  pair_count;
   logic                   plane_in_valid;
-  mdr_plane_beat_t        plane_in;
+  logic [DataW-1:0]       plane_in;
+  logic                   plane_in_last;
   logic                   plane_buf_valid;
   logic                   plane_buf_ready;
-  logic [PlaneW-1:0]      plane_buf_out;
   logic [PlaneCountW-1:0] plane_count;
   logic                   cmd_valid;
   logic                   cmd_ready;
@@ -265,45 +258,32 @@ module mdr_tile_sched
     .TokDepth  (PairDepth),
     .PlaneDepth(PlaneDepth)
   ) u_rec (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .abort_i      (abort_i),
-    .flush_i      (flush),
-    .item_valid_i (item_valid),
-    .item_ready_o (item_ready),
-    .item_i       (item),
-    .rd_req_o     (rec_rd_req_o),
-    .rd_rsp_i     (rec_rd_rsp_i),
-    .tok_valid_o  (pair_in_valid),
-    .tok_o        (pair_in),
-    .tok_count_i  (pair_count),
-    .plane_valid_o(plane_in_valid),
-    .plane_o      (plane_in),
-    .plane_count_i(plane_count),
-    .cmd_valid_o  (cmd_valid),
-    .cmd_ready_i  (cmd_ready),
-    .cmd_o        (cmd),
-    .drained_o    (rec_drained),
-    .idle_o       (rec_idle)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .abort_i       (abort_i),
+    .flush_i       (flush),
+    .item_valid_i  (item_valid),
+    .item_ready_o  (item_ready),
+    .item_i        (item),
+    .rd_req_o      (rec_rd_req_o),
+    .rd_rsp_i      (rec_rd_rsp_i),
+    .tok_valid_o   (pair_valid),
+    .tok_o         (pair),
+    .tok_new_draw_o(pair_new_draw),
+    .tok_count_i   (pair_count),
+    .plane_valid_o (plane_in_valid),
+    .plane_o       (plane_in),
+    .plane_last_o  (plane_in_last),
+    .plane_count_i (plane_count),
+    .cmd_valid_o   (cmd_valid),
+    .cmd_ready_i   (cmd_ready),
+    .cmd_o         (cmd),
+    .drained_o     (rec_drained),
+    .idle_o        (rec_idle)
   );
 
   mdr_sched_buf #(
-    .Width(2 * DataW),
-    .Depth(PairDepth)
-  ) u_pair_buf (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (flush),
-    .in_valid_i (pair_in_valid),
-    .in_data_i  (pair_in),
-    .out_valid_o(pair_valid),
-    .out_ready_i(pair_ready),
-    .out_data_o (pair),
-    .count_o    (pair_count)
-  );
-
-  mdr_sched_buf #(
-    .Width(PlaneW),
+    .Width(DataW),
     .Depth(PlaneDepth)
   ) u_plane_buf (
     .clk_i      (clk_i),
@@ -311,9 +291,11 @@ module mdr_tile_sched
     .flush_i    (flush),
     .in_valid_i (plane_in_valid),
     .in_data_i  (plane_in),
+    .in_last_i  (plane_in_last),
     .out_valid_o(plane_buf_valid),
     .out_ready_i(plane_buf_ready),
-    .out_data_o (plane_buf_out),
+    .out_data_o (plane_o.data),
+    .out_last_o (plane_o.last),
     .count_o    (plane_count)
   );
 
@@ -323,30 +305,34 @@ module mdr_tile_sched
   logic               last_end;
   logic               emit_idle;
 
-  mdr_sched_emit u_emit (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .abort_i      (abort_i),
-    .tile_valid_i (begun_valid),
-    .tile_ready_o (begun_ready),
-    .tile_i       (begun_tile),
-    .half_ready_i (tb_half_ready_i),
-    .cmd_valid_i  (cmd_valid),
-    .cmd_ready_o  (cmd_ready),
-    .cmd_i        (cmd),
-    .pair_valid_i (pair_valid),
-    .pair_ready_o (pair_ready),
-    .pair_i       (pair),
-    .dt_re_o      (dt_re_o),
-    .dt_raddr_o   (dt_raddr_o),
-    .dt_rdata_i   (dt_rdata_i),
-    .tok_valid_o  (tok_valid_o),
-    .tok_ready_i  (tok_ready_i),
-    .tok_o        (tok_o),
-    .plane_grant_o(plane_grant),
-    .plane_beats_o(plane_beats),
-    .last_end_o   (last_end),
-    .idle_o       (emit_idle)
+  mdr_sched_emit #(
+    .PairDepth(PairDepth)
+  ) u_emit (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .abort_i        (abort_i),
+    .flush_i        (flush),
+    .tile_valid_i   (emit_tile_valid),
+    .tile_ready_o   (emit_tile_ready),
+    .tile_i         (emit_tile),
+    .half_ready_i   (tb_half_ready_i),
+    .cmd_valid_i    (cmd_valid),
+    .cmd_ready_o    (cmd_ready),
+    .cmd_i          (cmd),
+    .pair_valid_i   (pair_valid),
+    .pair_i         (pair),
+    .pair_new_draw_i(pair_new_draw),
+    .pair_count_o   (pair_count),
+    .dt_re_o        (dt_re_o),
+    .dt_raddr_o     (dt_raddr_o),
+    .dt_rdata_i     (dt_rdata_i),
+    .tok_valid_o    (tok_valid_o),
+    .tok_ready_i    (tok_ready_i),
+    .tok_o          (tok_o),
+    .plane_grant_o  (plane_grant),
+    .plane_beats_o  (plane_beats),
+    .last_end_o     (last_end),
+    .idle_o         (emit_idle)
   );
 
   // PLANE BEATS
@@ -354,7 +340,6 @@ module mdr_tile_sched
   logic [CreditW-1:0] credit_q;
 
   assign plane_valid_o   = plane_buf_valid && (credit_q != '0);
-  assign plane_o         = mdr_plane_beat_t'(plane_buf_out);
   assign plane_buf_ready = plane_ready_i && (credit_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -370,7 +355,7 @@ module mdr_tile_sched
   // Once nothing is in flight and every begun tile has ended, whatever is
   // left on chip belongs to records that were never emitted.
   assign flush = abort_i && walk_idle && list_idle && rec_drained && emit_idle && !tb_valid_q &&
-                 !begun_valid && (credit_q == '0);
+                 !emit_tile_valid && (credit_q == '0);
 
   // RENDER DONE
   logic done_wait_q;
@@ -392,12 +377,12 @@ module mdr_tile_sched
     end
   end
 
-  assign idle_o = walk_idle && list_idle && rec_idle && emit_idle && !tb_valid_q && !begun_valid &&
-                  !begin_q_valid && !fetch_q_valid && (list_count == '0) && (pair_count == '0) &&
+  assign idle_o = walk_idle && list_idle && rec_idle && emit_idle && !tb_valid_q &&
+                  (ring_count == '0) && (list_count == '0) && (pair_count == '0) &&
                   (plane_count == '0) && (credit_q == '0) && !done_wait_q && !render_done_o;
 
   logic unused;
-  assign unused = ^{Cfg, begin_q_in_ready, fetch_q_in_ready, begin_q_out.state};
+  assign unused = ^{Cfg, item_in_ready};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -409,10 +394,14 @@ module mdr_tile_sched
     (tb_begin_valid_o && !tb_begin_ready_i) |=> tb_begin_valid_o && $stable(tb_begin_o));
   a_plane_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (plane_valid_o && !plane_ready_i) |=> plane_valid_o && $stable(plane_o));
-  a_queues_in_step : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    walk_valid |-> begin_q_in_ready && fetch_q_in_ready);
-  a_begun_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tb_fire |-> begun_in_ready);
+  a_ring_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_valid |-> (ring_count < RingCountW'(RingDepth)));
+  a_ring_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (begun_count <= emit_count) && (begun_count <= (RingPtrW + 1)'(BegunMax)));
+  a_list_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    item_in_valid |-> item_in_ready);
+  a_begin_tile : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tb_valid_q |-> begin_valid);
 `endif
 
 endmodule
