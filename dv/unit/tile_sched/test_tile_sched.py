@@ -185,6 +185,7 @@ class Bench:
         self.toks = []
         self.tok_cycles = []
         self.planes = []
+        self.plane_cycles = []
         self.begins = []
         self.cleared = []
         self.done = []
@@ -287,6 +288,7 @@ class Bench:
             self.tok_cycles.append(self.cycle)
         if val(dut.plane_valid_o) and plane_ready:
             self.planes.append((val(dut.plane_data_o), val(dut.plane_last_o)))
+            self.plane_cycles.append(self.cycle)
         if val(dut.render_done_o):
             self.done.append(self.cycle)
         self.cycle += 1
@@ -458,3 +460,35 @@ async def test_abort_mid_tile(dut):
     scene = Scene(bench.rng, 64, 64, 30)
     await bench.run_pass(scene)
     compare(bench, scene, 0)
+
+
+@cocotb.test()
+async def test_token_burst(dut):
+    """Records already on chip leave as one primitive token and one plane beat a cycle."""
+    bench = await setup(dut, 7, begin_prob=0.0)
+    scene = Scene(bench.rng, 32, 32, 40, lens=(2, 6), gap_prob=0.0, slot_runs=1000, empty_prob=0.0)
+    bench.load_scene(scene, 0)
+    await bench.step()
+    bench.start_pulse = 1
+    await bench.step()
+    # the tile buffer holds off the begin while the first records arrive
+    for _ in range(400):
+        await bench.step()
+    assert not bench.toks
+    bench.begin_prob = 1.0
+    await bench.run_until(lambda: bench.done, 5000)
+    for _ in range(20):
+        await bench.step()
+    compare(bench, scene, 0)
+
+    # the first 30 primitives were on chip before the tile began
+    kinds = [t[0] for t in bench.toks]
+    first = kinds.index(TOK_PRIM)
+    burst = [i for i in range(first, len(kinds)) if kinds[i] == TOK_PRIM][:30]
+    draws = sum(1 for i in range(burst[0], burst[-1]) if kinds[i] == TOK_DRAW)
+    span = bench.tok_cycles[burst[-1]] - bench.tok_cycles[burst[0]]
+    dut._log.info(f"30 primitive tokens in {span + 1} cycles with {draws} draw changes")
+    assert span <= 29 + 4 * draws, f"30 primitive tokens took {span + 1} cycles"
+    beats = bench.plane_cycles[:40]
+    dut._log.info(f"40 plane beats in {beats[-1] - beats[0] + 1} cycles")
+    assert beats[-1] - beats[0] <= 39 + 4, f"40 plane beats took {beats[-1] - beats[0] + 1} cycles"
