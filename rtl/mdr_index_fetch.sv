@@ -79,9 +79,6 @@ module mdr_index_fetch
   logic [BeatIdxW-1:0]  req_beat_q;      // next beat to request
   logic [BeatIdxW:0]    req_left_q;      // beats still to request
   logic [BufCountW:0]   outstanding_q;   // beats requested and not yet returned
-  logic                 ar_valid_q;
-  logic [AddrW-1:0]     ar_addr_q;
-  logic [3:0]           ar_len_q;
   logic [BufCountW-1:0] buf_count;
   logic [BufCountW:0]   credit;
   logic [8:0]           page_left;
@@ -93,7 +90,6 @@ module mdr_index_fetch
 
   assign page_left    = 9'd256 - {1'b0, req_beat_q[7:0]};
   assign credit       = (BufCountW + 1)'(BufBeats) - {1'b0, buf_count} - outstanding_q;
-  assign ar_slot_free = !ar_valid_q || rd_rsp_i.ar_ready;
 
   always_comb begin
     burst = (BeatIdxW + 1)'(MaxBurst);
@@ -111,29 +107,43 @@ module mdr_index_fetch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ar_valid_q    <= 1'b0;
       outstanding_q <= '0;
     end else begin
-      if (issue) begin
-        ar_valid_q <= 1'b1;
-      end else if (rd_rsp_i.ar_ready) begin
-        ar_valid_q <= 1'b0;
-      end
       outstanding_q <= outstanding_q + (issue ? (BufCountW + 1)'(burst) : '0)
                                      - (beat_in ? (BufCountW + 1)'(1) : '0);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (issue) begin
-      ar_addr_q <= {req_beat_q, 4'h0};
-      ar_len_q  <= 4'(burst - 1'b1);
-    end
-  end
+  // Read requests wait in a slice with a registered ready, so that the
+  // arbiter's ready never reaches the request counters.
+  typedef struct packed {
+    logic [AddrW-1:0] addr;
+    logic [3:0]       len;
+  } ar_t;
 
-  assign rd_req_o.ar_valid = ar_valid_q;
-  assign rd_req_o.ar_addr  = ar_addr_q;
-  assign rd_req_o.ar_len   = ar_len_q;
+  ar_t  ar_in;
+  ar_t  ar_out;
+  logic ar_valid;
+
+  assign ar_in.addr = {req_beat_q, 4'h0};
+  assign ar_in.len  = 4'(burst - 1'b1);
+
+  mdr_skid #(
+    .data_t(ar_t)
+  ) u_ar (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (issue),
+    .in_ready_o (ar_slot_free),
+    .in_data_i  (ar_in),
+    .out_valid_o(ar_valid),
+    .out_ready_i(rd_rsp_i.ar_ready),
+    .out_data_o (ar_out)
+  );
+
+  assign rd_req_o.ar_valid = ar_valid;
+  assign rd_req_o.ar_addr  = ar_out.addr;
+  assign rd_req_o.ar_len   = ar_out.len;
 
   // BEAT BUFFER
   // Credit was reserved at the request, so a returning beat always finds room.
@@ -268,7 +278,7 @@ module mdr_index_fetch
     end
   end
 
-  assign idle_o = (state_q == StIdle) && !ar_valid_q && (outstanding_q == '0) && !buf_valid;
+  assign idle_o = (state_q == StIdle) && !ar_valid && (outstanding_q == '0) && !buf_valid;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -32,6 +32,12 @@ module mdr_prim_asm
   output logic          idle_o
 );
 
+  localparam int unsigned CacheEntries = (Cfg.VertexCache > 1) ? Cfg.VertexCache : 2;
+  localparam int unsigned Slots        = CacheEntries + 2;  // vertex store
+  localparam int unsigned SlotW        = $clog2(Slots);
+  localparam int unsigned Draws        = 2;                 // draw table
+  localparam int unsigned TagW         = $clog2(Draws);
+
   typedef struct packed {
     logic [2:0]          topology;
     logic [DrawIdxW-1:0] draw_idx;
@@ -50,43 +56,75 @@ module mdr_prim_asm
     end
   end
 
-  // DRAW INTAKE
-  // Draws offered during an abort are taken and dropped.
-  logic       fetch_draw_ready;
-  logic       info_in_ready;
-  logic       info_valid;
-  logic       info_pop;
-  draw_info_t info_in;
-  draw_info_t info;
-  logic       draw_start;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Occupancy is tracked by the ready and valid outputs
-  logic [1:0] info_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Output register, whose primitive keeps its draw entry
+  logic                  prim_valid_q;
+  logic [1:0]            out_kind_q;
+  logic [2:0][SlotW-1:0] out_slot_q;
+  logic [2:0]            out_used_q;   // vertex positions taken from the store
+  logic                  out_cont_q;
+  logic                  out_eop_q;
+  logic [TagW-1:0]       out_tag_q;
 
-  assign draw_ready_o = live_q && (abort_i || (fetch_draw_ready && info_in_ready));
-  assign draw_start   = draw_valid_i && live_q && !abort_i && fetch_draw_ready && info_in_ready;
+  // DRAW TABLE
+  // A draw holds its entry from intake until its last vertex is assembled and
+  // its last primitive has left the output. Draws offered during an abort are
+  // taken and dropped.
+  draw_info_t       draws_q [Draws];
+  logic [Draws-1:0] draw_open_q;
+  logic [TagW-1:0]  wr_tag_q;
+  logic [TagW-1:0]  rd_tag_q;
+  logic [Draws-1:0] draw_free;
+  logic             fetch_draw_ready;
+  logic             draw_start;
+  logic             info_valid;
+  logic             info_pop;
+  draw_info_t       info_in;
+  logic [2:0]       topology;      // of the draw being assembled
+  logic             draw_eop;
+
+  always_comb begin
+    for (int unsigned d = 0; d < Draws; d++) begin
+      draw_free[d] = !draw_open_q[d] && !(prim_valid_q && (out_tag_q == TagW'(d)));
+    end
+  end
+
+  assign draw_ready_o = live_q && (abort_i || (fetch_draw_ready && draw_free[wr_tag_q]));
+  assign draw_start   = draw_valid_i && live_q && !abort_i && fetch_draw_ready &&
+                        draw_free[wr_tag_q];
+  assign info_valid   = draw_open_q[rd_tag_q];
+  assign topology     = draws_q[rd_tag_q].topology;
+  assign draw_eop     = draws_q[rd_tag_q].eop;
 
   assign info_in.topology = draw_i.topology;
   assign info_in.draw_idx = draw_i.draw_idx;
   assign info_in.state    = draw_i.state;
   assign info_in.eop      = draw_i.eop;
 
-  mdr_fifo #(
-    .data_t(draw_info_t),
-    .Depth (2)
-  ) u_info (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (abort_i),
-    .in_valid_i (draw_start),
-    .in_ready_o (info_in_ready),
-    .in_data_i  (info_in),
-    .out_valid_o(info_valid),
-    .out_ready_i(info_pop),
-    .out_data_o (info),
-    .count_o    (info_count)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      draw_open_q <= '0;
+      wr_tag_q    <= '0;
+      rd_tag_q    <= '0;
+    end else if (abort_i) begin
+      draw_open_q <= '0;
+      rd_tag_q    <= wr_tag_q;
+    end else begin
+      if (draw_start) begin
+        draw_open_q[wr_tag_q] <= 1'b1;
+        wr_tag_q              <= wr_tag_q + 1'b1;
+      end
+      if (info_pop) begin
+        draw_open_q[rd_tag_q] <= 1'b0;
+        rd_tag_q              <= rd_tag_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (draw_start) begin
+      draws_q[wr_tag_q] <= info_in;
+    end
+  end
 
   // INDEX FETCH
   logic             ix_valid;
@@ -131,18 +169,23 @@ module mdr_prim_asm
   );
 
   // VERTEX FETCH
-  logic        vx_valid;
-  logic        vx_ready;
-  mdr_vertex_t vx_vertex;
-  logic        vx_restart;
-  logic        vx_empty;
-  logic        vx_last;
-  logic        vx_idle;
+  logic             vx_valid;
+  logic             vx_ready;
+  logic [SlotW-1:0] vx_slot;
+  logic             vx_restart;
+  logic             vx_empty;
+  logic             vx_last;
+  logic             vx_idle;
+  logic             store_write;
+  logic [SlotW-1:0] store_slot;
+  mdr_vertex_t      store_vertex;
+  logic [Slots-1:0] held_slots;
 
   mdr_vertex_fetch #(
     .Cfg     (Cfg),
     .rd_req_t(rd_req_t),
-    .rd_rsp_t(rd_rsp_t)
+    .rd_rsp_t(rd_rsp_t),
+    .Slots   (Slots)
   ) u_vertex_fetch (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -163,81 +206,95 @@ module mdr_prim_asm
     .rd_rsp_i        (vtx_rd_rsp_i),
     .out_valid_o     (vx_valid),
     .out_ready_i     (vx_ready),
-    .out_vertex_o    (vx_vertex),
+    .out_slot_o      (vx_slot),
     .out_restart_o   (vx_restart),
     .out_empty_o     (vx_empty),
     .out_last_o      (vx_last),
+    .store_write_o   (store_write),
+    .store_slot_o    (store_slot),
+    .store_vertex_o  (store_vertex),
+    .held_slots_i    (held_slots),
     .idle_o          (vx_idle)
   );
 
+  // VERTEX STORE
+  // Every vertex is written once, and the cache, the strip and fan history and
+  // the output name it by slot.
+  mdr_vertex_t store_q [Slots];
+
+  always_ff @(posedge clk_i) begin
+    if (store_write) begin
+      store_q[store_slot] <= store_vertex;
+    end
+  end
+
   // ASSEMBLY
   // held_q counts the vertices of the current list, strip or fan up to two.
-  logic        prim_valid_q;
-  mdr_prim_t   prim_q;
-  logic        slot_free;
-  logic        take;
-  logic [1:0]  held_q;
-  logic [1:0]  phase_q;    // position inside a list entry
-  logic        odd_q;      // odd strip triangle
-  mdr_vertex_t older_q;    // two back, or the fan centre
-  mdr_vertex_t prev_q;
-  logic        emit;
-  mdr_prim_t   prim_new;
+  // A vertex that completes a primitive is taken only into an empty output,
+  // so the output ready reaches no more than the output valid.
+  logic                  take;
+  logic [1:0]            held_q;
+  logic [1:0]            phase_q;        // position inside a list entry
+  logic                  odd_q;          // odd strip triangle
+  logic [SlotW-1:0]      older_slot_q;   // two back, or the fan centre
+  logic [SlotW-1:0]      prev_slot_q;
+  logic                  emit;
+  logic [1:0]            new_kind;
+  logic [2:0][SlotW-1:0] new_slot;
+  logic [2:0]            new_used;
+  logic                  new_cont;
+  logic                  new_eop;
 
-  assign slot_free = !prim_valid_q || prim_ready_i;
-  assign vx_ready  = slot_free && info_valid && !abort_i;
-  assign take      = vx_valid && vx_ready;
-  assign info_pop  = take && vx_last;
+  assign vx_ready = info_valid && !abort_i && (!prim_valid_q || !emit);
+  assign take     = vx_valid && vx_ready;
+  assign info_pop = take && vx_last;
 
   always_comb begin
-    emit                = 1'b0;
-    prim_new            = '0;
-    prim_new.draw_idx   = info.draw_idx;
-    prim_new.state      = info.state;
+    emit     = 1'b0;
+    new_kind = PrimTri;
+    new_slot = {vx_slot, prev_slot_q, older_slot_q};
+    new_used = 3'b000;
+    new_cont = 1'b0;
+    new_eop  = 1'b0;
     if (vx_empty) begin
-      emit         = info.eop;
-      prim_new.eop = 1'b1;
-      prim_new.kind = PrimTri;
+      emit    = draw_eop;
+      new_eop = 1'b1;
     end else if (!vx_restart) begin
-      unique case (info.topology)
+      unique case (topology)
         TopoPointList: begin
-          emit           = 1'b1;
-          prim_new.kind  = PrimPoint;
-          prim_new.v[0]  = vx_vertex;
+          emit        = 1'b1;
+          new_kind    = PrimPoint;
+          new_slot[0] = vx_slot;
+          new_used    = 3'b001;
         end
         TopoLineList: begin
-          emit           = (phase_q == 2'd1);
-          prim_new.kind  = PrimLine;
-          prim_new.v[0]  = prev_q;
-          prim_new.v[1]  = vx_vertex;
+          emit        = (phase_q == 2'd1);
+          new_kind    = PrimLine;
+          new_slot[0] = prev_slot_q;
+          new_slot[1] = vx_slot;
+          new_used    = 3'b011;
         end
         TopoLineStrip: begin
-          emit                = (held_q != 2'd0);
-          prim_new.kind       = PrimLine;
-          prim_new.v[0]       = prev_q;
-          prim_new.v[1]       = vx_vertex;
-          prim_new.strip_cont = (held_q == 2'd2);
+          emit        = (held_q != 2'd0);
+          new_kind    = PrimLine;
+          new_slot[0] = prev_slot_q;
+          new_slot[1] = vx_slot;
+          new_used    = 3'b011;
+          new_cont    = (held_q == 2'd2);
         end
         TopoTriList: begin
-          emit           = (phase_q == 2'd2);
-          prim_new.kind  = PrimTri;
-          prim_new.v[0]  = older_q;
-          prim_new.v[1]  = prev_q;
-          prim_new.v[2]  = vx_vertex;
+          emit     = (phase_q == 2'd2);
+          new_used = 3'b111;
         end
         TopoTriStrip: begin
-          emit           = (held_q == 2'd2);
-          prim_new.kind  = PrimTri;
-          prim_new.v[0]  = odd_q ? prev_q : older_q;
-          prim_new.v[1]  = odd_q ? older_q : prev_q;
-          prim_new.v[2]  = vx_vertex;
+          emit        = (held_q == 2'd2);
+          new_slot[0] = odd_q ? prev_slot_q : older_slot_q;
+          new_slot[1] = odd_q ? older_slot_q : prev_slot_q;
+          new_used    = 3'b111;
         end
         TopoTriFan: begin
-          emit           = (held_q == 2'd2);
-          prim_new.kind  = PrimTri;
-          prim_new.v[0]  = older_q;
-          prim_new.v[1]  = prev_q;
-          prim_new.v[2]  = vx_vertex;
+          emit     = (held_q == 2'd2);
+          new_used = 3'b111;
         end
         default: begin
           emit = 1'b0;
@@ -265,10 +322,10 @@ module mdr_prim_asm
         if (held_q != 2'd2) begin
           held_q <= held_q + 1'b1;
         end
-        if (held_q == 2'd2 && info.topology == TopoTriStrip) begin
+        if (held_q == 2'd2 && topology == TopoTriStrip) begin
           odd_q <= !odd_q;
         end
-        unique case (info.topology)
+        unique case (topology)
           TopoLineList: phase_q <= (phase_q == 2'd1) ? 2'd0 : phase_q + 1'b1;
           TopoTriList:  phase_q <= (phase_q == 2'd2) ? 2'd0 : phase_q + 1'b1;
           default:      phase_q <= '0;
@@ -277,38 +334,87 @@ module mdr_prim_asm
     end
   end
 
-  // Vertex history. The fan keeps its centre in older_q.
-  always_ff @(posedge clk_i) begin
-    if (take && !vx_restart && !vx_empty) begin
-      prev_q <= vx_vertex;
-      if (!(info.topology == TopoTriFan && held_q != 2'd0)) begin
-        older_q <= prev_q;
+  // Vertex history by slot. The fan keeps its centre in older_slot_q.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_slot_q  <= '0;
+      older_slot_q <= '0;
+    end else if (take && !vx_restart && !vx_empty) begin
+      prev_slot_q <= vx_slot;
+      if (!(topology == TopoTriFan && held_q != 2'd0)) begin
+        older_slot_q <= prev_slot_q;
       end
-      if (info.topology == TopoTriFan && held_q == 2'd0) begin
-        older_q <= vx_vertex;
+      if (topology == TopoTriFan && held_q == 2'd0) begin
+        older_slot_q <= vx_slot;
       end
     end
   end
 
-  // OUTPUT REGISTER
+  // Slots that the history and the output still read
+  always_comb begin
+    held_slots = '0;
+    if (held_q != 2'd0) begin
+      held_slots[prev_slot_q]  = 1'b1;
+      held_slots[older_slot_q] = 1'b1;
+    end
+    if (prim_valid_q) begin
+      for (int unsigned k = 0; k < 3; k++) begin
+        if (out_used_q[k]) begin
+          held_slots[out_slot_q[k]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // OUTPUT
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prim_valid_q <= 1'b0;
-    end else if (slot_free) begin
-      prim_valid_q <= take && emit;
+      out_kind_q   <= '0;
+      out_slot_q   <= '0;
+      out_used_q   <= '0;
+      out_cont_q   <= 1'b0;
+      out_eop_q    <= 1'b0;
+      out_tag_q    <= '0;
+    end else begin
+      if (take && emit) begin
+        prim_valid_q <= 1'b1;
+      end else if (prim_ready_i) begin
+        prim_valid_q <= 1'b0;
+      end
+      if (take && emit) begin
+        out_kind_q <= new_kind;
+        out_slot_q <= new_slot;
+        out_used_q <= new_used;
+        out_cont_q <= new_cont;
+        out_eop_q  <= new_eop;
+        out_tag_q  <= rd_tag_q;
+      end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (slot_free && take && emit) begin
-      prim_q <= prim_new;
+  // The primitive is read from the store and the draw table, not copied.
+  // Each vertex is an AND-OR select over the slots, so no slot number past
+  // the store reads an undefined entry.
+  always_comb begin
+    prim_o            = '0;
+    prim_o.kind       = out_kind_q;
+    prim_o.strip_cont = out_cont_q;
+    prim_o.draw_idx   = draws_q[out_tag_q].draw_idx;
+    prim_o.state      = draws_q[out_tag_q].state;
+    prim_o.eop        = out_eop_q;
+    for (int unsigned k = 0; k < 3; k++) begin
+      for (int unsigned s = 0; s < Slots; s++) begin
+        if (out_used_q[k] && (out_slot_q[k] == SlotW'(s))) begin
+          prim_o.v[k] = store_q[s];
+        end
+      end
     end
   end
 
   assign prim_valid_o = prim_valid_q;
-  assign prim_o       = prim_q;
 
-  assign idle_o = ix_idle && vx_idle && !info_valid && !prim_valid_q;
+  assign idle_o = ix_idle && vx_idle && !(|draw_open_q) && !prim_valid_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -320,6 +426,16 @@ module mdr_prim_asm
     vx_valid |-> info_valid);
   a_prim_kind : assert property (@(posedge clk_i) disable iff (!rst_ni)
     prim_valid_o |-> prim_o.kind != 2'd3);
+  a_emit_into_empty : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    take && emit |-> !prim_valid_q);
+  a_output_draw_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    prim_valid_q |-> !draw_free[out_tag_q]);
+  a_store_not_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    store_write |-> !held_slots[store_slot]);
+  a_used_slots : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    prim_valid_q |-> ((SlotW + 1)'(out_slot_q[0]) < (SlotW + 1)'(Slots) || !out_used_q[0]) &&
+                     ((SlotW + 1)'(out_slot_q[1]) < (SlotW + 1)'(Slots) || !out_used_q[1]) &&
+                     ((SlotW + 1)'(out_slot_q[2]) < (SlotW + 1)'(Slots) || !out_used_q[2]));
 `endif
 
 endmodule

@@ -1,13 +1,16 @@
-// Vertex reads and decode in index order, with a small cache of decoded vertices keyed by index.
+// Vertex reads and decode in index order into the vertex store, with a cache of stored vertices keyed by index.
 module mdr_vertex_fetch
   import mdr_pkg::*;
 #(
   parameter mdr_cfg_t    Cfg        = MdrDefaultCfg,
   parameter type         rd_req_t   = mdr_rd_req_t,
   parameter type         rd_rsp_t   = mdr_rd_rsp_t,
-  parameter int unsigned BufBeats   = 64,  // vertex beat buffer, covers the read latency at a beat a cycle
+  parameter int unsigned Slots      = 10,  // vertex store, at least the cache entries and two
+  parameter int unsigned BufBeats   = 128, // vertex beat buffer, two banks of macros
   parameter int unsigned OrderDepth = 16,
-  parameter int unsigned MaxBurst   = 16   // beats per burst of a vertex run
+  parameter int unsigned MaxBurst   = 16,  // beats per burst of a vertex run
+  parameter int unsigned QueueDepth = 4,   // decoded elements ahead of the assembly, a power of two
+  localparam int unsigned SlotW     = $clog2(Slots)
 ) (
   input  logic             clk_i,
   /* verilator lint_off SYNCASYNCNET */
@@ -37,13 +40,19 @@ module mdr_vertex_fetch
   input  rd_rsp_t          rd_rsp_i,
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Vertex elements in index order
+  // Vertex elements in index order, by store slot
   output logic             out_valid_o,
   input  logic             out_ready_i,
-  output mdr_vertex_t      out_vertex_o,
+  output logic [SlotW-1:0] out_slot_o,
   output logic             out_restart_o,
   output logic             out_empty_o,
   output logic             out_last_o,
+
+  // Store write of a decoded vertex, in the cycle its element is taken
+  output logic             store_write_o,
+  output logic [SlotW-1:0] store_slot_o,
+  output mdr_vertex_t      store_vertex_o,
+  input  logic [Slots-1:0] held_slots_i,   // slots the assembly still reads
 
   output logic             idle_o
 );
@@ -51,16 +60,18 @@ module mdr_vertex_fetch
   localparam int unsigned Entries   = (Cfg.VertexCache > 1) ? Cfg.VertexCache : 2;
   localparam int unsigned EntryW    = $clog2(Entries);
   localparam int unsigned BufCountW = $clog2(BufBeats + 1);
-  localparam int unsigned VertexW   = $bits(mdr_vertex_t);
   localparam int unsigned MaxBeats  = 4;   // 48 bytes at any word offset
   localparam int unsigned WordsMax  = 4 + MaxAttrs;
   localparam int unsigned BeatIdxW  = AddrW - 4;
   localparam int unsigned SpanW     = 44;  // bytes of a run, count times stride
   localparam int unsigned RunLeftW  = SpanW - 4;
   localparam int unsigned BurstW    = $clog2(MaxBurst + 1);
+  localparam int unsigned QueueW    = $clog2(QueueDepth);
 
   typedef struct packed {
     logic              hit;
+    logic              fill;         // a miss that the cache keeps
+    logic              first;        // first element of a draw
     logic              shared;       // first beat is the final beat of the vertex before
     logic              restart;
     logic              empty;
@@ -72,11 +83,9 @@ module mdr_vertex_fetch
   } order_t;
 
   typedef struct packed {
-    mdr_vertex_t vertex;
-    logic        restart;
-    logic        empty;
-    logic        last;
-  } vertex_elem_t;
+    logic [AddrW-1:0] addr;
+    logic [3:0]       len;
+  } ar_t;
 
   // ADDRESS STAGE
   logic             a_valid_q;
@@ -192,12 +201,12 @@ module mdr_vertex_fetch
   assign b_page_beats = 3'(9'd256 - {1'b0, b_addr_q[11:4]});
 
   // CACHE TAGS
-  logic [Entries-1:0]             tag_valid_q;
-  logic [Entries-1:0][31:0]       tag_index_q;
-  logic [EntryW-1:0]              alloc_q;
-  logic [Entries-1:0]             tag_match;
-  logic                           b_hit;
-  logic [EntryW-1:0]              hit_entry;
+  logic [Entries-1:0]       tag_valid_q;
+  logic [Entries-1:0][31:0] tag_index_q;
+  logic [EntryW-1:0]        alloc_q;
+  logic [Entries-1:0]       tag_match;
+  logic                     b_hit;
+  logic [EntryW-1:0]        hit_entry;
 
   always_comb begin
     hit_entry = '0;
@@ -215,9 +224,6 @@ module mdr_vertex_fetch
   logic                 order_in_ready;
   logic                 order_push;
   order_t               order_in;
-  logic                 ar_valid_q;
-  logic [AddrW-1:0]     ar_addr_q;
-  logic [3:0]           ar_len_q;
   logic                 ar_slot_free;
   logic [BufCountW:0]   outstanding_q;
   logic [BufCountW-1:0] buf_count;
@@ -233,10 +239,9 @@ module mdr_vertex_fetch
   logic [BeatIdxW-1:0]  prev_end_q;   // last beat of the vertex before, inside a run
   logic                 b_shared;
 
-  assign credit       = (BufCountW + 1)'(BufBeats) - {1'b0, buf_count} - outstanding_q;
-  assign ar_slot_free = !ar_valid_q || rd_rsp_i.ar_ready;
-  assign b_fetch      = b_valid_q && !b_restart_q && !b_empty_q && !b_hit && !b_stream_q;
-  assign b_shared     = b_stream_q && !b_first_q && (b_addr_q[AddrW-1:4] == prev_end_q);
+  assign credit   = (BufCountW + 1)'(BufBeats) - {1'b0, buf_count} - outstanding_q;
+  assign b_fetch  = b_valid_q && !b_restart_q && !b_empty_q && !b_hit && !b_stream_q;
+  assign b_shared = b_stream_q && !b_first_q && (b_addr_q[AddrW-1:4] == prev_end_q);
 
   // Single-vertex bursts wait for the run before them, to keep the beats in order
   assign issue_first  = b_fetch && !b_second_q && ar_slot_free && order_in_ready && !abort_i &&
@@ -245,8 +250,8 @@ module mdr_vertex_fetch
   assign issue        = issue_first || issue_second || issue_run;
 
   // Beats of the burst being issued
-  logic [2:0]           burst_beats;
-  logic [BufCountW:0]   issue_beats;
+  logic [2:0]         burst_beats;
+  logic [BufCountW:0] issue_beats;
 
   assign burst_beats = issue_second ? (b_beats - b_page_beats) :
                        b_split      ? b_page_beats : b_beats;
@@ -257,6 +262,8 @@ module mdr_vertex_fetch
 
   assign order_push           = b_done;
   assign order_in.hit         = b_hit;
+  assign order_in.fill        = b_fetch && b_indexed_q;
+  assign order_in.first       = b_first_q;
   assign order_in.shared      = b_shared;
   assign order_in.restart     = b_restart_q;
   assign order_in.empty       = b_empty_q;
@@ -269,7 +276,6 @@ module mdr_vertex_fetch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_second_q    <= 1'b0;
-      ar_valid_q    <= 1'b0;
       outstanding_q <= '0;
       tag_valid_q   <= '0;
       alloc_q       <= '0;
@@ -280,12 +286,6 @@ module mdr_vertex_fetch
         b_second_q <= 1'b1;
       end else if (issue_second) begin
         b_second_q <= 1'b0;
-      end
-
-      if (issue) begin
-        ar_valid_q <= 1'b1;
-      end else if (rd_rsp_i.ar_ready) begin
-        ar_valid_q <= 1'b0;
       end
 
       outstanding_q <= outstanding_q + (issue ? issue_beats : '0)
@@ -309,21 +309,41 @@ module mdr_vertex_fetch
     if (b_done && b_stream_q) begin
       prev_end_q <= b_end[AddrW-1:4];
     end
+  end
+
+  // Read requests wait in a slice with a registered ready, so that the
+  // arbiter's ready moves only the slice and never the request stage.
+  ar_t  ar_in;
+  ar_t  ar_out;
+  logic ar_valid;
+
+  always_comb begin
+    ar_in.addr = {b_addr_q[AddrW-1:4], 4'h0};
+    ar_in.len  = 4'(burst_beats - 3'd1);
     if (issue_run) begin
-      ar_addr_q <= {run_beat_q, 4'h0};
-      ar_len_q  <= 4'(run_burst - 1'b1);
-    end else if (issue_first) begin
-      ar_addr_q <= {b_addr_q[AddrW-1:4], 4'h0};
-      ar_len_q  <= 4'(burst_beats - 3'd1);
+      ar_in.addr = {run_beat_q, 4'h0};
+      ar_in.len  = 4'(run_burst - 1'b1);
     end else if (issue_second) begin
-      ar_addr_q <= {b_end[AddrW-1:12], 12'h000};
-      ar_len_q  <= 4'(burst_beats - 3'd1);
+      ar_in.addr = {b_end[AddrW-1:12], 12'h000};
     end
   end
 
-  assign rd_req_o.ar_valid = ar_valid_q;
-  assign rd_req_o.ar_addr  = ar_addr_q;
-  assign rd_req_o.ar_len   = ar_len_q;
+  mdr_skid #(
+    .data_t(ar_t)
+  ) u_ar (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (issue),
+    .in_ready_o (ar_slot_free),
+    .in_data_i  (ar_in),
+    .out_valid_o(ar_valid),
+    .out_ready_i(rd_rsp_i.ar_ready),
+    .out_data_o (ar_out)
+  );
+
+  assign rd_req_o.ar_valid = ar_valid;
+  assign rd_req_o.ar_addr  = ar_out.addr;
+  assign rd_req_o.ar_len   = ar_out.len;
 
   // RUN BURSTS
   // The run is sized from the draw count while its first vertex enters the
@@ -410,7 +430,6 @@ module mdr_vertex_fetch
   /* verilator lint_off UNUSEDSIGNAL */
   // Occupancy is tracked by the ready outputs
   logic [$clog2(OrderDepth + 1)-1:0] order_count;
-  logic [1:0]                        out_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic             order_valid;
   logic             order_pop;
@@ -438,7 +457,10 @@ module mdr_vertex_fetch
     .count_o    (order_count)
   );
 
-  // Credit was reserved at the request, so a returning beat always finds room
+  // Credit was reserved at the request, so a returning beat always finds
+  // room. At 64 beats, which cover the read latency, each bank would hold
+  // exactly 4096 bits and be built from flops. At 128 beats each bank maps to
+  // two 64-word macros.
   mdr_beat_buf #(
     .Width(DataW),
     .Depth(BufBeats)
@@ -455,28 +477,53 @@ module mdr_vertex_fetch
     .count_o    (buf_count)
   );
 
-  // ASSEMBLY
+  // SLOT MAP
+  // Each cache entry names the store slot of its latest fill. The map moves in
+  // decode order, so a hit finds the fill that its tag matched, and a live
+  // entry keeps its slot from being written.
+  logic [Entries-1:0][SlotW-1:0] entry_slot_q;
+  logic [Entries-1:0]            entry_live_q;
+  logic [Entries-1:0]            entry_live_next;
+  logic [Slots-1:0]              cache_slots;
+  logic [Slots-1:0]              queue_slots;
+  logic [Slots-1:0]              free_slots;
+  logic [SlotW-1:0]              free_slot;
+  logic                          free_any;
+
+  always_comb begin
+    cache_slots = '0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (entry_live_q[e]) begin
+        cache_slots[entry_slot_q[e]] = 1'b1;
+      end
+    end
+  end
+
+  assign free_slots = ~(cache_slots | queue_slots | held_slots_i);
+  assign free_any   = |free_slots;
+
+  // Lowest free slot
+  always_comb begin
+    free_slot = '0;
+    for (int unsigned s = Slots; s > 0; s--) begin
+      if (free_slots[s-1]) begin
+        free_slot = SlotW'(s - 1);
+      end
+    end
+  end
+
+  // ASSEMBLY OF BEATS
   logic [MaxBeats-2:0][DataW-1:0] gather_q;     // entry 0 keeps the final beat of the vertex before
   logic [1:0]                     gather_count_q;
   logic [2:0]                     gather_held;
-  logic                           pend_q;       // cache read in flight
-  logic                           pend_last_q;
-  logic                           out_in_ready;
-  logic                           out_push;
-  vertex_elem_t                   out_in;
-  logic                           out_fifo_valid;
-  vertex_elem_t                   out_head;
   logic                           head_miss;
-  logic                           gather_final;
-  logic                           ram_req;
-  logic                           ram_we;
-  logic [VertexW-1:0]             ram_rdata;
+  logic                           head_whole;   // final beat of a miss at the buffer head
+  logic                           queue_push;
   mdr_vertex_t                    decoded;
 
-  assign head_miss    = order_valid && !order_head.hit && !order_head.restart && !order_head.empty;
-  assign gather_held  = {1'b0, gather_count_q} + {2'b00, order_head.shared};
-  assign gather_final = head_miss && buf_valid && !pend_q && out_in_ready &&
-                        (gather_held + 3'd1 == order_head.beats);
+  assign head_miss   = order_valid && !order_head.hit && !order_head.restart && !order_head.empty;
+  assign gather_held = {1'b0, gather_count_q} + {2'b00, order_head.shared};
+  assign head_whole  = head_miss && buf_valid && (gather_held + 3'd1 == order_head.beats);
 
   // Words of the vertex from the gathered beats and the final beat
   /* verilator lint_off UNUSEDSIGNAL */
@@ -511,110 +558,152 @@ module mdr_vertex_fetch
     end
   end
 
+  // ELEMENT QUEUE
+  // Decoded elements wait here for the assembly, so that decode runs ahead
+  // of a primitive held in the output. A queued vertex keeps its slot, and a
+  // miss is written to the store as it enters.
+  typedef struct packed {
+    logic [SlotW-1:0] slot;
+    logic             vertex;
+    logic             restart;
+    logic             empty;
+    logic             last;
+  } elem_t;
+
+  elem_t [QueueDepth-1:0] queue_q;
+  logic [QueueDepth-1:0]  queue_valid_q;
+  logic [QueueW-1:0]      queue_wr_q;
+  logic [QueueW-1:0]      queue_rd_q;
+  logic                   queue_pop;
+  logic                   head_ready;
+  elem_t                  queue_in;
+  elem_t                  queue_head;
+
   always_comb begin
-    order_pop = 1'b0;
-    buf_pop   = 1'b0;
-    out_push  = 1'b0;
-    ram_req   = 1'b0;
-    ram_we    = 1'b0;
-    out_in    = '0;
-    if (pend_q) begin
-      out_push       = 1'b1;
-      out_in.vertex  = mdr_vertex_t'(ram_rdata);
-      out_in.last    = pend_last_q;
-    end else if (order_valid && !abort_i) begin
-      if (order_head.restart || order_head.empty) begin
-        out_push       = out_in_ready;
-        order_pop      = out_in_ready;
-        out_in.restart = order_head.restart;
-        out_in.empty   = order_head.empty;
-        out_in.last    = order_head.last;
-      end else if (order_head.hit) begin
-        ram_req   = out_in_ready;
-        order_pop = out_in_ready;
-      end else if (gather_final) begin
-        buf_pop       = 1'b1;
-        order_pop     = 1'b1;
-        out_push      = 1'b1;
-        ram_req       = 1'b1;
-        ram_we        = 1'b1;
-        out_in.vertex = decoded;
-        out_in.last   = order_head.last;
-      end else if (gather_held + 3'd1 < order_head.beats) begin
-        buf_pop = buf_valid;
+    queue_slots = '0;
+    for (int unsigned q = 0; q < QueueDepth; q++) begin
+      if (queue_valid_q[q] && queue_q[q].vertex) begin
+        queue_slots[queue_q[q].slot] = 1'b1;
       end
+    end
+  end
+
+  // A hit names the slot of its entry. A miss waits for its final beat and a
+  // free slot.
+  always_comb begin
+    head_ready    = 1'b0;
+    queue_in.slot = free_slot;
+    if (order_valid && !abort_i) begin
+      if (order_head.restart || order_head.empty) begin
+        head_ready    = 1'b1;
+      end else if (order_head.hit) begin
+        head_ready    = 1'b1;
+        queue_in.slot = entry_slot_q[order_head.entry];
+      end else begin
+        head_ready    = head_whole && free_any;
+      end
+    end
+  end
+
+  assign queue_in.vertex  = !order_head.restart && !order_head.empty;
+  assign queue_in.restart = order_head.restart;
+  assign queue_in.empty   = order_head.empty;
+  assign queue_in.last    = order_head.last;
+
+  assign queue_push     = head_ready && !queue_valid_q[queue_wr_q];
+  assign order_pop      = queue_push;
+  assign store_write_o  = queue_push && head_miss;
+  assign store_slot_o   = free_slot;
+  assign store_vertex_o = decoded;
+  assign buf_pop        = store_write_o || (head_miss && !abort_i && buf_valid &&
+                                            (gather_held + 3'd1 < order_head.beats));
+
+  assign queue_head    = queue_q[queue_rd_q];
+  assign out_valid_o   = queue_valid_q[queue_rd_q] && !abort_i;
+  assign out_slot_o    = queue_head.slot;
+  assign out_restart_o = queue_head.restart;
+  assign out_empty_o   = queue_head.empty;
+  assign out_last_o    = queue_head.last;
+  assign queue_pop     = out_valid_o && out_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_valid_q <= '0;
+      queue_wr_q    <= '0;
+      queue_rd_q    <= '0;
+    end else if (abort_i) begin
+      queue_valid_q <= '0;
+      queue_wr_q    <= '0;
+      queue_rd_q    <= '0;
+    end else begin
+      if (queue_push) begin
+        queue_valid_q[queue_wr_q] <= 1'b1;
+        queue_wr_q                <= queue_wr_q + 1'b1;
+      end
+      if (queue_pop) begin
+        queue_valid_q[queue_rd_q] <= 1'b0;
+        queue_rd_q                <= queue_rd_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (queue_push) begin
+      queue_q[queue_wr_q] <= queue_in;
+    end
+  end
+
+  always_comb begin
+    entry_live_next = entry_live_q;
+    if (queue_push && order_head.first) begin
+      entry_live_next = '0;
+    end
+    if (store_write_o && order_head.fill) begin
+      entry_live_next[order_head.entry] = 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gather_count_q <= '0;
-      pend_q         <= 1'b0;
+      entry_live_q   <= '0;
+      entry_slot_q   <= '0;
     end else if (abort_i) begin
       gather_count_q <= '0;
-      pend_q         <= 1'b0;
+      entry_live_q   <= '0;
     end else begin
-      pend_q <= ram_req && !ram_we;
-      if (gather_final) begin
+      if (store_write_o) begin
         gather_count_q <= '0;
       end else if (buf_pop) begin
         gather_count_q <= gather_count_q + 1'b1;
+      end
+      entry_live_q <= entry_live_next;
+      if (store_write_o && order_head.fill) begin
+        entry_slot_q[order_head.entry] <= free_slot;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (gather_final) begin
+    if (store_write_o) begin
       gather_q[0] <= buf_data;
     end else if (buf_pop) begin
       gather_q[gather_held[1:0]] <= buf_data;
     end
-    if (ram_req && !ram_we) begin
-      pend_last_q <= order_head.last;
-    end
   end
 
-  mdr_ram_sp #(
-    .Words(Entries),
-    .Width(VertexW)
-  ) u_cache (
-    .clk_i  (clk_i),
-    .req_i  (ram_req),
-    .we_i   (ram_we),
-    .addr_i (order_head.entry),
-    .wdata_i(decoded),
-    .wmask_i({VertexW{1'b1}}),
-    .rdata_o(ram_rdata)
-  );
-
-  // OUTPUT
-  mdr_fifo #(
-    .data_t(vertex_elem_t),
-    .Depth (2)
-  ) u_out (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (abort_i),
-    .in_valid_i (out_push && !abort_i),
-    .in_ready_o (out_in_ready),
-    .in_data_i  (out_in),
-    .out_valid_o(out_fifo_valid),
-    .out_ready_i(out_ready_i),
-    .out_data_o (out_head),
-    .count_o    (out_count)
-  );
-
-  assign out_valid_o   = out_fifo_valid && !abort_i;
-  assign out_vertex_o  = out_head.vertex;
-  assign out_restart_o = out_head.restart;
-  assign out_empty_o   = out_head.empty;
-  assign out_last_o    = out_head.last;
-
-  assign idle_o = !a_valid_q && !b_valid_q && !ar_valid_q && !run_busy && (outstanding_q == '0) &&
-                  !order_valid && !buf_valid && !pend_q && !out_fifo_valid;
+  assign idle_o = !a_valid_q && !b_valid_q && !ar_valid && !run_busy && (outstanding_q == '0) &&
+                  !order_valid && !buf_valid && !(|queue_valid_q);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  if (Slots < Entries + 2) begin : g_slots_check
+    $error("the vertex store needs at least two slots beyond the cache entries");
+  end
+  if ((QueueDepth & (QueueDepth - 1)) != 0) begin : g_queue_check
+    $error("the element queue depth must be a power of two");
+  end
+
   a_ar_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_req_o.ar_valid && !rd_rsp_i.ar_ready |=> rd_req_o.ar_valid && $stable(rd_req_o));
   a_no_4k_cross : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -623,10 +712,15 @@ module mdr_vertex_fetch
     rd_rsp_i.r_valid && !abort_i |-> buf_in_ready);
   a_beat_expected : assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_rsp_i.r_valid |-> outstanding_q != '0);
-  a_pend_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pend_q && !abort_i |-> out_in_ready);
   a_out_hold : assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
-    out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_head));
+    out_valid_o && !out_ready_i |=> out_valid_o && $stable(queue_head));
+  a_hit_live : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    order_valid && order_head.hit |-> entry_live_q[order_head.entry]);
+  a_store_free : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    store_write_o |-> !held_slots_i[store_slot_o] && !cache_slots[store_slot_o] &&
+                      !queue_slots[store_slot_o]);
+  a_slot_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    queue_push && queue_in.vertex |-> (SlotW + 1)'(queue_in.slot) < (SlotW + 1)'(Slots));
   a_one_issuer : assert property (@(posedge clk_i) disable iff (!rst_ni)
     issue_run |-> !issue_first && !issue_second && !b_second_q);
   a_run_burst : assert property (@(posedge clk_i) disable iff (!rst_ni)
