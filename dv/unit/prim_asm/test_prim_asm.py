@@ -398,3 +398,62 @@ async def test_strip_rate(dut):
     rate = span / (len(bench.prim_cycles) - 21)
     dut._log.info("strip: %.2f cycles per triangle", rate)
     assert rate <= 4.0, f"{rate:.2f} cycles per triangle"
+
+
+def write_indices(rng, mem, draw, values):
+    size = 2 if draw["index_type"] == 1 else 4
+    draw["index_base"] = rng.randrange(1 << 16, 1 << 22) * size
+    draw["count"] = len(values)
+    for n, value in enumerate(values):
+        addr = draw["index_base"] + (draw["first"] + n) * size
+        if size == 2:
+            mem.write_half(addr, value)
+        else:
+            mem.write_word(addr, value)
+
+
+@cocotb.test()
+async def test_slow_setup_store(dut):
+    # A slow consumer keeps a primitive in the output while the cache, the fan
+    # history and that primitive each hold vertices of their own. In the
+    # crafted fans the old centre and a hit on the oldest cache entry are both
+    # evicted before the output is taken, so every slot of the store is held.
+    bench = Bench(dut, seed=7, latency=12, ready_pct=90, gap_pct=5, prim_ready_pct=10)
+    await bench.start()
+    fetch = dut.u_dut.u_vertex_fetch
+    full = []
+
+    async def count_full_store():
+        while True:
+            await FallingEdge(dut.clk_i)
+            if int(fetch.head_whole.value) and not int(fetch.free_any.value):
+                full.append(bench.cycle)
+
+    cocotb.start_soon(count_full_store())
+    expected = []
+    for n in range(40):
+        indexed = 1 + n % 2
+        if n % 4 == 0:
+            draw = random_draw(bench.rng, TOPO_FAN, indexed, n, restart=True)
+            base = bench.rng.randrange(0, 100)
+            values = []
+            for _ in range(4):
+                values += [base + 100] + [base + k for k in range(8)] + [base, draw["restart_index"]]
+                base += 20
+            values += [base + k for k in range(4)]
+            write_indices(bench.rng, bench.mem, draw, values)
+        else:
+            topology = [TOPO_TRIS, TOPO_TRI_STRIP, TOPO_LINES, TOPO_POINTS, TOPO_FAN, TOPO_LINE_STRIP][n % 6]
+            if n % 7 == 6:
+                indexed = 0
+            draw = random_draw(bench.rng, topology, indexed, n, count=bench.rng.randrange(3, 60),
+                               restart=(n % 3 == 1))
+            if indexed:
+                pool = [bench.rng.randrange(0, 200) for _ in range(bench.rng.choice([3, 10, 16]))]
+                fill_indices(bench.rng, bench.mem, draw, pool, restart_pct=8 if draw["restart_en"] else 0)
+        await bench.send(draw)
+        expected += reference(draw, bench.mem)
+    await bench.wait_idle(limit=100000)
+    bench.check(expected)
+    dut._log.info("%d cycles with a decoded vertex waiting for a free store slot", len(full))
+    assert full, "the store never filled, so the test did not reach its case"
