@@ -22,7 +22,7 @@ Each row is a failing test, a missed target or a feature not yet built, with its
    * - ``test_rast_sys.test_sys_quads_per_clock_shaded_depth1``
      - 0.856 quads per clock against 0.9 for the same scene with external shading at the nominal 16-cycle latency, for the same reason. At depth complexity three both shading modes meet the target (0.986 and 0.985), and ``test_rast_flow.test_dense_msaa_blend`` reaches 0.847 (0.732 counting only quads sent to the shading stage).
    * - ``test_rast_sys.test_sys_setup_rate_scattered``
-     - 6.04 cycles a record against 4 for indexed strips of three constant-color triangles, each strip on a tile that the 15 strips before it did not touch. Index and vertex reads take 3.58 beats a record and do not bind. The first record of each strip evicts an open block, and the eviction writes the whole 4-beat block.
+     - 6.26 cycles a record against 4 for indexed strips of three constant-color triangles, each strip on a tile that the 15 strips before it did not touch. Index and vertex reads take 3.58 beats a record and do not bind. The first record of each strip evicts an open block, and the eviction writes the whole 4-beat block.
    * - ``test_binner.test_rate_scattered_misses``
      - 8.50 cycles a record against 4 for single-tile 3-beat records that all miss the binner's cache, with 7 write beats a record (the 3 record beats and the whole 4-beat block of the eviction). An eviction that writes only its new entry in one strobed beat, and record writes in long bursts, fit 4 beats a record. ``test_binner.test_rate_scattered_tiles`` keeps the earlier limit of 9 cycles.
    * - setup rate on triangle lists with separate vertices
