@@ -198,7 +198,7 @@ module bin_check
   assign take            = in_valid && in_ready;
 
   // EVICTION SINK
-  // The writer's two-entry queue, drained at any rate
+  // A two-entry queue in place of the writer, drained at any rate
   logic       ev_push;
   logic       ev_out_valid;
   logic       ev_out;

@@ -45,15 +45,21 @@ module mdr_bin_writer
   localparam int unsigned BeatIdxW   = $clog2(MaxBeats);
   localparam int unsigned FillW      = BeatIdxW + 1;
   localparam int unsigned BlockBeats = BlockW / DataW;
-  localparam int unsigned EvDepth    = 2;
+  localparam int unsigned BlockBeatW = $clog2(BlockBeats);
+  localparam int unsigned WordsPer   = DataW / 32;  // words a beat
+  localparam int unsigned EvBeats    = 16;
+  localparam int unsigned EvPtrW     = $clog2(EvBeats);
+  localparam int unsigned EvCntW     = $clog2(EvBeats + 1);
+  localparam int unsigned Bursts     = 3;           // issued and not yet through W
+  localparam int unsigned BurstPtrW  = $clog2(Bursts);
+  localparam int unsigned BurstSlots = 2 ** BurstPtrW;  // queue padded to the pointer range
+  localparam int unsigned BurstCntW  = $clog2(BurstSlots + 1);
+  localparam int unsigned AwAhead    = 2;           // issued and not yet through AW
+  localparam int unsigned Reserve    = 2;           // response slots kept for a waiting record burst
+  localparam int unsigned Lead       = 2;           // W beats queued when the next burst issues
+  localparam int unsigned AheadW     = $clog2(Bursts * MaxBeats + 1);
   localparam int unsigned OutW       = $clog2(Cfg.WrOutstanding + 1);
   localparam int unsigned PageBeatW  = 8;
-
-  typedef struct packed {
-    logic [AddrW-1:0]      addr;
-    logic [BlockW-1:0]     data;
-    logic [BlockStrbW-1:0] strb;
-  } evict_t;
 
   function automatic logic [BankW-1:0] next_bank(input logic [BankW-1:0] bank);
     return (bank == BankW'(Banks - 1)) ? '0 : bank + 1'b1;
@@ -90,106 +96,180 @@ module mdr_bin_writer
                       (beat_valid_i && discont) ||
                       flush_i);
 
-  // SEND SIDE
-  // An address is issued while the previous burst's data still runs, and up
-  // to two bursts wait for their data in issue order.
+  // EVICTION BEATS
+  // An eviction is split into the beats that hold appended words, and each
+  // such beat is written as a burst of its own with word strobes. A block
+  // opened for one new entry so costs one beat. Beats leave in push order,
+  // so the eviction beat at the head of W is always the one at the retire
+  // pointer. Room for a whole block is kept free, because the cache commits
+  // to a push a cycle before it knows how many beats the victim has.
   typedef struct packed {
+    logic [AddrW-5:0]        addr16;  // 16-byte units
+    logic [WordsPer-1:0] words;
+    logic [DataW-1:0]        data;
+  } ev_beat_t;
+
+  ev_beat_t [EvBeats-1:0] ev_q;
+  logic [EvPtrW-1:0]      ev_wr_ptr_q;
+  logic [EvPtrW-1:0]      ev_iss_ptr_q;
+  logic [EvPtrW-1:0]      ev_ret_ptr_q;
+  logic [EvCntW-1:0]      ev_count_q;  // held until written
+  logic [EvCntW-1:0]      ev_wait_q;   // not issued yet
+
+  logic                                  ev_push;
+  logic [BlockBeats-1:0]                 ev_used;
+  logic [BlockBeats-1:0][EvPtrW-1:0]     ev_slot;
+  logic [BlockBeatW:0]                   ev_used_count;
+
+  assign ev_ready_o = live_q &&
+                      (ev_count_q <= EvCntW'(EvBeats - BlockBeats));
+  assign ev_push    = ev_valid_i && ev_ready_o;
+
+  // Each used beat takes the next entry after the used beats below it
+  always_comb begin
+    ev_used_count = '0;
+    for (int unsigned b = 0; b < BlockBeats; b++) begin
+      ev_used[b]    = |ev_strb_i[b*StrbW+:StrbW];
+      ev_slot[b]    = ev_wr_ptr_q + EvPtrW'(ev_used_count);
+      ev_used_count = ev_used_count + (BlockBeatW + 1)'(ev_used[b]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned b = 0; b < BlockBeats; b++) begin
+      if (ev_push && ev_used[b]) begin
+        ev_q[ev_slot[b]].addr16 <= {ev_addr_i[AddrW-1:6], BlockBeatW'(b)};
+        ev_q[ev_slot[b]].data   <= ev_data_i[b*DataW+:DataW];
+        for (int unsigned w = 0; w < WordsPer; w++) begin
+          ev_q[ev_slot[b]].words[w] <= ev_strb_i[b*StrbW+4*w];
+        end
+      end
+    end
+  end
+
+  // BURST QUEUE
+  // Issued bursts wait here for their address and then their data, in issue
+  // order. A burst issues when W has at most two beats left before it, which
+  // is just enough for one-beat evictions to follow each other every cycle.
+  // Issuing any earlier would hold a response slot without moving data. The
+  // entries load without depending on the port's ready.
+  typedef struct packed {
+    logic [AddrW-1:0] addr;
+    logic [3:0]       len;
     logic             ev;
     logic [BankW-1:0] bank;
-    logic [3:0]       len;
   } burst_t;
 
-  logic                         aw_valid_q;
-  logic [AddrW-1:0]             aw_addr_q;
-  burst_t                       aw_burst_q;
-  logic [BankW-1:0]             issue_bank_q;
-  logic [Slots-1:0]             bank_issued_q;
-  logic                         ev_claimed_q;
-  logic                         prefer_ev_q;
-  logic [OutW-1:0]              outstanding_q;
-  logic                         head_valid_q;
-  burst_t                       head_q;
-  logic                         next_valid_q;
-  burst_t                       next_q;
-  logic [BeatIdxW-1:0]          w_idx_q;
+  burst_t [BurstSlots-1:0] burst_q;
+  logic [BurstPtrW-1:0] bq_wr_ptr_q;
+  logic [BurstPtrW-1:0] bq_aw_ptr_q;
+  logic [BurstPtrW-1:0] bq_w_ptr_q;
+  logic [BurstCntW-1:0] aw_count_q;  // issued, address not taken
+  logic [BurstCntW-1:0] w_count_q;   // address taken, data not done
+  logic [BankW-1:0]     issue_bank_q;
+  logic [Slots-1:0]     bank_issued_q;
+  logic [OutW-1:0]      outstanding_q;
+  logic [BeatIdxW-1:0]  w_idx_q;
+  logic [AheadW-1:0]    ahead_q;     // W beats issued and not yet taken
 
-  logic                         ev_valid;
-  evict_t                       ev_in;
-  evict_t                       ev_head;
-  // verilator lint_off UNUSEDSIGNAL
-  // Read by the assertions only.
-  logic [$clog2(EvDepth+1)-1:0] ev_count;
-  // verilator lint_on UNUSEDSIGNAL
+  burst_t               aw_burst;
+  logic                 head_ev;
+  logic [BankW-1:0]     head_bank;
+  logic [3:0]           head_len;
+  burst_t               new_burst;
+  logic                 aw_fire;
+  logic                 w_fire;
+  logic                 w_last;
+  logic                 w_done;
+  logic                 drained;
+  logic                 can_issue;
+  logic                 rec_issuable;
+  logic                 ev_issuable;
+  logic                 start_ev;
+  logic                 start_rec;
+  logic                 start;
+  logic [OutW:0]        out_room;
+  logic [BurstCntW-1:0] aw_kept;
 
-  logic                         aw_fire;
-  logic                         w_fire;
-  logic                         w_last;
-  logic                         w_done;
-  logic                         drained;
-  logic                         can_issue;
-  logic                         rec_issuable;
-  logic                         start_ev;
-  logic                         start_rec;
-  logic                         rd_valid;
-  logic                         rd_ev;
-  logic [BankW-1:0]             rd_bank;
-  logic [BeatIdxW-1:0]          rd_idx;
-  logic [Slots-1:0][DataW-1:0]  bank_rdata;
+  assign aw_burst  = burst_q[bq_aw_ptr_q];
+  assign head_ev   = burst_q[bq_w_ptr_q].ev;
+  assign head_bank = burst_q[bq_w_ptr_q].bank;
+  assign head_len  = burst_q[bq_w_ptr_q].len;
+  assign aw_fire   = (aw_count_q != '0) && wr_rsp_i.aw_ready;
+  assign w_fire    = (w_count_q != '0) && wr_rsp_i.w_ready;
+  assign w_last    = (w_idx_q == head_len);
+  assign w_done    = w_fire && w_last;
+  assign drained   = (aw_count_q == '0) && (w_count_q == '0);
 
-  assign aw_fire = aw_valid_q && wr_rsp_i.aw_ready;
-  assign w_fire  = head_valid_q && wr_rsp_i.w_ready;
-  assign w_last  = (w_idx_q == head_q.len);
-  assign w_done  = w_fire && w_last;
-  assign drained = !aw_valid_q && !head_valid_q;
-
-  assign can_issue    = !aw_valid_q && !next_valid_q && !abort_i &&
-                        (outstanding_q != OutW'(Cfg.WrOutstanding));
+  assign can_issue    = !abort_i && (aw_count_q < BurstCntW'(AwAhead)) &&
+                        (ahead_q <= AheadW'(Lead)) &&
+                        ((aw_count_q + w_count_q) < BurstCntW'(Bursts)) &&
+                        ((OutW + 1)'(outstanding_q) + (OutW + 1)'(aw_count_q) <
+                         (OutW + 1)'(Cfg.WrOutstanding));
   assign rec_issuable = bank_closed_q[issue_bank_q] && !bank_issued_q[issue_bank_q];
-  assign start_ev     = can_issue && ev_valid && !ev_claimed_q && (prefer_ev_q || !rec_issuable);
+  assign ev_issuable  = (ev_wait_q != '0);
+  assign out_room     = (OutW + 1)'(Cfg.WrOutstanding) - (OutW + 1)'(outstanding_q) -
+                        (OutW + 1)'(aw_count_q);
+
+  // ISSUE ORDER
+  // Evictions go first, so that the cache and the intake behind it never wait
+  // while a long record burst holds W. A one-beat eviction holds a response
+  // slot for as long as a 16-beat record burst, though, so when slots run
+  // short a waiting record burst goes first and keeps W busy on one slot.
+  assign start_ev     = can_issue && ev_issuable &&
+                        (!rec_issuable || (out_room > (OutW + 1)'(Reserve)));
   assign start_rec    = can_issue && !start_ev && rec_issuable;
+  assign start        = start_ev || start_rec;
+
+  always_comb begin
+    new_burst = '0;
+    if (start_ev) begin
+      new_burst.addr = {ev_q[ev_iss_ptr_q].addr16, 4'b0};
+      new_burst.ev   = 1'b1;
+    end else begin
+      new_burst.addr = bank_addr_q[issue_bank_q];
+      new_burst.len  = bank_len_q[issue_bank_q];
+      new_burst.bank = issue_bank_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      burst_q[bq_wr_ptr_q] <= new_burst;
+    end
+  end
+
+  // An abort keeps the address already on the port and drops the issued
+  // bursts behind it, which the port has not seen.
+  assign aw_kept = ((aw_count_q != '0) && !aw_fire) ? BurstCntW'(1) : '0;
 
   // BEAT AHEAD
   // The bank RAM is read for the beat that W presents in the next cycle, so
   // that a burst never waits for its data.
+  logic                        rd_valid;
+  logic                        rd_ev;
+  logic [BankW-1:0]            rd_bank;
+  logic [BeatIdxW-1:0]         rd_idx;
+  logic [Slots-1:0][DataW-1:0] bank_rdata;
+
   always_comb begin
     rd_valid = 1'b0;
-    rd_ev    = head_q.ev;
-    rd_bank  = head_q.bank;
+    rd_ev    = head_ev;
+    rd_bank  = head_bank;
     rd_idx   = '0;
-    if (head_valid_q && !w_done) begin
+    if ((w_count_q != '0) && !w_done) begin
       rd_valid = 1'b1;
       rd_idx   = w_fire ? w_idx_q + 1'b1 : w_idx_q;
-    end else if (w_done && next_valid_q) begin
+    end else if (w_done && (w_count_q > BurstCntW'(1))) begin
       rd_valid = 1'b1;
-      rd_ev    = next_q.ev;
-      rd_bank  = next_q.bank;
+      rd_ev    = burst_q[bq_w_ptr_q + 1'b1].ev;
+      rd_bank  = burst_q[bq_w_ptr_q + 1'b1].bank;
     end else if (aw_fire) begin
       rd_valid = 1'b1;
-      rd_ev    = aw_burst_q.ev;
-      rd_bank  = aw_burst_q.bank;
+      rd_ev    = aw_burst.ev;
+      rd_bank  = aw_burst.bank;
     end
   end
-
-  // EVICTION QUEUE
-  assign ev_in.addr = ev_addr_i;
-  assign ev_in.data = ev_data_i;
-  assign ev_in.strb = ev_strb_i;
-
-  mdr_fifo #(
-    .data_t(evict_t),
-    .Depth (EvDepth)
-  ) u_ev_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (abort_i && drained),
-    .in_valid_i (ev_valid_i),
-    .in_ready_o (ev_ready_o),
-    .in_data_i  (ev_in),
-    .out_valid_o(ev_valid),
-    .out_ready_i(w_done && head_q.ev),
-    .out_data_o (ev_head),
-    .count_o    (ev_count)
-  );
 
   // RECORD BANKS
   for (genvar b = 0; b < Banks; b++) begin : g_bank
@@ -250,81 +330,93 @@ module mdr_bin_writer
         end else begin
           fill_count_q <= fill_count_next;
         end
-        if (w_done && !head_q.ev) begin
-          bank_closed_q[head_q.bank] <= 1'b0;
+        if (w_done && !head_ev) begin
+          bank_closed_q[head_bank] <= 1'b0;
         end
       end
+    end
+  end
+
+  // EVICTION CONTROL
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ev_wr_ptr_q  <= '0;
+      ev_iss_ptr_q <= '0;
+      ev_ret_ptr_q <= '0;
+      ev_count_q   <= '0;
+      ev_wait_q    <= '0;
+    end else if (abort_i && drained) begin
+      ev_wr_ptr_q  <= '0;
+      ev_iss_ptr_q <= '0;
+      ev_ret_ptr_q <= '0;
+      ev_count_q   <= '0;
+      ev_wait_q    <= '0;
+    end else begin
+      if (start_ev) begin
+        ev_iss_ptr_q <= ev_iss_ptr_q + 1'b1;
+      end
+      if (w_done && head_ev) begin
+        ev_ret_ptr_q <= ev_ret_ptr_q + 1'b1;
+      end
+      if (ev_push) begin
+        ev_wr_ptr_q <= ev_wr_ptr_q + EvPtrW'(ev_used_count);
+      end
+      ev_count_q <= ev_count_q + (ev_push ? EvCntW'(ev_used_count) : '0) -
+                    EvCntW'(w_done && head_ev);
+      ev_wait_q  <= ev_wait_q + (ev_push ? EvCntW'(ev_used_count) : '0) - EvCntW'(start_ev);
     end
   end
 
   // SEND CONTROL
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aw_valid_q    <= 1'b0;
-      aw_addr_q     <= '0;
-      aw_burst_q    <= '0;
+      bq_wr_ptr_q   <= '0;
+      bq_aw_ptr_q   <= '0;
+      bq_w_ptr_q    <= '0;
+      aw_count_q    <= '0;
+      w_count_q     <= '0;
       issue_bank_q  <= '0;
       bank_issued_q <= '0;
-      ev_claimed_q  <= 1'b0;
-      prefer_ev_q   <= 1'b0;
       outstanding_q <= '0;
-      head_valid_q  <= 1'b0;
-      head_q        <= '0;
-      next_valid_q  <= 1'b0;
-      next_q        <= '0;
       w_idx_q       <= '0;
+      ahead_q       <= '0;
     end else begin
-      // address
-      if (start_ev) begin
-        aw_valid_q      <= 1'b1;
-        aw_addr_q       <= ev_head.addr;
-        aw_burst_q.ev   <= 1'b1;
-        aw_burst_q.bank <= '0;
-        aw_burst_q.len  <= 4'(BlockBeats - 1);
-        ev_claimed_q    <= 1'b1;
-        prefer_ev_q     <= 1'b0;
-      end else if (start_rec) begin
-        aw_valid_q                  <= 1'b1;
-        aw_addr_q                   <= bank_addr_q[issue_bank_q];
-        aw_burst_q.ev               <= 1'b0;
-        aw_burst_q.bank             <= issue_bank_q;
-        aw_burst_q.len              <= bank_len_q[issue_bank_q];
+      // issue
+      if (start) begin
+        bq_wr_ptr_q <= bq_wr_ptr_q + 1'b1;
+      end
+      if (start_rec) begin
         bank_issued_q[issue_bank_q] <= 1'b1;
         issue_bank_q                <= next_bank(issue_bank_q);
-        prefer_ev_q                 <= 1'b1;
-      end else if (aw_fire) begin
-        aw_valid_q <= 1'b0;
       end
 
-      // bursts waiting for data
+      // address and data
+      if (aw_fire) begin
+        bq_aw_ptr_q <= bq_aw_ptr_q + 1'b1;
+      end
       if (w_done) begin
-        head_valid_q <= next_valid_q || aw_fire;
-        head_q       <= next_valid_q ? next_q : aw_burst_q;
-        next_valid_q <= next_valid_q && aw_fire;
-        next_q       <= aw_burst_q;
-        if (head_q.ev) begin
-          ev_claimed_q <= 1'b0;
-        end else begin
-          bank_issued_q[head_q.bank] <= 1'b0;
-        end
-      end else if (aw_fire) begin
-        if (head_valid_q) begin
-          next_valid_q <= 1'b1;
-          next_q       <= aw_burst_q;
-        end else begin
-          head_valid_q <= 1'b1;
-          head_q       <= aw_burst_q;
+        bq_w_ptr_q <= bq_w_ptr_q + 1'b1;
+        if (!head_ev) begin
+          bank_issued_q[head_bank] <= 1'b0;
         end
       end
+      if (abort_i) begin
+        aw_count_q  <= aw_kept;
+        bq_wr_ptr_q <= bq_aw_ptr_q + BurstPtrW'(aw_fire) + BurstPtrW'(aw_kept);
+      end else begin
+        aw_count_q <= aw_count_q + BurstCntW'(start) - BurstCntW'(aw_fire);
+      end
+      w_count_q <= w_count_q + BurstCntW'(aw_fire) - BurstCntW'(w_done);
       if (w_done) begin
         w_idx_q <= '0;
       end else if (w_fire) begin
         w_idx_q <= w_idx_q + 1'b1;
       end
+      ahead_q <= ahead_q + (start ? AheadW'(new_burst.len) + 1'b1 : '0) - AheadW'(w_fire);
 
       if (abort_i && drained) begin
         bank_issued_q <= '0;
-        ev_claimed_q  <= 1'b0;
+        ahead_q       <= '0;
       end
 
       if (aw_fire && !wr_rsp_i.b_valid) begin
@@ -336,33 +428,37 @@ module mdr_bin_writer
   end
 
   // REQUEST
-  typedef logic [BlockBeats-1:0][DataW-1:0] ev_beats_t;
-  typedef logic [BlockBeats-1:0][StrbW-1:0] ev_strbs_t;
+  logic [DataW-1:0]    ev_data;
+  logic [WordsPer-1:0] ev_words;
+  logic [StrbW-1:0]    ev_strb;
 
-  ev_beats_t ev_beats;
-  ev_strbs_t ev_strbs;
+  assign ev_data  = ev_q[ev_ret_ptr_q].data;
+  assign ev_words = ev_q[ev_ret_ptr_q].words;
 
-  assign ev_beats = ev_beats_t'(ev_head.data);
-  assign ev_strbs = ev_strbs_t'(ev_head.strb);
+  always_comb begin
+    for (int unsigned w = 0; w < WordsPer; w++) begin
+      ev_strb[4*w+:4] = {4{ev_words[w]}};
+    end
+  end
 
   always_comb begin
     wr_req_o          = '0;
-    wr_req_o.aw_addr  = aw_addr_q;
-    wr_req_o.aw_len   = aw_burst_q.len;
-    wr_req_o.aw_valid = aw_valid_q;
-    wr_req_o.w_valid  = head_valid_q;
+    wr_req_o.aw_addr  = aw_burst.addr;
+    wr_req_o.aw_len   = aw_burst.len;
+    wr_req_o.aw_valid = (aw_count_q != '0);
+    wr_req_o.w_valid  = (w_count_q != '0);
     wr_req_o.w_last   = w_last;
-    if (head_q.ev) begin
-      wr_req_o.w_data = ev_beats[w_idx_q[1:0]];
-      wr_req_o.w_strb = ev_strbs[w_idx_q[1:0]];
+    if (head_ev) begin
+      wr_req_o.w_data = ev_data;
+      wr_req_o.w_strb = ev_strb;
     end else begin
-      wr_req_o.w_data = bank_rdata[head_q.bank];
+      wr_req_o.w_data = bank_rdata[head_bank];
       wr_req_o.w_strb = '1;
     end
   end
 
-  assign idle_o = drained && (fill_count_q == '0) && (bank_closed_q == '0) && !ev_valid &&
-                  (outstanding_q == '0);
+  assign idle_o = drained && (fill_count_q == '0) && (bank_closed_q == '0) &&
+                  (ev_count_q == '0) && (outstanding_q == '0);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -382,14 +478,19 @@ module mdr_bin_writer
     wr_rsp_i.b_valid |-> (outstanding_q != '0) || aw_fire);
   a_outstanding_max : assert property (@(posedge clk_i) disable iff (!rst_ni)
     outstanding_q <= OutW'(Cfg.WrOutstanding));
-  a_ev_beats : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ev_valid_i && ev_ready_o |-> ev_addr_i[5:0] == '0);
-  a_queue_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    next_valid_q |-> head_valid_q);
-  a_fill_open : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    beat_push |-> !bank_closed_q[fill_bank_q] && !(rd_valid && !rd_ev && (rd_bank == fill_bank_q)));
+  a_ev_block : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ev_push |-> (ev_addr_i[5:0] == '0) && (ev_used != '0));
   a_ev_count : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ev_count <= ($clog2(EvDepth + 1))'(EvDepth));
+    (ev_count_q <= EvCntW'(EvBeats)) && (ev_wait_q <= ev_count_q));
+  a_burst_count : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (aw_count_q <= BurstCntW'(AwAhead)) &&
+    ((BurstCntW + 1)'(aw_count_q) + (BurstCntW + 1)'(w_count_q) <= (BurstCntW + 1)'(Bursts)));
+  a_ev_head : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_req_o.w_valid && head_ev |-> (ev_count_q != ev_wait_q) && (head_len == '0) &&
+      (ev_words != '0));
+  a_fill_open : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_push |-> !bank_closed_q[fill_bank_q] &&
+      !(rd_valid && !rd_ev && (rd_bank == fill_bank_q)));
 `endif
 
 endmodule

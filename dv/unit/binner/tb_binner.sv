@@ -9,7 +9,7 @@ module tb_binner
     ClipRects:     8,
     DrawStates:    16,
     RdOutstanding: 4,
-    WrOutstanding: 8,
+    WrOutstanding: 16,
     ShadeInFlight: 8,
     TileStates:    256,
     BinCacheLines: 4,

@@ -10,6 +10,7 @@ import binner_model as bm
 CLK_NS = 10
 TILE_STATES = 256
 HANDSHAKE_LIMIT = 20000  # cycles a record may wait for ready
+WR_OUTSTANDING = 16      # write bursts in flight, as configured in tb_binner
 
 # Added to every test's seed to try other streams; 0 in regressions
 SEED_OFFSET = int(os.environ.get("BINNER_SEED_OFFSET", "0"))
@@ -43,12 +44,9 @@ class Memory:
         self.aw_times = []
         self.errors = []
         self.max_pending = 0
-        self.reopened = 0
-        self.block_addrs = set()
 
     def reset_pass(self, regions):
         self.written = set()
-        self.block_addrs = set()
         self.bursts = []
         self.regions = list(regions)
 
@@ -132,10 +130,6 @@ class Memory:
                         if beat == burst[1]:
                             bursts.pop(0)
                             beat = 0
-                            if burst[1] == 4 and burst[0] in self.block_addrs:
-                                self.reopened += 1
-                            if burst[1] == 4:
-                                self.block_addrs.add(burst[0])
                             self.bursts.append(burst[:2])
                             lo, hi = self.b_latency
                             b_queue.append(self.cycle + self.rng.randint(lo, hi))
@@ -305,6 +299,15 @@ class Bench:
             assert i1 > i0, "records out of order in the pool"
             assert a1 >= a0 + 16 * expect.records[i0].length, "records overlap"
 
+    def split_bursts(self, pool_base):
+        """Record bursts and bin block writes of the pass, told apart by the record addresses."""
+        addrs = self.check_record_addresses(pool_base)
+        low = pool_base
+        high = max(addr + 16 * rec.length for addr, rec in zip(addrs, self.expect.records))
+        records = [b for b in self.mem.bursts if low <= b[0] < high]
+        blocks = [b for b in self.mem.bursts if not low <= b[0] < high]
+        return records, blocks
+
     def check_record_addresses(self, pool_base):
         """Without exhaustion the record addresses follow from the sequence alone."""
         ptr = pool_base
@@ -392,8 +395,20 @@ async def test_evictions(dut):
         y1 = min(y0 + bench.rng.choice([0, 5, 40]), 319)
         await bench.send_record(bm.box_record(bench.rng, (x0, x1, y0, y1)))
     await finish_and_check(bench, [(POOL_BASE, POOL_END)], exact_pool=POOL_BASE)
-    dut._log.info(f"{bench.mem.reopened} blocks written again after eviction")
-    assert bench.mem.reopened > 20, "too few reopened blocks"
+    # The beats of one eviction follow each other, so a block written again
+    # after another block's eviction was reopened in between.
+    _, blocks = bench.split_bursts(POOL_BASE)
+    seen = set()
+    reopened = 0
+    last = None
+    for addr, _ in blocks:
+        block = addr // 64
+        if block != last and block in seen:
+            reopened += 1
+        seen.add(block)
+        last = block
+    dut._log.info(f"{reopened} blocks written again after eviction")
+    assert reopened > 20, "too few reopened blocks"
 
 
 @cocotb.test()
@@ -457,6 +472,8 @@ async def test_exhaustion_abort(dut):
             break
     assert stalled, "pool never ran out"
     dut.abort_i.value = 1
+    # count the addresses taken up to this edge, the memory model's included
+    await ReadOnly()
     aw_before = len(bench.mem.aw_times)
     for _ in range(3):
         await RisingEdge(dut.clk_i)
@@ -500,7 +517,8 @@ async def test_rate_single_tile(dut):
     dut._log.info(f"{len(recs)} records in {cycles} cycles")
     assert cycles <= 4 * (len(recs) - 1) + 8, f"rate {cycles / (len(recs) - 1):.2f} cycles a record"
     await finish_and_check(bench, [(POOL_BASE, POOL_END)], exact_pool=POOL_BASE)
-    pool_bursts = [length for addr, length in bench.mem.bursts if addr >= POOL_BASE and length != 4]
+    records, _ = bench.split_bursts(POOL_BASE)
+    pool_bursts = [length for _, length in records]
     beats = sum(pool_bursts)
     assert beats == 3 * len(recs)
     assert len(pool_bursts) <= beats // 16 + 2, f"records left in {len(pool_bursts)} bursts"
@@ -547,7 +565,7 @@ async def test_abort_midstream(dut):
 
 @cocotb.test()
 async def test_rate_scattered_tiles(dut):
-    """Single-tile 3-beat records on random tiles, each a cache miss: bound by the write port."""
+    """Single-tile 3-beat records on random tiles, each a cache miss, one every 4 cycles."""
     bench = Bench(dut, 19, ready_prob=1.0, b_latency=(40, 40))
     await bench.start()
     await bench.begin_pass(512, 512)
@@ -560,9 +578,11 @@ async def test_rate_scattered_tiles(dut):
         await bench.send_record(rec)
     cycles = bench.accept_times[-1] - bench.accept_times[0]
     dut._log.info(f"{len(recs)} scattered records in {cycles} cycles")
-    # three record beats and a four-beat eviction with its address cycle
-    assert cycles <= 9 * (len(recs) - 1), f"rate {cycles / (len(recs) - 1):.2f} cycles a record"
+    # three record beats and one eviction beat fill the write port
+    assert cycles <= 4 * (len(recs) - 1), f"rate {cycles / (len(recs) - 1):.2f} cycles a record"
     await finish_and_check(bench, [(POOL_BASE, POOL_END)], exact_pool=POOL_BASE)
+    _, blocks = bench.split_bursts(POOL_BASE)
+    assert all(length == 1 for _, length in blocks), "eviction burst longer than one beat"
 
 
 @cocotb.test()
@@ -578,7 +598,8 @@ async def test_backpressure(dut):
             await bench.send_record(rec)
             count += 1
     await finish_and_check(bench, [(POOL_BASE, POOL_END)], exact_pool=POOL_BASE)
-    assert bench.mem.max_pending == 8, f"at most {bench.mem.max_pending} bursts outstanding"
+    assert bench.mem.max_pending == WR_OUTSTANDING, \
+        f"at most {bench.mem.max_pending} bursts outstanding"
 
 
 @cocotb.test()
