@@ -200,7 +200,7 @@ The ring is a circular buffer of 16-byte beats in memory at ``RING_BASE``. A com
    * - 0x03
      - ``DRAW``
      - 3
-     - 1: bits 2:0 topology, bits 5:4 index type (0 none, 1 16-bit, 2 32-bit), bit 8 restart enable. 2: vertex base. 3: vertex stride in bytes (bits 11:0, a multiple of 4). 4: index base. 5: first (vertex or index number). 6: count (vertices or indices). 7: restart index
+     - 1: bits 2:0 topology, bits 5:4 index type (0 none, 1 16-bit, 2 32-bit), bit 8 restart enable. 2: vertex base. 3: vertex stride in bytes (bits 11:0, a multiple of 4). 4: index base, a multiple of the index size. 5: first (vertex or index number). 6: count (vertices or indices). 7: restart index
    * - 0x04
      - ``END_PASS``
      - 1

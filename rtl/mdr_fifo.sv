@@ -32,7 +32,6 @@ module mdr_fifo #(
   // Input ready stays low in reset and in the first cycle after it
   assign in_ready_o  = live_q && (count_q != CountW'(Depth));
   assign out_valid_o = (count_q != '0);
-  assign out_data_o  = mem_q[rd_ptr_q];
   assign count_o     = count_q;
   assign push        = in_valid_i && in_ready_o;
   assign pop         = out_valid_o && out_ready_i;
@@ -79,6 +78,21 @@ module mdr_fifo #(
     end
   end
 
+  // The read goes through a view padded to every pointer value, so that a
+  // depth that is not a power of two leaves no index past the end. The padding
+  // repeats the last entry, which keeps the read mux as small as a plain read.
+  data_t mem_view [2**PtrW];
+
+  for (genvar i = 0; i < 2 ** PtrW; i++) begin : g_view
+    if (i < Depth) begin : g_entry
+      assign mem_view[i] = mem_q[i];
+    end else begin : g_pad
+      assign mem_view[i] = mem_q[Depth-1];
+    end
+  end
+
+  assign out_data_o = mem_view[rd_ptr_q];
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_no_overflow : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -87,6 +101,8 @@ module mdr_fifo #(
     in_valid_i && !in_ready_o |=> in_valid_i);
   a_out_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_valid_o |-> !$isunknown(rd_ptr_q));
+  a_ptr_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((PtrW + 1)'(rd_ptr_q) < (PtrW + 1)'(Depth)) && ((PtrW + 1)'(wr_ptr_q) < (PtrW + 1)'(Depth)));
 `endif
 
 endmodule

@@ -160,13 +160,17 @@ module mdr_index_fetch
 
   // UNPACK
   logic [3:0]  lane_q;     // byte offset of the next index in the head beat
+  logic [15:0] beat_half;
   logic [31:0] beat_word;
   logic [31:0] value;
   logic [3:0]  lane_next;
   logic        take;
 
-  assign beat_word = buf_data[{lane_q, 3'b000} +: 32];
-  assign value     = wide_q ? beat_word : {16'h0000, beat_word[15:0]};
+  // Indices are aligned to their size, so a 16-bit index is read by halfword
+  // and a 32-bit index by word, and neither read leaves the beat.
+  assign beat_half = buf_data[{lane_q[3:1], 4'b0000} +: 16];
+  assign beat_word = buf_data[{lane_q[3:2], 5'b00000} +: 32];
+  assign value     = wide_q ? beat_word : {16'h0000, beat_half};
   assign lane_next = lane_q + (wide_q ? 4'd4 : 4'd2);
 
   assign out_valid_o   = (state_q == StRun) && !abort_i && (empty_q || !indexed_q || buf_valid);
@@ -282,6 +286,9 @@ module mdr_index_fetch
     rd_rsp_i.r_valid |-> outstanding_q != '0);
   a_out_hold : assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
     out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_index_o) && $stable(out_last_o));
+  // The halfword and word reads rely on indices aligned to their size
+  a_lane_aligned : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o && indexed_q && !empty_q |-> (wide_q ? (lane_q[1:0] == 2'd0) : !lane_q[0]));
 `endif
 
 endmodule

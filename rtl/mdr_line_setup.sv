@@ -358,6 +358,28 @@ module mdr_line_setup
   // Slot contents
   slot_t slot_new;
 
+  // Plane 0 is rhw with the value one, plane p > 0 is attribute p - 1. The
+  // planes are padded to every value of 3*group + j so that no index leaves them.
+  localparam int unsigned PlaneW = 4;
+
+  typedef logic [2**PlaneW-1:0][31:0] plane_values_t;
+
+  function automatic plane_values_t plane_values(input logic [MaxAttrs-1:0][31:0] attr);
+    plane_values_t values;
+    values    = '0;
+    values[0] = FpOne;
+    for (int unsigned p = 1; p <= MaxAttrs; p++) begin
+      values[p] = attr[p-1];
+    end
+    return values;
+  endfunction
+
+  plane_values_t va_planes;
+  plane_values_t vb_planes;
+
+  assign va_planes = plane_values(va.attr);
+  assign vb_planes = plane_values(vb.attr);
+
   always_comb begin
     slot_new            = '0;
     slot_new.first      = (group_q == '0);
@@ -384,14 +406,8 @@ module mdr_line_setup
       slot_new.color1[c] = vb.attr[c];
     end
     for (int unsigned j = 0; j < PlanesPerSlot; j++) begin
-      // Plane 0 is rhw, plane p > 0 is attribute p - 1
-      if (group_q == '0 && j == 0) begin
-        slot_new.value0[j] = FpOne;
-        slot_new.value1[j] = FpOne;
-      end else begin
-        slot_new.value0[j] = va.attr[3 * group_q + 2'(j) - 1];
-        slot_new.value1[j] = vb.attr[3 * group_q + 2'(j) - 1];
-      end
+      slot_new.value0[j] = va_planes[PlaneW'(3 * group_q) + PlaneW'(j)];
+      slot_new.value1[j] = vb_planes[PlaneW'(3 * group_q) + PlaneW'(j)];
     end
     if (job_point) begin
       slot_new.half = half_size(cur_q.state.point_size);
@@ -692,6 +708,9 @@ module mdr_line_setup
     cull_pending_q != 3'd7);
   a_back_unused : assert property (@(posedge clk_i) disable iff (!rst_ni)
     back_stall |-> rec_valid_o);
+  // Slots read planes 3*group to 3*group + 2, which stay within rhw and the eight attributes
+  a_group_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue |-> group_q < groups);
 `endif
 
 endmodule

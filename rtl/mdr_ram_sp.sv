@@ -64,7 +64,22 @@ module mdr_ram_sp #(
       end
     end
 
-    assign rdata_o = rdata_row[row_q][Width-1:0];
+    // Rows are read through a view padded to every value of the row register,
+    // so that one row, or any count that is not a power of two, leaves no
+    // index past the end. The padding repeats the last row.
+    localparam int unsigned RowViews = 2 ** $bits(row_q);
+
+    logic [RowViews-1:0][Cols*MacroW-1:0] rdata_view;
+
+    for (genvar r = 0; r < RowViews; r++) begin : g_view
+      if (r < Rows) begin : g_row
+        assign rdata_view[r] = rdata_row[r];
+      end else begin : g_pad
+        assign rdata_view[r] = rdata_row[Rows-1];
+      end
+    end
+
+    assign rdata_o = rdata_view[row_q][Width-1:0];
   end else begin : g_flops
 `endif
     // BEHAVIORAL ARRAY
