@@ -213,7 +213,9 @@ module mdr_line_back
     .InW(LW)
   ) u_rsqrt (
     .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
     .enable_i(advance),
+    .valid_i (in_valid_i && in_smooth_i && !in_point_i),
     .l_i     (in_len2_i),
     .mant_o  (inv_mant),
     .shift_o (inv_shift)

@@ -4,26 +4,39 @@ module mdr_line_rsqrt #(
   localparam int unsigned ShiftW = 8
 ) (
   input  logic              clk_i,
+  // verilator lint_off SYNCASYNCNET
+  // The assertions sample the reset only to disable themselves
+  input  logic              rst_ni,
+  // verilator lint_on SYNCASYNCNET
   input  logic              enable_i,
-  input  logic [InW-1:0]    l_i,       // at least 1
+  // verilator lint_off UNUSEDSIGNAL
+  // Marks the lengths of anti-aliased lines for the assertions
+  input  logic              valid_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic [InW-1:0]    l_i,       // at least 1 where valid_i is set
   output logic [15:0]       mant_o,    // 2^15 <= mant_o < 2^16
   output logic [ShiftW-1:0] shift_o    // 1/sqrt(l_i) ~ mant_o * 2^-shift_o
 );
 
   localparam int unsigned NormW  = 24;   // normalized value in 2.22 fixed point
   localparam int unsigned SeedW  = 17;   // 1/sqrt of the interval centre, 16 fraction bits
-  localparam int unsigned Seeds  = 384;
+  localparam int unsigned IdxW   = 9;    // top bits of the normalized value
+  localparam int unsigned Seeds  = 2 ** IdxW;
+  localparam int unsigned First  = 128;  // N >= 1 puts a one in the top two bits
   localparam int unsigned PosW   = $clog2(InW);
 
   // SEED TABLE
-  // Entry i covers N in [(128 + i) / 128, (129 + i) / 128) of the normalized value.
+  // Entry i covers N in [i / 128, (i + 1) / 128) of the normalized value. The
+  // table spans every value of its index so that no read leaves it. Entries
+  // below First serve only the length 0, whose result is not used, and repeat
+  // the first real entry.
   typedef logic [Seeds-1:0][SeedW-1:0] seed_table_t;
 
   function automatic seed_table_t seed_table();
     seed_table_t table_value;
     for (int index = 0; index < Seeds; index++) begin
       real centre;
-      centre             = (256.0 + 2.0 * index + 1.0) / 256.0;
+      centre             = (2.0 * ((index < First) ? First : index) + 1.0) / 256.0;
       table_value[index] = SeedW'($rtoi(65536.0 / $sqrt(centre) + 0.5));
     end
     return table_value;
@@ -66,7 +79,7 @@ module mdr_line_rsqrt #(
   logic [23:0]          norm2_q;
   logic [PosW-2:0]      k2_q;
 
-  assign seed = SeedTable[9'(norm1_q[NormW-1:NormW-9]) - 9'd128];
+  assign seed = SeedTable[norm1_q[NormW-1-:IdxW]];
 
   always_ff @(posedge clk_i) begin
     if (enable_i) begin
@@ -110,5 +123,34 @@ module mdr_line_rsqrt #(
       shift_o = ShiftW'(16) + ShiftW'(k3_q);
     end
   end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic valid1_q;
+  logic valid2_q;
+  logic valid3_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid1_q <= 1'b0;
+      valid2_q <= 1'b0;
+      valid3_q <= 1'b0;
+    end else if (enable_i) begin
+      valid1_q <= valid_i;
+      valid2_q <= valid1_q;
+      valid3_q <= valid2_q;
+    end
+  end
+
+  a_length : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    enable_i && valid_i |-> l_i != '0);
+  // The seed table relies on N >= 1 after normalizing
+  a_seed_index : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid1_q |-> norm1_q[NormW-1-:IdxW] >= IdxW'(First));
+  a_mantissa : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid3_q |-> mant_o[15] && (shift_o <= ShiftW'(16 + InW / 2)));
+  a_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !enable_i |=> $stable(mant_o) && $stable(shift_o));
+`endif
 
 endmodule

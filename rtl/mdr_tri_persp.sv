@@ -8,6 +8,10 @@ module mdr_tri_persp
   localparam int unsigned Planes = MaxAttrs + 1
 ) (
   input  logic                          clk_i,
+  // verilator lint_off SYNCASYNCNET
+  // The assertions sample the reset only to disable themselves
+  input  logic                          rst_ni,
+  // verilator lint_on SYNCASYNCNET
   input  logic                          run_i,
   input  logic [TOut:0]                 tok_i,
   input  mdr_vertex_t [2:0]             vtx_i,
@@ -215,5 +219,50 @@ module mdr_tri_persp
       plane_o[plane].gy = grad_y_q[plane];
     end
   end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // A plane whose value is the same at the three vertices enters an engine with zero differences
+  // and leaves it with zero gradients. The flags follow the engine's three stages.
+  function automatic logic fp_zero(input logic [31:0] value);
+    return (value & 32'h7FFF_FFFF) == '0;
+  endfunction
+
+  logic [Engines-1:0] flat_in;
+  logic [Engines-1:0] flat1_q;
+  logic [Engines-1:0] flat2_q;
+  logic [Engines-1:0] flat3_q;
+  logic [Engines-1:0] flat_ok;
+
+  for (genvar eng = 0; eng < Engines; eng++) begin : g_check
+    assign flat_in[eng] = fp_zero(g_engine[eng].dq1) && fp_zero(g_engine[eng].dq2);
+    assign flat_ok[eng] = !flat3_q[eng] ||
+                          (fp_zero(fp_round(g_engine[eng].sum_raw_q[0])) &&
+                           fp_zero(fp_round(g_engine[eng].sum_raw_q[1])));
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (run_i) begin
+      flat1_q <= flat_in;
+      flat2_q <= flat1_q;
+      flat3_q <= flat2_q;
+    end
+  end
+
+  logic grad_out;
+
+  assign grad_out = run_i && (tok_i[TResult+:3] != '0);
+
+  a_one_vertex : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0(tok_i[TProd+:3]) && $onehot0(tok_i[TProd+1+:3]));
+  a_one_phase : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0(tok_i[TEngine+:3]) && $onehot0(tok_i[TResult+:3]));
+  a_one_diff : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(tok_i[TDiff+1] && tok_i[TDiff+2]));
+  a_flat_plane : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    grad_out |-> &flat_ok);
+  a_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !run_i |=> $stable(plane_o));
+`endif
 
 endmodule

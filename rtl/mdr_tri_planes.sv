@@ -7,6 +7,10 @@ module mdr_tri_planes
   localparam int unsigned DzW   = ZW + 1
 ) (
   input  logic                            clk_i,
+  // verilator lint_off SYNCASYNCNET
+  // The assertions sample the reset only to disable themselves
+  input  logic                            rst_ni,
+  // verilator lint_on SYNCASYNCNET
   input  logic                            run_i,
   input  logic [TOut:0]                   tok_i,
   input  logic signed [DiffW-1:0]         dx1_i,
@@ -224,5 +228,51 @@ module mdr_tri_planes
   assign zgy_o = zgy_q;
   assign cgx_o = cgx_q;
   assign cgy_o = cgy_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Zero numerators follow their gradient through the two stages behind the products
+  logic       zzero1_q;
+  logic       zzero2_q;
+  logic [1:0] czero1_q;
+  logic [1:0] czero2_q;
+
+  always_ff @(posedge clk_i) begin
+    if (run_i) begin
+      if (zgrad_in) begin
+        zzero1_q <= (znum == '0);
+      end
+      zzero2_q <= zzero1_q;
+      if (cgrad_in) begin
+        czero1_q <= {cny_q[cgrad_chan] == '0, cnx_q[cgrad_chan] == '0};
+      end
+      czero2_q <= czero1_q;
+    end
+  end
+
+  logic                      zgrad_out;
+  logic                      cgrad_out;
+  logic signed [ZGradW-1:0]  zgrad;
+  logic [CGradW-1:0]         cgx_new;
+  logic [CGradW-1:0]         cgy_new;
+
+  assign zgrad_out = run_i && (tok_i[TGrad+2] || tok_i[TGrad+3]);
+  assign cgrad_out = run_i && (tok_i[TGrad+2+:4] != '0);
+  assign zgrad     = clamp_z(grad_shift(zsum_q, ze2_q));
+  assign cgx_new   = clamp_c(grad_shift(cxsum_q, ce2_q));
+  assign cgy_new   = clamp_c(grad_shift(cysum_q, ce2_q));
+
+  a_one_numer : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0(tok_i[TNumer+:4]) && $onehot0(tok_i[TNumer+1+:4]));
+  a_one_grad : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0(tok_i[TGrad+:4]) && $onehot0(tok_i[TGrad+2+:4]));
+  // The rounding term alone never reaches the result, so a constant plane has zero gradients
+  a_zero_depth : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    zgrad_out && zzero2_q |-> zgrad == '0);
+  a_zero_color : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cgrad_out |-> (!czero2_q[0] || (cgx_new == '0)) && (!czero2_q[1] || (cgy_new == '0)));
+  a_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !run_i |=> $stable(zgx_o) && $stable(zgy_o) && $stable(cgx_o) && $stable(cgy_o));
+`endif
 
 endmodule

@@ -428,6 +428,7 @@ module mdr_tri_setup
 
   mdr_tri_planes u_planes (
     .clk_i  (clk_i),
+    .rst_ni (rst_ni),
     .run_i  (run),
     .tok_i  (tok_q),
     .dx1_i  (hold_q[HoldNum].dx1),
@@ -450,6 +451,7 @@ module mdr_tri_setup
 
   mdr_tri_persp u_persp (
     .clk_i  (clk_i),
+    .rst_ni (rst_ni),
     .run_i  (run),
     .tok_i  (tok_q),
     .vtx_i  (prim_q.v),
@@ -468,6 +470,7 @@ module mdr_tri_setup
 
   mdr_tri_edges u_edges (
     .clk_i  (clk_i),
+    .rst_ni (rst_ni),
     .run_i  (run),
     .tok_i  (tok_q),
     .x_i    (hold_q[HoldEdge].x),
