@@ -35,8 +35,8 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - DR-5
      - The binner could not take a triangle every 4 cycles with one-word entry bursts and a 2-cycle tile-state read-modify-write.
      - high
-     - Merged record bursts, a cache of open tail blocks written as whole blocks, 16 writes outstanding, constant planes stored as constants. The rate is stated for 3-beat single-tile records and the port-bound rate for larger ones.
-     - ``test_rast_sys.test_sys_setup_rate_strip`` and ``test_rast_flow.test_setup_rate`` (figures in the README), ``test_binner.test_rate_single_tile``
+     - Merged record bursts, a cache of open tail blocks whose evictions write only the beats with new entries, 16 writes outstanding, constant planes stored as constants. The rate is stated for 3-beat single-tile records, also when each record goes to a tile that is not in the cache, and the port-bound rate for larger ones.
+     - ``test_rast_sys.test_sys_setup_rate_strip`` and ``test_rast_flow.test_setup_rate`` (figures in the README), ``test_binner.test_rate_single_tile``, ``test_binner.test_rate_scattered_tiles``
    * - DR-6
      - Pool extension under shadowing: shadowed registers take effect at the next pass, so a stalled binner never resumes, and a pool set by two writes can be latched torn.
      - high
@@ -61,17 +61,17 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A color-load pass with store and load in series takes about 550 cycles a tile turnover, and sparse tiles cannot meet their bound.
      - high
      - The load writes each quad right after the resolve reads it. Record and list reads have priority over loads. Empty tiles of a load pass are neither loaded nor stored. The load lies outside the window.
-     - ``test_rast_sys.test_sys_page_crossing`` (298 records, 100x72 target, stride 448), the memory model's checker in every top-level test, and the top-level assertions on AR and AW0
+     - ``test_rast_sys.test_sys_color_load_turnover`` (12 tiles, each loaded and stored, 308 cycles from tile to tile against 512 for a store and a load in series, and each load while the tile before is stored. It fails on 5 blended pixels, listed in the known issues), ``test_rast_sys.test_sys_color_load`` (empty tiles), the tile-bound monitor on every tile
    * - DR-11
      - A 1-pixel line across a tile touches 7 blocks and covers 14 quads. Fine testing at 4 quads a cycle costs 28 cycles against 20.
      - high
      - The coarse stage tests at least four blocks a cycle and lines visit only blocks along their major axis. The fine stage computes a whole block's quad mask in one cycle and emits only covered quads.
-     - ``test_rast_sys.test_sys_page_crossing`` (298 records, 100x72 target, stride 448), the memory model's checker in every top-level test, and the top-level assertions on AR and AW1
+     - ``test_rast_prim.test_line_seven_blocks`` (an x-major line at 1x and a y-major line at 4x, each over 7 blocks of its tile, 66 of 94 and 70 of 98 cycles)
    * - DR-12
      - Records holding A, B and C for three edges need at least 475 bits before attributes, so four attributes need 8 beats.
      - high
      - Records hold the snapped vertices and the rasterizer re-derives the edges. Depth-tested constant-color triangles take 3 beats and the layout is fixed in the specification.
-     - ``test_rast_sys.test_sys_page_crossing`` (298 records, 100x72 target, stride 448), the memory model's checker in every top-level test, and the top-level assertions on AR and AW2
+     - ``test_rast_sys.test_sys_record_lengths`` (108 records: triangles, aliased, wide and anti-aliased lines and points, flat, with varying color and with 0 to 8 external attributes, each checked for kind, plane count and length, and for the beats the binner writes)
    * - R2-1
      - A bin block evicted from the binner's cache and reopened later is written back whole, so stale words overwrite its earlier entries.
      - high

@@ -15,12 +15,14 @@ Each row is a failing test, a missed target or a feature not yet built, with its
      - The same depth-port stall as above puts one tile of the external-shading scene a few cycles over its allowance. The abort itself (status, stored tiles, returned quads, the next pass) is correct.
    * - ``test_rast_sys.test_sys_bus_error_vertex``
      - The same depth-port stall puts one tile of the clean pass after the abort 3 cycles over its allowance. The bus-error abort is correct.
+   * - ``test_rast_sys.test_sys_color_load_turnover``
+     - Data corruption in a color-load pass. 5 blended pixels in 3 of the 12 tiles differ from the model. The scene has 6 pixels that a tile covers at the same place as the tile two before it, which used the same tile-buffer half, and 5 of them were blended over that tile's color instead of the loaded color. Every other pixel is right. The tile turnover meets the case (308 cycles against 512 for a store and a load in series). A release needs this fixed.
    * - ``test_rast_sys.test_sys_shading_window_full``
      - A tile without quads opens its window while 64 slow quads of the tile before are still in the shading stage and closes only after they return. The testbench credits stall cycles only while the shading stage holds a quad of the tile itself, so the backlog is charged to the empty tile. No hang, and the image is bit-exact.
    * - quads per clock with external shading
      - ``test_rast_flow.test_dense_msaa_blend`` reaches 0.85 quads per clock (0.73 counting only quads sent to the shading stage) against the target of 0.9. The tile store of 256 beats and the pipeline drain separate tiles whose render takes less than about 310 cycles. A third tile-buffer half or a store staging buffer would hide it. ``test_rast_sys.test_sys_quads_per_clock`` meets the target (0.94).
    * - setup rate on scattered triangle lists
-     - ``test_rast_flow.test_setup_rate`` reports 8.6 cycles per record for a triangle list spread over 16 tiles with separate 32-byte vertices. Every record misses the binner's 8-line block cache and the 16-byte read port needs 6 cycles for the vertices of a triangle. The measured case of the requirement, a strip inside one tile, takes 3.98 cycles (``test_rast_sys.test_sys_setup_rate_strip``).
+     - ``test_rast_flow.test_setup_rate`` reports 5.94 cycles per record for a triangle list spread over 16 tiles with separate 32-byte vertices. The binner keeps 4 cycles a record on such tiles (``test_binner.test_rate_scattered_tiles``), so the 16-byte read port sets the pace, at 6 cycles for the vertices of a triangle. The measured case of the requirement, a strip inside one tile, takes 3.98 cycles (``test_rast_sys.test_sys_setup_rate_strip``).
    * - early access after a late access on the same quad
      - An early depth access to a quad with a late access outstanding waits for it instead of being demoted (design review R2-5). The wait is up to one shading round trip where late and early draws meet on a quad.
    * - eight-attribute small triangles

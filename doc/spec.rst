@@ -214,4 +214,4 @@ Each tile's render window opens when the rasterizer starts the tile, which is wh
 
 A triangle with five to eight external attributes has a record of 8 to 10 beats. The 16-byte read port carries it in 8 to 10 cycles, so a tile of small such triangles can exceed 6 cycles a primitive.
 
-The setup units take a new triangle every 4 cycles. The binner keeps that rate for records of at most 3 beats with one tile each. Larger records are bound by the write port at one beat a cycle.
+The setup units take a new triangle every 4 cycles. The binner keeps that rate for records of at most 3 beats with one tile each, also when every record goes to a tile whose tail block is not in its cache. Larger records are bound by the write port at one beat a cycle.

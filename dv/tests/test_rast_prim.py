@@ -202,3 +202,39 @@ class test_vertex_on_sample_lines(RastTest):
                 k += 1
         sc.draw(TOPO_LINES, verts)
         return close(sc)
+
+
+@pyuvm.test()
+class test_line_seven_blocks(RastTest):
+    # one-pixel lines across a tile, x-major at 1x and y-major at 4x, each touching seven 8x8 blocks
+    lines = (((0.0, 2.5), (32.0, 26.5), 0), ((34.5, 32.0), (58.5, 64.0), 3))
+
+    def make_scene(self):
+        sc, _ = one_pass(64, 64, clear_color=0xFF000000)
+        sc.set_state(DrawState())
+        (a, b, _), (c, d, _) = self.lines
+        sc.draw(TOPO_LINES, [Vtx(*a, attrs=color(1)), Vtx(*b, attrs=color(2))])
+        sc.set_state(DrawState(msaa4=1, sample_pos=((8, 8), (3, 5), (13, 6), (6, 13))))
+        sc.draw(TOPO_LINES, [Vtx(*c, attrs=color(3)), Vtx(*d, attrs=color(4))])
+        return close(sc)
+
+    async def scenario(self, env):
+        await env.run_frame(self.scene)
+        info = env.model.passes[0]
+        for rec, (_, _, tile) in zip(info["records"], self.lines):
+            tx, ty = tile % info["tiles_x"], tile // info["tiles_x"]
+            px, py = np.arange(32 * tx, 32 * tx + 32), np.arange(32 * ty, 32 * ty + 32)
+            cov, _ = env.model.coverage(rec, px, py)
+            pixels = cov.any(axis=2)
+            blocks = int(pixels.reshape(4, 8, 4, 8).any(axis=(1, 3)).sum())
+            p, q = info["tile_pq"][tile]
+            windows = [r for r in env.bound.results if r[1] == tile]
+            if blocks != 7 or p != 1:
+                env._fail(f"tile {tile}: the line touches {blocks} blocks with {p} primitives, the case needs 7 and 1")
+            if not windows:
+                env._fail(f"tile {tile}: no render window measured")
+                continue
+            cycles, allowance = windows[0][2], windows[0][3]
+            env.log.info(f"tile {tile}: line over {blocks} blocks and {q} quads, window {cycles} of {allowance} cycles")
+            if cycles > allowance:
+                env._fail(f"tile {tile}: window {cycles} cycles over the allowance of {allowance}")

@@ -1,5 +1,6 @@
 import os
 import random
+import struct
 import sys
 
 import cocotb
@@ -9,11 +10,11 @@ from cocotb.triggers import ClockCycles, RisingEdge
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
 from axi_mem import sig_int  # noqa: E402
-from mdr_model import Model  # noqa: E402
+from mdr_model import Model, unorm8  # noqa: E402
 from regs import (REG_CTRL, REG_ERR_ADDR, REG_ERR_INFO, REG_ID, REG_IRQ_STATUS, REG_POOL_EXT_ARM,  # noqa: E402
                   REG_POOL_EXT_BASE, REG_POOL_EXT_END, REG_RING_RPTR, REG_TIME_LIMIT)
-from ring import (FENCE_BASE, POOL_BASE, RING_BASE, TARGET_BASE, TOPO_TRI_STRIP, TOPO_TRIS, DrawState,  # noqa: E402
-                  PassLayout, Scene, Vtx)
+from ring import (FENCE_BASE, POOL_BASE, RING_BASE, TARGET_BASE, TOPO_LINES, TOPO_POINTS, TOPO_TRI_STRIP,  # noqa: E402
+                  TOPO_TRIS, DrawState, PassLayout, Scene, Vtx)
 from stimulus import color, random_triangle  # noqa: E402
 from sys_env import (IRQ_BUS, IRQ_CMD, IRQ_POOL, IRQ_TIME, PASS_BUS_ERROR, PASS_CMD_ERROR,  # noqa: E402
                      PASS_HOST_ABORT, PASS_RING_ERROR, PASS_TIME_LIMIT, ST_POOL_STALL, ST_RING_HALT, SysTest,
@@ -474,6 +475,66 @@ class test_sys_color_load(SysTest):
             env._fail(f"empty tiles {sorted(set(empty) & (stored | loads))} loaded or stored in a color-load pass")
 
 
+@pyuvm.test()
+class test_sys_color_load_turnover(SysTest):
+    # a sparse color-load pass: one small primitive in each of 12 tiles, so that every tile is loaded and stored
+    seed = 13
+
+    def make_scene(self):
+        rng = random.Random(1013)
+        layout = PassLayout(width=128, height=96, color_load=1)
+        sc = Scene()
+        fill_background(sc.mem, layout, 13)
+        sc.begin_pass(layout)
+        sc.set_state(DrawState(blend_en=1, blend_src_rgb=6, blend_dst_rgb=7, blend_src_a=1, blend_dst_a=7))
+        verts = []
+        for t in range(12):
+            cx, cy = 32 * (t % 4) + rng.uniform(12, 20), 32 * (t // 4) + rng.uniform(12, 20)
+            verts += random_triangle(rng, cx - 1, cy - 1, cx + 1, cy + 1, 3, 6, attrs=(0.2, 0.9, 0.4, 0.6))
+        sc.draw(TOPO_TRIS, verts)
+        sc.end_pass()
+        sc.fence(0xA101)
+        return sc
+
+    async def scenario(self, env):
+        sc = self.scene
+        passes = await env.run_frame(sc)
+        info = passes[0]
+        tiles = [t for t, pq in enumerate(info["tile_pq"]) if pq[0]]
+        if len(tiles) != 12:
+            env._fail(f"{len(tiles)} tiles with primitives, the case needs all 12")
+            return
+
+        # first load read and last store address of each tile
+        layout, since = info["layout"], env.doorbell
+        first_load, last_store = {}, {}
+        for kind, aid, table, pick in (("ar", 5, first_load, min), ("aw", 2, last_store, max)):
+            for cycle, burst_id, addr, _ in env.memory.log[kind]:
+                off = addr - layout.target_base
+                if cycle >= since and burst_id == aid and 0 <= off < layout.stride * layout.height:
+                    y, x = off // layout.stride, (off % layout.stride) // 4
+                    t = (y // 32) * info["tiles_x"] + x // 32
+                    table[t] = pick(table.get(t, cycle), cycle)
+
+        # Each load runs while the tile before is stored, and tiles follow each other faster than a store and
+        # a load of 256 beats each would in series.
+        for k, t in enumerate(tiles):
+            if t not in first_load or t not in last_store:
+                env._fail(f"tile {t} not loaded and stored")
+            elif k and tiles[k - 1] in last_store and first_load[t] >= last_store[tiles[k - 1]]:
+                env._fail(f"tile {t} loads at cycle {first_load[t]}, after the last store burst of tile "
+                          f"{tiles[k - 1]} at {last_store[tiles[k - 1]]}")
+        opens = sorted(r[7] for r in env.bound.results)
+        gaps = [b - a for a, b in zip(opens, opens[1:])]
+        if len(gaps) != len(tiles) - 1:
+            env._fail(f"{len(opens)} tile windows measured for {len(tiles)} tiles")
+            return
+        turnover = sum(gaps) / len(gaps)
+        env.log.info(f"tile turnover: {turnover:.0f} cycles on average, at most {max(gaps)}")
+        if turnover >= 2 * 256:
+            env._fail(f"tile turnover of {turnover:.0f} cycles, no faster than a store and a load in series")
+
+
 # 8. RETURN AND WRITE BACKPRESSURE
 
 @pyuvm.test()
@@ -726,7 +787,107 @@ class test_sys_reset_between_frames(SysTest):
         await env.run_frame(fresh)
 
 
-# 14. SETUP RATE
+# 14. RECORD LENGTHS
+
+def spec_record(rec):
+    """Kind code, plane count, flat flag and length in beats of a record, from the record layout of the spec."""
+    st = rec.state
+    kind = {"tri": 0, "line": 1, "point": 1, "smooth": 2}[rec.kind]
+    if st.shade_ext:
+        return kind, st.attr_count + 1, 0, 3 + -(-96 * (st.attr_count + 1) // 128)
+    flat = len({tuple(unorm8(b) for b in v.attr_bits[:4]) for v in rec.verts}) == 1
+    return kind, 0, int(flat), 3 if flat else 5
+
+
+@pyuvm.test()
+class test_sys_record_lengths(SysTest):
+    # triangles, aliased, wide and anti-aliased lines and points, each flat, with varying color and with
+    # external shading of 0 to 8 attributes
+    seed = 14
+    kinds = (("tri", TOPO_TRIS, {}), ("line", TOPO_LINES, {}), ("wide", TOPO_LINES, dict(line_mode=1, line_width=40)),
+             ("smooth", TOPO_LINES, dict(line_mode=2, line_width=24)), ("point", TOPO_POINTS, dict(point_size=40)))
+
+    def make_scene(self):
+        rng = random.Random(1014)
+        sc = Scene()
+        sc.begin_pass(PassLayout(width=64, height=64, clear_color=0xFF000000))
+        for name, topo, extra in self.kinds:
+            nverts = {TOPO_TRIS: 3, TOPO_LINES: 2, TOPO_POINTS: 1}[topo]
+            modes = [(0, 4, True), (0, 4, False)] + [(1, n, False) for n in range(9)]
+            for shade_ext, attr_count, flat in modes:
+                if topo == TOPO_POINTS and not shade_ext and not flat:
+                    continue
+                sc.set_state(DrawState(shade_ext=shade_ext, attr_count=attr_count, depth_en=1, depth_func=7,
+                                       depth_write=1, **extra))
+                verts = []
+                for _ in range(2):
+                    cx, cy = rng.uniform(6, 58), rng.uniform(6, 58)
+                    for k in range(nverts):
+                        x, y = cx + rng.uniform(-5, 5), cy + rng.uniform(-5, 5)
+                        if shade_ext:
+                            verts.append(ext_vertex(rng, x, y, attr_count, z=rng.randrange(1 << 24)))
+                        else:
+                            verts.append(Vtx(x, y, z=rng.randrange(1 << 24), attrs=color(1 if flat else 10 * k + 2)))
+                sc.draw(topo, verts)
+        sc.end_pass()
+        sc.fence(0xD101)
+        return sc
+
+    async def scenario(self, env):
+        sc = self.scene
+        passes = await env.run_frame(sc)
+        info = passes[0]
+        layout, mem = info["layout"], env.memory.mem
+        env.check_bins(info)
+
+        # every record through its bin entries
+        placed = {}
+        for t, recs in enumerate(info["bins"]):
+            block = layout.bin_base + 64 * t
+            for k, rec in enumerate(recs):
+                if k and k % 15 == 0:
+                    block = 64 * struct.unpack_from("<I", mem, block + 60)[0]
+                entry = struct.unpack_from("<I", mem, block + 4 * (k % 15))[0]
+                placed[rec.seq] = (16 * (entry & 0x0FFFFFFF), entry >> 28)
+        records = info["records"]
+        if len(placed) != len(records):
+            env._fail(f"{len(placed)} of {len(records)} records reached through the bin lists")
+            return
+
+        seen = set()
+        for rec in records:
+            addr, length = placed[rec.seq]
+            header = int.from_bytes(mem[addr:addr + 16], "little")
+            got = (header & 3, header >> 5 & 15, header >> 4 & 1, header >> 9 & 15)
+            want = spec_record(rec)
+            if length != want[3] or got != want:
+                env._fail(f"{rec.kind} record {rec.seq} ({'external, ' if rec.state.shade_ext else ''}"
+                          f"{rec.state.attr_count} attributes): entry length {length}, header kind, planes, "
+                          f"flat and length {got}, expected {want}")
+            seen.add((rec.kind, rec.state.shade_ext, rec.state.attr_count, want[2]))
+        env.log.info(f"{len(records)} records in {len(seen)} kinds and formats")
+
+        # Records follow each other in sequence order, each at its length, and skip to the next page
+        # only where they would straddle one. The binner writes exactly those beats in the record region.
+        order = [placed[rec.seq] for rec in records]
+        for (a0, n0), (a1, n1) in zip(order, order[1:]):
+            nxt = a0 + 16 * n0
+            if nxt % 4096 + 16 * n1 > 4096:
+                nxt = (nxt // 4096 + 1) * 4096
+            if a1 != nxt:
+                env._fail(f"record at {a1:#x} of {n1} beats follows the record at {a0:#x} of {n0} beats, "
+                          f"expected at {nxt:#x}")
+                break
+        top = order[-1][0] + 16 * order[-1][1]
+        spans = {a + 16 * k for a, n in order for k in range(n)}
+        beats = [addr for _, aid, addr in env.beats if aid == 0 and layout.pool_base <= addr < top]
+        if sorted(beats) != sorted(spans):
+            extra, missing = set(beats) - spans, spans - set(beats)
+            env._fail(f"binner beats in the record region: {len(beats)} written, {len(spans)} expected, "
+                      f"{len(extra)} outside every record, {len(missing)} missing")
+
+
+# 15. SETUP RATE
 
 @pyuvm.test()
 class test_sys_setup_rate_strip(SysTest):
@@ -772,7 +933,7 @@ class test_sys_setup_rate_strip(SysTest):
         env.check_bins(passes[0])
 
 
-# 15. QUADS PER CLOCK
+# 16. QUADS PER CLOCK
 
 @pyuvm.test()
 class test_sys_quads_per_clock(SysTest):
