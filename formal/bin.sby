@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 31
+depth 30
 timeout 900
 
 [engines]
