@@ -22,7 +22,7 @@ Each row is a failing test, a missed target or a feature not yet built, with its
    * - quads per clock with external shading
      - ``test_rast_flow.test_dense_msaa_blend`` reaches 0.85 quads per clock (0.73 counting only quads sent to the shading stage) against the target of 0.9. The tile store of 256 beats and the pipeline drain separate tiles whose render takes less than about 310 cycles. A third tile-buffer half or a store staging buffer would hide it. ``test_rast_sys.test_sys_quads_per_clock`` meets the target (0.94).
    * - setup rate on scattered triangle lists
-     - ``test_rast_flow.test_setup_rate`` reports 5.94 cycles per record for a triangle list spread over 16 tiles with separate 32-byte vertices. The binner keeps 4 cycles a record on such tiles (``test_binner.test_rate_scattered_tiles``), so the 16-byte read port sets the pace, at 6 cycles for the vertices of a triangle. The measured case of the requirement, a strip inside one tile, takes 3.98 cycles (``test_rast_sys.test_sys_setup_rate_strip``).
+     - ``test_rast_flow.test_setup_rate`` reports 5.94 cycles per record for a triangle list spread over 16 tiles with separate 32-byte vertices. The binner keeps 4 cycles a record on such tiles (``test_binner.test_rate_scattered_tiles``), so the 16-byte read port sets the pace, at 6 cycles for the vertices of a triangle. The measured case of the requirement, a strip inside one tile, takes 3.99 cycles (``test_rast_sys.test_sys_setup_rate_strip``).
    * - early access after a late access on the same quad
      - An early depth access to a quad with a late access outstanding waits for it instead of being demoted (design review R2-5). The wait is up to one shading round trip where late and early draws meet on a quad.
    * - eight-attribute small triangles
@@ -30,6 +30,6 @@ Each row is a failing test, a missed target or a feature not yet built, with its
    * - anti-aliased line length
      - The rasterizer computes its own reciprocal of the major-axis length for anti-aliased lines and does not read the inverse length that setup stores in the header. Coverage is within 1/16 of the exact area in ``test_rast_prim.test_smooth_lines``.
    * - timing at 80 MHz
-     - ``make synth`` estimates the clock missed by 12.7 ns at the slow corner (2.0 million cells, 214,000 registers). The worst paths are stall signals that fan out to thousands of register enables: the interpolator's output stall to about 2,000 plane and token registers, and ``m_axi_awready`` to the write-buffer enables of the tile buffer's color plane through about 30 gates. Two rounds of fixes, register slices between the render units with entry enables of their own and a registered ``sh_ret_ready``, brought the estimate from 22.6 ns to 12.7 ns short. The next step is a registered copy of each stall per register group, computed a cycle ahead from the next unit's ready.
+     - ``make synth`` estimates the clock missed by 10.0 ns at the slow corner (2.03 million cells, 216,000 registers). The estimate moves by a few nanoseconds between runs of nearly the same design, because synthesis aims at what is in reach once the clock is missed. Two runs of the design just before this version gave 12.7 ns and 14.8 ns. In the 10.0 ns run the worst paths go from the triangle setup's schedule register into a binary32 multiplier of the perspective planes, through the depth unit, and from ``m_axi_awready`` to the data inputs of the tile buffer's color plane. In the other runs the interpolator's output stall, which fans out to about 2,000 plane and token registers, was the worst. Two rounds of fixes, register slices between the render units with entry enables of their own and a registered ``sh_ret_ready``, brought the estimate from 22.6 ns to 12.7 ns short. The next step is a registered copy of each stall per register group, computed a cycle ahead from the next unit's ready.
    * - place and route, equivalence and gate-level runs
      - ``make pnr``, the equivalence proof of the routed netlist and the gate-level test are not built yet.

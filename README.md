@@ -57,12 +57,13 @@ Targets are the customer's. Each figure names the make target that measured it.
 
 | target | measured | make target (test) |
 |---|---|---|
-| coverage, depth and Gouraud color bit for bit against the model | every memory image of every test matches | `make test` |
+| coverage, depth and Gouraud color bit for bit against the model | every memory image of every test matches, except 5 blended pixels of a color-load test, listed in the known issues | `make test` |
 | every tile within 64 + 6 per primitive + 1 per covered quad | met on every tile except one tile in each of four tests with late depth and external shading, listed in the known issues (at worst 290 cycles against 275) | `make test` |
 | 0.9 quads per clock, 4x, depth test and blending | 0.94 | `make test` (`test_rast_sys.test_sys_quads_per_clock`) |
-| a triangle every 4 cycles into the binner | 3.98 cycles on a strip inside one tile | `make test` (`test_rast_sys.test_sys_setup_rate_strip`) |
+| a triangle every 4 cycles into the binner | 3.99 cycles on a strip inside one tile | `make test` (`test_rast_sys.test_sys_setup_rate_strip`) |
+| the same into the binner alone, each record on a tile not in its cache | 200 records in 763 cycles, 3.83 a record | `make test` (`test_binner.test_rate_scattered_tiles`) |
 | anti-aliased line coverage within 1/16 of the exact area | largest error 0.0125 | `make test` (`test_raster.test_smooth_lines`) |
-| 90 % of lines and branches, every cover point of the test plan | 90.4 % of lines, 94.0 % of branches, all 12 cover points hit | `make coverage` |
+| 90 % of lines and branches, every cover point of the test plan | 90.8 % of lines, 94.2 % of branches, all 12 cover points hit | `make coverage` |
 | proofs of ordering and bin-chain integrity | 8 of 8 pass: two unbounded proofs, four bounded (depths in `formal/README.rst`) and two cover checks | `make formal` |
-| 30 mutants caught | 28 killed, 2 equivalent and waived with their reasons | `make mutants` |
-| 80 MHz at the slow corner | missed by 12.7 ns by the layout estimate, 2.0 million cells (listed in the known issues) | `make synth` |
+| 30 mutants caught | 28 killed, 2 proved equivalent with eqy and waived with their reasons | `make mutants` |
+| 80 MHz at the slow corner | missed by 10.0 ns by the layout estimate, 2.03 million cells (listed in the known issues, with the spread between runs) | `make synth` |
