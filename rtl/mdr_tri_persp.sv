@@ -48,9 +48,11 @@ module mdr_tri_persp
   // VERTEX PRODUCTS
   // One multiplier per attribute plane, vertex k at offset k; the rhw plane
   // takes rhw itself.
-  fp_raw_t [Planes-1:0] qraw_q;
-  plane_word_t          q_q [3];
-  logic [1:0]           vtx_sel;
+  fp_raw_t [Planes-1:0]      qraw_q;
+  plane_word_t               q_q [3];
+  logic [1:0]                vtx_sel;
+  logic [MaxAttrs-1:0][31:0] vtx_attr;
+  logic [31:0]               vtx_rhw;
 
   always_comb begin
     vtx_sel = 2'd0;
@@ -61,10 +63,28 @@ module mdr_tri_persp
     end
   end
 
+  // Selected by case, so that no vertex index leaves the three
+  always_comb begin
+    unique case (vtx_sel)
+      2'd1: begin
+        vtx_attr = vtx_i[1].attr;
+        vtx_rhw  = vtx_i[1].rhw;
+      end
+      2'd2: begin
+        vtx_attr = vtx_i[2].attr;
+        vtx_rhw  = vtx_i[2].rhw;
+      end
+      default: begin
+        vtx_attr = vtx_i[0].attr;
+        vtx_rhw  = vtx_i[0].rhw;
+      end
+    endcase
+  end
+
   always_ff @(posedge clk_i) begin
     if (run_i) begin
       for (int plane = 1; plane < Planes; plane++) begin
-        qraw_q[plane] <= fp_mul_raw(vtx_i[vtx_sel].attr[plane-1], vtx_i[vtx_sel].rhw);
+        qraw_q[plane] <= fp_mul_raw(vtx_attr[plane-1], vtx_rhw);
       end
       qraw_q[0] <= '0;
       for (int vtx = 0; vtx < 3; vtx++) begin
@@ -188,8 +208,23 @@ module mdr_tri_persp
     logic [31:0]      dq1;
     logic [31:0]      dq2;
 
-    assign dq1 = hold_d_q.dq1[3*eng+32'(eng_phase)];
-    assign dq2 = hold_d_q.dq2[3*eng+32'(eng_phase)];
+    // Selected by case, so that every plane index stays within the nine
+    always_comb begin
+      unique case (eng_phase)
+        2'd1: begin
+          dq1 = hold_d_q.dq1[3*eng+1];
+          dq2 = hold_d_q.dq2[3*eng+1];
+        end
+        2'd2: begin
+          dq1 = hold_d_q.dq1[3*eng+2];
+          dq2 = hold_d_q.dq2[3*eng+2];
+        end
+        default: begin
+          dq1 = hold_d_q.dq1[3*eng];
+          dq2 = hold_d_q.dq2[3*eng];
+        end
+      endcase
+    end
 
     always_ff @(posedge clk_i) begin
       if (run_i) begin
