@@ -30,6 +30,6 @@ Each row is a failing test, a missed target or a feature not yet built, with its
    * - anti-aliased line length
      - The rasterizer computes its own reciprocal of the major-axis length for anti-aliased lines and does not read the inverse length that setup stores in the header. Coverage is within 1/16 of the exact area in ``test_rast_prim.test_smooth_lines``.
    * - timing at 80 MHz
-     - ``make synth`` estimates the clock missed by 10.0 ns at the slow corner (2.03 million cells, 216,000 registers). The estimate moves by a few nanoseconds between runs of nearly the same design, because synthesis aims at what is in reach once the clock is missed. Two runs of the design just before this version gave 12.7 ns and 14.8 ns. In the 10.0 ns run the worst paths go from the triangle setup's schedule register into a binary32 multiplier of the perspective planes, through the depth unit, and from ``m_axi_awready`` to the data inputs of the tile buffer's color plane. In the other runs the interpolator's output stall, which fans out to about 2,000 plane and token registers, was the worst. Two rounds of fixes, register slices between the render units with entry enables of their own and a registered ``sh_ret_ready``, brought the estimate from 22.6 ns to 12.7 ns short. The next step is a registered copy of each stall per register group, computed a cycle ahead from the next unit's ready.
+     - ``make synth`` estimates the clock missed by 9.2 ns at the slow corner (2.03 million cells, 216,000 registers). The estimate moves by several nanoseconds between runs of nearly the same design, because synthesis aims at what is in reach once the clock is missed. Three runs of the design just before this version gave 12.7, 14.8 and 10.0 ns. In the 9.2 ns run the worst paths, all about 21 ns long, are the interpolator's perspective multipliers, the triangle setup's perspective engine behind its schedule register, and the ring offset of the command processor. In the other runs the interpolator's output stall, which fans out to about 2,000 plane and token registers, and ``m_axi_awready`` to the tile buffer's color plane were among the worst. Two rounds of fixes, register slices between the render units with entry enables of their own and a registered ``sh_ret_ready``, brought the estimate from 22.6 ns to 12.7 ns short. The next step is a registered copy of each stall per register group, computed a cycle ahead from the next unit's ready.
    * - place and route, equivalence and gate-level runs
      - ``make pnr``, the equivalence proof of the routed netlist and the gate-level test are not built yet.

@@ -66,4 +66,4 @@ Targets are the customer's. Each figure names the make target that measured it.
 | 90 % of lines and branches, every cover point of the test plan | 90.8 % of lines, 94.2 % of branches, all 12 cover points hit | `make coverage` |
 | proofs of ordering and bin-chain integrity | 8 of 8 pass: two unbounded proofs, four bounded (depths in `formal/README.rst`) and two cover checks | `make formal` |
 | 30 mutants caught | 28 killed, 2 proved equivalent with eqy and waived with their reasons | `make mutants` |
-| 80 MHz at the slow corner | missed by 10.0 ns by the layout estimate, 2.03 million cells (listed in the known issues, with the spread between runs) | `make synth` |
+| 80 MHz at the slow corner | missed by 9.2 ns by the layout estimate, 2.03 million cells (listed in the known issues, with the spread between runs) | `make synth` |
