@@ -8,6 +8,10 @@ module mdr_tri_persp
   localparam int unsigned Planes = MaxAttrs + 1
 ) (
   input  logic                          clk_i,
+  // verilator lint_off SYNCASYNCNET
+  // The assertions sample the reset only to disable themselves
+  input  logic                          rst_ni,
+  // verilator lint_on SYNCASYNCNET
   input  logic                          run_i,
   input  logic [TOut:0]                 tok_i,
   input  mdr_vertex_t [2:0]             vtx_i,
@@ -44,9 +48,11 @@ module mdr_tri_persp
   // VERTEX PRODUCTS
   // One multiplier per attribute plane, vertex k at offset k; the rhw plane
   // takes rhw itself.
-  fp_raw_t [Planes-1:0] qraw_q;
-  plane_word_t          q_q [3];
-  logic [1:0]           vtx_sel;
+  fp_raw_t [Planes-1:0]      qraw_q;
+  plane_word_t               q_q [3];
+  logic [1:0]                vtx_sel;
+  logic [MaxAttrs-1:0][31:0] vtx_attr;
+  logic [31:0]               vtx_rhw;
 
   always_comb begin
     vtx_sel = 2'd0;
@@ -57,10 +63,28 @@ module mdr_tri_persp
     end
   end
 
+  // Selected by case, so that no vertex index leaves the three
+  always_comb begin
+    unique case (vtx_sel)
+      2'd1: begin
+        vtx_attr = vtx_i[1].attr;
+        vtx_rhw  = vtx_i[1].rhw;
+      end
+      2'd2: begin
+        vtx_attr = vtx_i[2].attr;
+        vtx_rhw  = vtx_i[2].rhw;
+      end
+      default: begin
+        vtx_attr = vtx_i[0].attr;
+        vtx_rhw  = vtx_i[0].rhw;
+      end
+    endcase
+  end
+
   always_ff @(posedge clk_i) begin
     if (run_i) begin
       for (int plane = 1; plane < Planes; plane++) begin
-        qraw_q[plane] <= fp_mul_raw(vtx_i[vtx_sel].attr[plane-1], vtx_i[vtx_sel].rhw);
+        qraw_q[plane] <= fp_mul_raw(vtx_attr[plane-1], vtx_rhw);
       end
       qraw_q[0] <= '0;
       for (int vtx = 0; vtx < 3; vtx++) begin
@@ -184,8 +208,23 @@ module mdr_tri_persp
     logic [31:0]      dq1;
     logic [31:0]      dq2;
 
-    assign dq1 = hold_d_q.dq1[3*eng+32'(eng_phase)];
-    assign dq2 = hold_d_q.dq2[3*eng+32'(eng_phase)];
+    // Selected by case, so that every plane index stays within the nine
+    always_comb begin
+      unique case (eng_phase)
+        2'd1: begin
+          dq1 = hold_d_q.dq1[3*eng+1];
+          dq2 = hold_d_q.dq2[3*eng+1];
+        end
+        2'd2: begin
+          dq1 = hold_d_q.dq1[3*eng+2];
+          dq2 = hold_d_q.dq2[3*eng+2];
+        end
+        default: begin
+          dq1 = hold_d_q.dq1[3*eng];
+          dq2 = hold_d_q.dq2[3*eng];
+        end
+      endcase
+    end
 
     always_ff @(posedge clk_i) begin
       if (run_i) begin
@@ -215,5 +254,50 @@ module mdr_tri_persp
       plane_o[plane].gy = grad_y_q[plane];
     end
   end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // A plane whose value is the same at the three vertices enters an engine with zero differences
+  // and leaves it with zero gradients. The flags follow the engine's three stages.
+  function automatic logic fp_zero(input logic [31:0] value);
+    return (value & 32'h7FFF_FFFF) == '0;
+  endfunction
+
+  logic [Engines-1:0] flat_in;
+  logic [Engines-1:0] flat1_q;
+  logic [Engines-1:0] flat2_q;
+  logic [Engines-1:0] flat3_q;
+  logic [Engines-1:0] flat_ok;
+
+  for (genvar eng = 0; eng < Engines; eng++) begin : g_check
+    assign flat_in[eng] = fp_zero(g_engine[eng].dq1) && fp_zero(g_engine[eng].dq2);
+    assign flat_ok[eng] = !flat3_q[eng] ||
+                          (fp_zero(fp_round(g_engine[eng].sum_raw_q[0])) &&
+                           fp_zero(fp_round(g_engine[eng].sum_raw_q[1])));
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (run_i) begin
+      flat1_q <= flat_in;
+      flat2_q <= flat1_q;
+      flat3_q <= flat2_q;
+    end
+  end
+
+  logic grad_out;
+
+  assign grad_out = run_i && (tok_i[TResult+:3] != '0);
+
+  a_one_vertex : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0(tok_i[TProd+:3]) && $onehot0(tok_i[TProd+1+:3]));
+  a_one_phase : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0(tok_i[TEngine+:3]) && $onehot0(tok_i[TResult+:3]));
+  a_one_diff : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(tok_i[TDiff+1] && tok_i[TDiff+2]));
+  a_flat_plane : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    grad_out |-> &flat_ok);
+  a_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !run_i |=> $stable(plane_o));
+`endif
 
 endmodule
