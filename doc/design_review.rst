@@ -167,3 +167,8 @@ The architecture was reviewed before design work by reviewers who had no part in
      - low
      - The window closes at the tile-end handshake, which follows the tile's last write and is there for every tile that began.
      - ``test_rast_order.test_order_empty_tile_between``
+   * - R3-14
+     - Found by a color-load test after the plan's review: the color write's history of recent writes kept a write of the tile two before, which used the same half, and merged it over the loaded color of a blended quad at the same position when the tile between had too few writes to push it out.
+     - high
+     - The write history forgets every entry when a tile end leaves the color write stage, after all writes of the tile are accepted. The depth lanes push their history every cycle, so their entries age out long before a half is reused.
+     - ``test_rast_sys.test_sys_color_load_turnover``

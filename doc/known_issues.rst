@@ -13,8 +13,6 @@ Each row is a failing test, a missed target or a feature not yet built, with its
      - 6.26 cycles a record against 4 for indexed strips of three constant-color triangles, each strip on a tile that the 15 strips before it did not touch. Index and vertex reads take 3.58 beats a record and do not bind. The first record of each strip evicts an open block, and the eviction writes the whole 4-beat block.
    * - ``test_binner.test_rate_scattered_misses``
      - 8.50 cycles a record against 4 for single-tile 3-beat records that all miss the binner's cache, with 7 write beats a record (the 3 record beats and the whole 4-beat block of the eviction). An eviction that writes only its new entry in one strobed beat, and record writes in long bursts, fit 4 beats a record. ``test_binner.test_rate_scattered_tiles`` keeps the earlier limit of 9 cycles.
-   * - ``test_rast_sys.test_sys_color_load_turnover``
-     - Data corruption in a color-load pass. 5 blended pixels in 3 of the 12 tiles differ from the model. The scene has 6 pixels that a tile covers at the same place as the tile two before it, which used the same tile-buffer half, and 5 of them were blended over that tile's color instead of the loaded color. Every other pixel is right. The tile turnover meets the case (308 cycles against 512 for a store and a load in series). A release needs this fixed.
    * - setup rate on scattered triangle lists
      - ``test_rast_flow.test_setup_rate`` reports 5.94 cycles per record for a triangle list spread over 16 tiles with separate 32-byte vertices. The binner keeps 4 cycles a record on such tiles (``test_binner.test_rate_scattered_tiles``), so the 16-byte read port sets the pace, at 6 cycles for the vertices of a triangle. The measured case of the requirement, a strip inside one tile, takes 3.99 cycles (``test_rast_sys.test_sys_setup_rate_strip``).
    * - early access after a late access on the same quad

@@ -190,6 +190,7 @@ module mdr_color_write
   ) u_history (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .clear_i    (tile_end_valid_o && tile_end_ready_i),
     .push_i     (e_write),
     .push_addr_i(e_addr),
     .push_data_i(e_data),

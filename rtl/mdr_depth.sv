@@ -429,6 +429,7 @@ module mdr_depth
     ) u_history (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
       .push_i     (1'b1),
       .push_addr_i(write_addr_q[l]),
       .push_data_i(write_data_q[l]),

@@ -9,6 +9,9 @@ module mdr_wr_history
   input  logic                clk_i,
   input  logic                rst_ni,
 
+  // Forget every write, once the plane's data is final for a tile
+  input  logic                clear_i,
+
   // Write entering the plane's queue
   input  logic                push_i,
   input  logic [QuadAddrW-1:0]    push_addr_i,
@@ -37,6 +40,8 @@ module mdr_wr_history
   // Youngest in entry 0
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (clear_i) begin
       valid_q <= '0;
     end else if (push_i) begin
       valid_q <= {valid_q[Depth-2:0], 1'b1};
@@ -76,6 +81,8 @@ module mdr_wr_history
 `ifndef SYNTHESIS
   a_push_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
     push_i |-> !$isunknown({push_addr_i, push_be_i}));
+  a_clear_alone : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    clear_i |-> !push_i);
 `endif
 
 endmodule
