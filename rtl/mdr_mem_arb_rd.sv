@@ -5,7 +5,8 @@ module mdr_mem_arb_rd
   parameter mdr_cfg_t Cfg      = MdrDefaultCfg,
   parameter type      rd_req_t = mdr_rd_req_t,
   parameter type      rd_rsp_t = mdr_rd_rsp_t,
-  localparam int unsigned IdW  = $clog2(NumRdClients)
+  localparam int unsigned IdW  = $clog2(NumRdClients),
+  localparam int unsigned IdSpan = 1 << IdW
 ) (
   input  logic                           clk_i,
   input  logic                           rst_ni,
@@ -42,6 +43,7 @@ module mdr_mem_arb_rd
   logic [NumRdClients-1:0] cand;
   logic [NumRdClients-1:0] cand_after;
   logic [IdW-1:0]          pick;
+  rd_req_t [IdSpan-1:0]    req_all;      // client requests padded to every index value
   logic [IdW-1:0]          last_q;
   logic                    slots_full;
   logic                    slots_empty;
@@ -58,7 +60,7 @@ module mdr_mem_arb_rd
   logic [DataW-1:0]        r_data_q;
   logic                    r_err_q;
   logic                    r_last_q;
-  logic [NumRdClients-1:0] burst_err_q;
+  logic [IdSpan-1:0]       burst_err_q;  // one per value of the client index
   logic                    head_valid;
   logic [AddrW-1:0]        head_addr;
   logic                    err_q;
@@ -116,8 +118,8 @@ module mdr_mem_arb_rd
   always_ff @(posedge clk_i) begin
     if (issue) begin
       ar_id_q   <= AxiIdW'(pick);
-      ar_addr_q <= rd_req_i[pick].ar_addr;
-      ar_len_q  <= rd_req_i[pick].ar_len;
+      ar_addr_q <= req_all[pick].ar_addr;
+      ar_len_q  <= req_all[pick].ar_len;
     end
   end
 
@@ -136,7 +138,7 @@ module mdr_mem_arb_rd
     .rst_ni      (rst_ni),
     .issue_i     (issue),
     .issue_id_i  (pick),
-    .issue_addr_i(rd_req_i[pick].ar_addr),
+    .issue_addr_i(req_all[pick].ar_addr),
     .full_o      (slots_full),
     .done_i      (r_valid_q && r_last_q),
     .head_id_i   (r_id_q),
@@ -170,6 +172,12 @@ module mdr_mem_arb_rd
     assign rd_rsp_o[i].r_data   = r_data_q;
     assign rd_rsp_o[i].r_err    = r_err_q;
     assign rd_rsp_o[i].r_last   = r_last_q;
+  end
+
+  // Indices past the last client read zero, so every select stays in range
+  always_comb begin
+    req_all                   = '0;
+    req_all[NumRdClients-1:0] = rd_req_i;
   end
 
   // ERROR CAPTURE

@@ -5,7 +5,8 @@ module mdr_mem_arb_track
   parameter int unsigned NumIds = 6,
   parameter int unsigned Slots  = 16,
   localparam int unsigned IdW   = (NumIds > 1) ? $clog2(NumIds) : 1,
-  localparam int unsigned SlotW = (Slots > 1) ? $clog2(Slots) : 1
+  localparam int unsigned SlotW = (Slots > 1) ? $clog2(Slots) : 1,
+  localparam int unsigned IdSpan = 1 << IdW
 ) (
   input  logic             clk_i,
   input  logic             rst_ni,
@@ -72,8 +73,14 @@ module mdr_mem_arb_track
     assign unused_count = ^tag_count ^ tag_ready;
   end
 
-  assign head_slot    = tag_head[head_id_i];
-  assign head_valid_o = tag_valid[head_id_i];
+  // Indices past the last ID read an empty queue, so every select stays in range
+  logic [IdSpan-1:0]            valid_all;
+  logic [IdSpan-1:0][SlotW-1:0] head_all;
+
+  assign valid_all    = IdSpan'(tag_valid);
+  assign head_all     = (IdSpan * SlotW)'(tag_head);
+  assign head_slot    = head_all[head_id_i];
+  assign head_valid_o = valid_all[head_id_i];
   assign head_addr_o  = addr_q[head_slot];
 
   // SLOT STATE

@@ -5,7 +5,8 @@ module mdr_mem_arb_wr
   parameter mdr_cfg_t Cfg      = MdrDefaultCfg,
   parameter type      wr_req_t = mdr_wr_req_t,
   parameter type      wr_rsp_t = mdr_wr_rsp_t,
-  localparam int unsigned IdW  = $clog2(NumWrClients)
+  localparam int unsigned IdW  = $clog2(NumWrClients),
+  localparam int unsigned IdSpan = 1 << IdW
 ) (
   input  logic                           clk_i,
   input  logic                           rst_ni,
@@ -40,6 +41,7 @@ module mdr_mem_arb_wr
   logic [NumWrClients-1:0] req;
   logic [NumWrClients-1:0] req_after;
   logic [IdW-1:0]          pick;
+  wr_req_t [IdSpan-1:0]    req_all;      // client requests padded to every index value
   logic [IdW-1:0]          last_q;
   logic                    slots_full;
   logic                    slots_empty;
@@ -112,8 +114,8 @@ module mdr_mem_arb_wr
   always_ff @(posedge clk_i) begin
     if (issue) begin
       aw_id_q   <= AxiIdW'(pick);
-      aw_addr_q <= wr_req_i[pick].aw_addr;
-      aw_len_q  <= wr_req_i[pick].aw_len;
+      aw_addr_q <= req_all[pick].aw_addr;
+      aw_len_q  <= req_all[pick].aw_len;
     end
   end
 
@@ -134,12 +136,18 @@ module mdr_mem_arb_wr
     .in_ready_o (order_ready),
     .in_data_i  (pick),
     .out_valid_o(order_valid),
-    .out_ready_i(w_take && wr_req_i[order_head].w_last),
+    .out_ready_i(w_take && req_all[order_head].w_last),
     .out_data_o (order_head),
     .count_o    (order_count)
   );
 
-  assign w_take = order_valid && wr_req_i[order_head].w_valid && (!w_valid_q || w_ready_i);
+  // Indices past the last client read zero, so every select stays in range
+  always_comb begin
+    req_all                   = '0;
+    req_all[NumWrClients-1:0] = wr_req_i;
+  end
+
+  assign w_take = order_valid && req_all[order_head].w_valid && (!w_valid_q || w_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -153,9 +161,9 @@ module mdr_mem_arb_wr
 
   always_ff @(posedge clk_i) begin
     if (w_take) begin
-      w_data_q <= wr_req_i[order_head].w_data;
-      w_strb_q <= wr_req_i[order_head].w_strb;
-      w_last_q <= wr_req_i[order_head].w_last;
+      w_data_q <= req_all[order_head].w_data;
+      w_strb_q <= req_all[order_head].w_strb;
+      w_last_q <= req_all[order_head].w_last;
     end
   end
 
@@ -173,7 +181,7 @@ module mdr_mem_arb_wr
     .rst_ni      (rst_ni),
     .issue_i     (issue),
     .issue_id_i  (pick),
-    .issue_addr_i(wr_req_i[pick].aw_addr),
+    .issue_addr_i(req_all[pick].aw_addr),
     .full_o      (slots_full),
     .done_i      (b_valid_q),
     .head_id_i   (b_id_q),
