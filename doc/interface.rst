@@ -351,7 +351,7 @@ The bin table needs 64 bytes per tile. The pool holds setup records from its bas
 Vertex format
 ~~~~~~~~~~~~~
 
-A vertex is ``4 + attr_count`` words at ``vertex base + n * stride``: word 0 x and word 1 y as signed integers in 1/256 pixel (16.8 fixed point, sign-extended to 32 bits), word 2 z in bits 23:0 as unsigned normalized and the edge flag in bit 31, word 3 1/w as binary32, words 4 onward the attributes as binary32. In Gouraud bypass attributes 0 to 3 are the red, green, blue and alpha of the vertex in [0, 1]. Indices are little-endian 16- or 32-bit unsigned numbers at ``index base + n * size``.
+A vertex is ``4 + attr_count`` words at ``vertex base + n * stride``: word 0 x and word 1 y as signed integers in 1/256 pixel (16.8 fixed point, sign-extended to 32 bits), word 2 z in bits 23:0 as unsigned normalized and the edge flag in bit 31, word 3 1/w as binary32, words 4 onward the attributes as binary32. In Gouraud bypass attributes 0 to 3 are the red, green, blue and alpha of the vertex in [0, 1], and a channel whose attribute lies at or past ``attr_count`` is 0, since only ``attr_count`` attributes are read. Indices are little-endian 16- or 32-bit unsigned numbers at ``index base + n * size``.
 
 Memory formats written by the block
 -----------------------------------

@@ -287,7 +287,7 @@ class Model:
         vbase, stride, ibase = words[2], words[3] & 0xFFF, words[4]
         first, count, rst_idx = words[5], words[6], words[7]
         slot = self._slot(info)
-        nattr = max(st.attr_count, 0 if st.shade_ext else 4)
+        nattr = st.attr_count
 
         # vertex stream, cut at restart indices
         runs, cur = [], []
