@@ -87,10 +87,9 @@ package mdr_fp_pkg;
   endfunction
 
   // ROUNDING
-  // Normalizes, rounds to nearest even and flushes results below 2^-126 to
-  // zero after rounding. About one pipeline stage.
-  function automatic logic [31:0] fp_round(input fp_raw_t raw);
-    logic [5:0]               lz;
+  // Rounds a mantissa whose leading one lies lz places under bit 47, to
+  // nearest even, and flushes results below 2^-126 to zero after rounding.
+  function automatic logic [31:0] fp_round_shifted(input fp_raw_t raw, input logic [5:0] lz);
     logic [FpRawW-1:0]        norm;
     logic signed [FpExpW-1:0] exp_unb;
     logic [23:0]              frac_inc;
@@ -107,7 +106,6 @@ package mdr_fp_pkg;
       return {raw.sign, 31'd0};
     end
 
-    lz      = fp_lzc48(raw.mant);
     norm    = raw.mant << lz;
     exp_unb = raw.exp + FpExpW'(1) - FpExpW'(signed'({1'b0, lz}));
 
@@ -122,6 +120,17 @@ package mdr_fp_pkg;
       return {raw.sign, 31'd0};
     end
     return {raw.sign, biased[7:0], frac_inc[22:0]};
+  endfunction
+
+  // About one pipeline stage
+  function automatic logic [31:0] fp_round(input fp_raw_t raw);
+    return fp_round_shifted(raw, fp_lzc48(raw.mant));
+  endfunction
+
+  // Rounding of an fp_mul_raw result. The product of two normal mantissas has
+  // its leading one at bit 47 or 46, so a one-place shift replaces the count.
+  function automatic logic [31:0] fp_round_product(input fp_raw_t raw);
+    return fp_round_shifted(raw, raw.mant[FpRawW-1] ? 6'd0 : 6'd1);
   endfunction
 
   // MULTIPLY
