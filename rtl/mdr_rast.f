@@ -60,5 +60,7 @@ mdr_tile_store.sv
 mdr_tri_edges.sv
 mdr_tri_persp.sv
 mdr_tri_planes.sv
+mdr_tri_record.sv
+mdr_tri_row.sv
 mdr_tri_setup.sv
 mdr_vertex_fetch.sv

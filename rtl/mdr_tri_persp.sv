@@ -3,128 +3,146 @@ module mdr_tri_persp
   import mdr_pkg::*;
   import mdr_fp_pkg::*;
 #(
-  localparam int unsigned TOut   = 25,
+  localparam int unsigned TLast  = 23,
   localparam int unsigned DiffW  = SubW + 1,
-  localparam int unsigned Planes = MaxAttrs + 1
+  localparam int unsigned Groups = 3
 ) (
-  input  logic                          clk_i,
-  input  logic                          run_i,
-  input  logic [TOut:0]                 tok_i,
-  input  mdr_vertex_t [2:0]             vtx_i,
-  input  logic                          swap_i,
-  input  logic signed [DiffW-1:0]       dx1_i,
-  input  logic signed [DiffW-1:0]       dy1_i,
-  input  logic signed [DiffW-1:0]       dx2_i,
-  input  logic signed [DiffW-1:0]       dy2_i,
-  input  logic [31:0]                   r_i,
-  input  logic [5:0]                    e_i,
-  output mdr_persp_plane_t [Planes-1:0] plane_o
+  input  logic                         clk_i,
+  // verilator lint_off SYNCASYNCNET
+  // The assertions sample the reset only to disable themselves
+  input  logic                         rst_ni,
+  // verilator lint_on SYNCASYNCNET
+  input  logic [TLast:0]               tok_i,
+  input  logic [1:0]                   ring_write_i,  // ring tag of the triangle at offsets 4 to 7
+  input  logic [1:0]                   ring_read_i,   // ring tag of the triangle at offsets 16 to 19
+  // Read at offsets 1 to 3 only: the edge flags, positions and depth are not used here
+  // verilator lint_off UNUSEDSIGNAL
+  input  mdr_vertex_t [2:0]            vtx_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic                         swap_i,        // offsets 4 to 6
+  input  logic signed [DiffW-1:0]      dx1_i,         // offset 15, after the swap
+  input  logic signed [DiffW-1:0]      dy1_i,
+  input  logic signed [DiffW-1:0]      dx2_i,
+  input  logic signed [DiffW-1:0]      dy2_i,
+  input  logic [31:0]                  r_i,           // offset 14
+  input  logic [5:0]                   e_i,
+  output logic [Groups-1:0][31:0]      v0_o,          // v0 of plane g + 3j at offset 3 + g
+  output logic [Groups-1:0][63:0]      grad_o         // {gy, gx} of plane g + 3j at offset 19 + g
 );
 
-  // Offsets after the triangle was taken, as in mdr_tri_setup. The vertex
-  // input is read at 0 to 2, the swap flag at 6, the differences at 15 and
-  // the reciprocal at 14.
-  localparam int unsigned TProd     = 0;   // q = a * rhw, one vertex a cycle
-  localparam int unsigned TDiff     = 3;   // q1 - q0, then q2 - q0
-  localparam int unsigned TSwap     = 6;
+  // Group g holds planes g, g + 3 and g + 6, so that position j of a group is
+  // the plane of engine j. Plane 0 is rhw itself, plane p > 0 attribute p - 1
+  // times rhw. A group moves through the vertex products and differences a
+  // cycle apart from the next, and through the engines twelve cycles later.
+  localparam int unsigned TLoad     = 1;   // group g of the attributes at 1 + g
+  localparam int unsigned TProd     = 2;
+  localparam int unsigned TDiff     = 3;
+  localparam int unsigned TStore    = 4;
   localparam int unsigned TRecipOut = 14;
   localparam int unsigned TScale    = 15;
-  localparam int unsigned TEngine   = 18;  // three planes per engine
-  localparam int unsigned Engines   = 3;
-  localparam int unsigned TResult   = TEngine + 3;
+  localparam int unsigned TFetch    = 16;
+  localparam int unsigned RingSize  = 3;
 
-  typedef logic [Planes-1:0][31:0] plane_word_t;
+  typedef logic [Groups-1:0][31:0] group_word_t;
 
   typedef struct packed {
-    plane_word_t q0;
-    plane_word_t dq1;
-    plane_word_t dq2;
-  } persp_hold_t;
+    logic [31:0] dq2;
+    logic [31:0] dq1;
+  } diff_pair_t;
+
+  function automatic logic [1:0] group_at(input logic [TLast:0] tok, input int unsigned base);
+    logic [1:0] group;
+    group = 2'd0;
+    for (int idx = 1; idx < Groups; idx++) begin
+      if (tok[base+idx]) begin
+        group = 2'(idx);
+      end
+    end
+    return group;
+  endfunction
+
+  // Attribute of position pos in a group. Position 0 of group 0 is the rhw
+  // plane, which reads no attribute.
+  function automatic logic [2:0] attr_index(input logic [1:0] group, input int unsigned pos);
+    unique case (group)
+      2'd1:    return 3'(3 * pos);
+      2'd2:    return 3'(3 * pos + 1);
+      default: return (pos == 0) ? 3'd0 : 3'(3 * pos - 1);
+    endcase
+  endfunction
+
+  // ATTRIBUTE INPUT
+  logic [1:0]           load_group;
+  logic [2:0][31:0]     rhw_q;
+  group_word_t [2:0]    attr_q;
+  logic [1:0]           attr_group_q;
+
+  assign load_group = group_at(tok_i, TLoad);
+
+  always_ff @(posedge clk_i) begin
+    if (tok_i[TLoad]) begin
+      for (int vtx = 0; vtx < 3; vtx++) begin
+        rhw_q[vtx] <= vtx_i[vtx].rhw;
+      end
+    end
+    if (tok_i[TLoad] || tok_i[TLoad+1] || tok_i[TLoad+2]) begin
+      attr_group_q <= load_group;
+      for (int vtx = 0; vtx < 3; vtx++) begin
+        for (int pos = 0; pos < Groups; pos++) begin
+          attr_q[vtx][pos] <= vtx_i[vtx].attr[attr_index(load_group, pos)];
+        end
+      end
+    end
+  end
 
   // VERTEX PRODUCTS
-  // One multiplier per attribute plane, vertex k at offset k; the rhw plane
-  // takes rhw itself.
-  fp_raw_t [Planes-1:0] qraw_q;
-  plane_word_t          q_q [3];
-  logic [1:0]           vtx_sel;
-
-  always_comb begin
-    vtx_sel = 2'd0;
-    for (int vtx = 0; vtx < 3; vtx++) begin
-      if (tok_i[TProd+vtx]) begin
-        vtx_sel = 2'(vtx);
-      end
-    end
-  end
+  // q = a * rhw for each vertex; the rhw plane passes rhw unchanged
+  group_word_t [2:0] q_q;
 
   always_ff @(posedge clk_i) begin
-    if (run_i) begin
-      for (int plane = 1; plane < Planes; plane++) begin
-        qraw_q[plane] <= fp_mul_raw(vtx_i[vtx_sel].attr[plane-1], vtx_i[vtx_sel].rhw);
-      end
-      qraw_q[0] <= '0;
-      for (int vtx = 0; vtx < 3; vtx++) begin
-        if (tok_i[TProd+1+vtx]) begin
-          q_q[vtx][0] <= vtx_i[vtx].rhw;
-          for (int plane = 1; plane < Planes; plane++) begin
-            q_q[vtx][plane] <= fp_round(qraw_q[plane]);
-          end
+    for (int vtx = 0; vtx < 3; vtx++) begin
+      for (int pos = 0; pos < Groups; pos++) begin
+        if ((pos == 0) && (attr_group_q == 2'd0)) begin
+          q_q[vtx][pos] <= rhw_q[vtx];
+        end else begin
+          q_q[vtx][pos] <= fp_round_product(fp_mul_raw(attr_q[vtx][pos], rhw_q[vtx]));
         end
       end
     end
   end
+
+  assign v0_o = q_q[0];
 
   // DIFFERENCES
-  fp_raw_t [Planes-1:0] draw_q;
-  plane_word_t          dq1_q;
-  plane_word_t          dq2_q;
-  plane_word_t          q0_q;
+  // q1 - q0 and q2 - q0, exchanged with the vertices when the winding swaps
+  fp_raw_t [Groups-1:0][1:0] diff_raw_q;
 
   always_ff @(posedge clk_i) begin
-    if (run_i) begin
-      for (int plane = 0; plane < Planes; plane++) begin
-        draw_q[plane] <= fp_sub_raw(tok_i[TDiff] ? q_q[1][plane] : q_q[2][plane], q_q[0][plane]);
-      end
-      if (tok_i[TDiff+1]) begin
-        q0_q <= q_q[0];
-        for (int plane = 0; plane < Planes; plane++) begin
-          dq1_q[plane] <= fp_round(draw_q[plane]);
-        end
-      end
-      if (tok_i[TDiff+2]) begin
-        for (int plane = 0; plane < Planes; plane++) begin
-          dq2_q[plane] <= fp_round(draw_q[plane]);
-        end
-      end
+    for (int pos = 0; pos < Groups; pos++) begin
+      diff_raw_q[pos][0] <= fp_sub_raw(q_q[1][pos], q_q[0][pos]);
+      diff_raw_q[pos][1] <= fp_sub_raw(q_q[2][pos], q_q[0][pos]);
     end
   end
 
-  // RELAYS
-  // Swapped at 6, copied at 10, 14, 17 for the engines and 21 for the record
-  persp_hold_t hold_a_q;
-  persp_hold_t hold_b_q;
-  persp_hold_t hold_c_q;
-  persp_hold_t hold_d_q;
-  plane_word_t q0_out_q;
+  // DIFFERENCE RING
+  // Held from offset 5 + g to 16 + g. A triangle enters at most every four
+  // cycles, so three entries cover the twelve cycles.
+  diff_pair_t [Groups-1:0] diff_ring_q [RingSize][Groups];
+  logic [1:0]              store_group;
+  logic                    store;
+
+  assign store_group = group_at(tok_i, TStore);
+  assign store       = tok_i[TStore] || tok_i[TStore+1] || tok_i[TStore+2];
 
   always_ff @(posedge clk_i) begin
-    if (run_i) begin
-      if (tok_i[TSwap]) begin
-        hold_a_q.q0  <= q0_q;
-        hold_a_q.dq1 <= swap_i ? dq2_q : dq1_q;
-        hold_a_q.dq2 <= swap_i ? dq1_q : dq2_q;
-      end
-      if (tok_i[TSwap+4]) begin
-        hold_b_q <= hold_a_q;
-      end
-      if (tok_i[TSwap+8]) begin
-        hold_c_q <= hold_b_q;
-      end
-      if (tok_i[TEngine-1]) begin
-        hold_d_q <= hold_c_q;
-      end
-      if (tok_i[TResult]) begin
-        q0_out_q <= hold_d_q.q0;
+    if (store) begin
+      for (int pos = 0; pos < Groups; pos++) begin
+        logic [31:0] dq1;
+        logic [31:0] dq2;
+        dq1 = fp_round(diff_raw_q[pos][0]);
+        dq2 = fp_round(diff_raw_q[pos][1]);
+        diff_ring_q[ring_write_i][store_group][pos].dq1 <= swap_i ? dq2 : dq1;
+        diff_ring_q[ring_write_i][store_group][pos].dq2 <= swap_i ? dq1 : dq2;
       end
     end
   end
@@ -133,87 +151,97 @@ module mdr_tri_persp
   // 1/area2 = r * 2^(-31-e). The four products with the vertex differences
   // turn the value differences into gradients:
   // gx = dq1*dy2/area2 - dq2*dy1/area2, gy = dq2*dx1/area2 - dq1*dx2/area2.
-  logic [31:0]   inv_q;
-  fp_raw_t [3:0] scale_raw_q;
+  logic [31:0]      inv_q;
+  fp_raw_t [3:0]    scale_raw_q;
   logic [3:0][31:0] scale_q;
 
   always_ff @(posedge clk_i) begin
-    if (run_i) begin
-      if (tok_i[TRecipOut]) begin
-        fp_raw_t raw;
-        raw      = '0;
-        raw.exp  = FpExpW'(15) - FpExpW'(signed'({1'b0, e_i}));
-        raw.mant = FpRawW'(r_i);
-        inv_q <= fp_round(raw);
-      end
-      if (tok_i[TScale]) begin
-        scale_raw_q[0] <= fp_mul_int_raw(inv_q, 24'(dy2_i));
-        scale_raw_q[1] <= fp_mul_int_raw(inv_q, -24'(dy1_i));
-        scale_raw_q[2] <= fp_mul_int_raw(inv_q, -24'(dx2_i));
-        scale_raw_q[3] <= fp_mul_int_raw(inv_q, 24'(dx1_i));
-      end
-      if (tok_i[TScale+1]) begin
-        for (int term = 0; term < 4; term++) begin
-          scale_q[term] <= fp_round(scale_raw_q[term]);
-        end
+    if (tok_i[TRecipOut]) begin
+      fp_raw_t raw;
+      raw      = '0;
+      raw.exp  = FpExpW'(15) - FpExpW'(signed'({1'b0, e_i}));
+      raw.mant = FpRawW'(r_i);
+      inv_q <= fp_round(raw);
+    end
+    if (tok_i[TScale]) begin
+      scale_raw_q[0] <= fp_mul_int_raw(inv_q, 24'(dy2_i));
+      scale_raw_q[1] <= fp_mul_int_raw(inv_q, -24'(dy1_i));
+      scale_raw_q[2] <= fp_mul_int_raw(inv_q, -24'(dx2_i));
+      scale_raw_q[3] <= fp_mul_int_raw(inv_q, 24'(dx1_i));
+    end
+    if (tok_i[TScale+1]) begin
+      for (int term = 0; term < 4; term++) begin
+        scale_q[term] <= fp_round(scale_raw_q[term]);
       end
     end
   end
 
   // ENGINES
-  // Engine j takes plane 3j + p at offset TEngine + p: four products, their
-  // rounding, two sums and their rounding.
-  logic [1:0]  eng_phase;
+  // Engine j takes plane g + 3j of group g: its differences from the ring at
+  // offset 16 + g, four rounded products, two sums and their rounding.
+  logic [1:0]              fetch_group;
+  diff_pair_t [Groups-1:0] fetch_q;
+
+  assign fetch_group = group_at(tok_i, TFetch);
+
+  // The ring tags are 0 to 2, so the read names each entry
+  diff_pair_t [Groups-1:0] fetch_entry [Groups];
 
   always_comb begin
-    eng_phase = 2'd0;
-    for (int phase = 0; phase < 3; phase++) begin
-      if (tok_i[TEngine+phase]) begin
-        eng_phase = 2'(phase);
-      end
+    for (int group = 0; group < Groups; group++) begin
+      unique case (ring_read_i)
+        2'd1:    fetch_entry[group] = diff_ring_q[1][group];
+        2'd2:    fetch_entry[group] = diff_ring_q[2][group];
+        default: fetch_entry[group] = diff_ring_q[0][group];
+      endcase
     end
   end
 
-  logic [Planes-1:0][31:0] grad_x_q;
-  logic [Planes-1:0][31:0] grad_y_q;
+  always_ff @(posedge clk_i) begin
+    unique case (fetch_group)
+      2'd1:    fetch_q <= fetch_entry[1];
+      2'd2:    fetch_q <= fetch_entry[2];
+      default: fetch_q <= fetch_entry[0];
+    endcase
+  end
 
-  for (genvar eng = 0; eng < Engines; eng++) begin : g_engine
-    fp_raw_t [3:0]    prod_raw_q;
+  for (genvar eng = 0; eng < Groups; eng++) begin : g_engine
     logic [3:0][31:0] prod_q;
     fp_raw_t [1:0]    sum_raw_q;
-    logic [31:0]      dq1;
-    logic [31:0]      dq2;
-
-    assign dq1 = hold_d_q.dq1[3*eng+32'(eng_phase)];
-    assign dq2 = hold_d_q.dq2[3*eng+32'(eng_phase)];
 
     always_ff @(posedge clk_i) begin
-      if (run_i) begin
-        prod_raw_q[0] <= fp_mul_raw(dq1, scale_q[0]);
-        prod_raw_q[1] <= fp_mul_raw(dq2, scale_q[1]);
-        prod_raw_q[2] <= fp_mul_raw(dq2, scale_q[3]);
-        prod_raw_q[3] <= fp_mul_raw(dq1, scale_q[2]);
-        for (int term = 0; term < 4; term++) begin
-          prod_q[term] <= fp_round(prod_raw_q[term]);
-        end
-        sum_raw_q[0] <= fp_add_raw(prod_q[0], prod_q[1]);
-        sum_raw_q[1] <= fp_add_raw(prod_q[2], prod_q[3]);
-        for (int phase = 0; phase < 3; phase++) begin
-          if (tok_i[TResult+phase]) begin
-            grad_x_q[3*eng+phase] <= fp_round(sum_raw_q[0]);
-            grad_y_q[3*eng+phase] <= fp_round(sum_raw_q[1]);
-          end
-        end
-      end
+      prod_q[0]    <= fp_round_product(fp_mul_raw(fetch_q[eng].dq1, scale_q[0]));
+      prod_q[1]    <= fp_round_product(fp_mul_raw(fetch_q[eng].dq2, scale_q[1]));
+      prod_q[2]    <= fp_round_product(fp_mul_raw(fetch_q[eng].dq2, scale_q[3]));
+      prod_q[3]    <= fp_round_product(fp_mul_raw(fetch_q[eng].dq1, scale_q[2]));
+      sum_raw_q[0] <= fp_add_raw(prod_q[0], prod_q[1]);
+      sum_raw_q[1] <= fp_add_raw(prod_q[2], prod_q[3]);
     end
+
+    assign grad_o[eng] = {fp_round(sum_raw_q[1]), fp_round(sum_raw_q[0])};
   end
 
-  always_comb begin
-    for (int plane = 0; plane < Planes; plane++) begin
-      plane_o[plane].v0 = q0_out_q[plane];
-      plane_o[plane].gx = grad_x_q[plane];
-      plane_o[plane].gy = grad_y_q[plane];
-    end
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_one_load : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0(tok_i[TLoad+:Groups]) && $onehot0(tok_i[TStore+:Groups]) &&
+    $onehot0(tok_i[TFetch+:Groups]));
+  a_ring_tags : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (ring_write_i < 2'(RingSize)) && (ring_read_i < 2'(RingSize)));
+  // The groups keep their order from the input to the ring
+  a_group_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tok_i[TProd] |-> attr_group_q == 2'd0);
+  // The rhw plane of a triangle with equal rhw at its vertices has zero differences
+  logic flat_rhw_q;
+
+  always_ff @(posedge clk_i) begin
+    flat_rhw_q <= tok_i[TDiff] && (q_q[1][0] == q_q[0][0]) && (q_q[2][0] == q_q[0][0]) &&
+                  !fp_is_nan(q_q[0][0]) && !fp_is_inf(q_q[0][0]);
   end
+
+  a_flat_plane : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    flat_rhw_q |-> ((fp_round(diff_raw_q[0][0]) & 32'h7fff_ffff) == '0) &&
+                   ((fp_round(diff_raw_q[0][1]) & 32'h7fff_ffff) == '0));
+`endif
 
 endmodule

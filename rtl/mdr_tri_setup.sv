@@ -16,7 +16,10 @@ module mdr_tri_setup
   // verilator lint_on UNUSEDSIGNAL
   input  logic           prim_valid_i,
   output logic           prim_ready_o,
+  // The kind, strip flag, edge flags and most of the draw state play no part here
+  // verilator lint_off UNUSEDSIGNAL
   input  mdr_prim_t      prim_i,
+  // verilator lint_on UNUSEDSIGNAL
   output logic           rec_valid_o,
   input  logic           rec_ready_i,
   output mdr_setup_rec_t rec_o,
@@ -26,25 +29,28 @@ module mdr_tri_setup
 );
 
   // SCHEDULE
-  // A triangle is taken at most every Interval cycles. Offset t counts the
-  // cycles after it was taken. Every register below is written at one fixed
-  // offset and read within the Interval cycles after it, so a triangle needs
-  // no pipeline register of its own between those points. Copies relay data
-  // that is needed later.
-  localparam int unsigned Interval   = 4;
-  localparam int unsigned TSnap      = 0;
-  localparam int unsigned TBox       = 1;
-  localparam int unsigned TArea      = 2;
-  localparam int unsigned TDecide    = 3;
-  localparam int unsigned TSwap      = 4;
-  localparam int unsigned TRecipOut  = 14;
-  localparam int unsigned TOut       = 25;
-  localparam int unsigned RelayCount = 6;
-  localparam int unsigned FifoDepth  = 2;
+  // A triangle is taken at most every four cycles, and every stage handles it
+  // at a fixed offset t after it enters. The input is read over offsets 0 to
+  // 3 and taken at offset 3, so the primitive needs no register of its own.
+  // The results go straight into a record slot, which is taken when the
+  // triangle enters, so the pipeline never waits for the output. Each offset
+  // carries the slot and the perspective ring entry of its triangle.
+  localparam int unsigned TLast     = 23;
+  localparam int unsigned Slots     = 8;
+  localparam int unsigned SlotW     = $clog2(Slots);
+  localparam int unsigned RingSize  = 3;
+  localparam int unsigned TDiff     = 1;
+  localparam int unsigned TArea     = 2;
+  localparam int unsigned TDecide   = 3;
+  localparam int unsigned TSwap     = 4;
+  localparam int unsigned TRecipOut = 14;
+  localparam int unsigned TScale    = 15;
+  localparam int unsigned TNumer    = 16;
 
   localparam int unsigned DiffW  = SubW + 1;
   localparam int unsigned AreaW  = 2 * DiffW + 1;
   localparam int unsigned DzW    = ZW + 1;
+  localparam int unsigned CDiffW = 9;
   localparam int unsigned BoxW   = CoordW - 1;
   localparam int unsigned PixW   = SubW - 3;   // signed pixel coordinate
 
@@ -55,76 +61,68 @@ module mdr_tri_setup
   typedef logic [3:0][7:0]         rgba_t;
 
   typedef struct packed {
-    sub_t [2:0]         x;
-    sub_t [2:0]         y;
-    diff_t              dx1;
-    diff_t              dy1;
-    diff_t              dx2;
-    diff_t              dy2;
-    logic [ZW-1:0]      z0;
-    dz_t                dz1;
-    dz_t                dz2;
-    rgba_t [2:0]        color;
-    logic [BoxW-1:0]    xmin;
-    logic [BoxW-1:0]    xmax;
-    logic [BoxW-1:0]    ymin;
-    logic [BoxW-1:0]    ymax;
-    logic               front;
-    logic               flat;
-    logic               drop;
-    logic               eop;
-    logic               shade_ext;
-    logic               conservative;
-    logic [3:0]         attr_count;
-    logic [DrawIdxW-1:0] draw_idx;
-  } tri_hold_t;
+    logic [SlotW-1:0] slot;
+    logic [1:0]       ring;   // entry of the perspective difference ring
+  } tag_t;
 
   // FLOW CONTROL
-  // Every register moves only while run is set. The output FIFO stops the
-  // whole schedule when it is full, so no triangle in flight needs a place
-  // of its own to wait.
-  logic                        run;
-  logic                        accept;
-  logic [TOut:0]               tok_q;
-  logic [1:0]                  gap_q;
-  logic                        started_q;
-  logic                        fifo_in_ready;
-  logic [$clog2(FifoDepth+1)-1:0] fifo_count;
-  mdr_setup_rec_t              rec_d;
+  logic                    live_q;
+  logic [TLast:1]          tok_q;
+  tag_t [TLast:1]          tag_q;
+  logic [1:0]              ring_q;
+  logic                    start;
+  logic                    accept;
+  logic                    reading;
+  logic                    room;
+  logic                    rec_empty;
+  logic [SlotW-1:0]        alloc_slot;
+  logic [TLast:0]          tok;
+  tag_t [TLast:0]          tag;
+  logic [TLast:0][SlotW-1:0] slot_at;
 
-  assign run          = fifo_count != ($clog2(FifoDepth+1))'(FifoDepth);
-  assign prim_ready_o = started_q && run && (gap_q == '0);
+  // The input is busy while a triangle is at offsets 1 to 3
+  assign reading      = tok_q[1] || tok_q[2] || tok_q[3];
+  assign start        = live_q && prim_valid_i && room && !reading;
+  assign prim_ready_o = tok_q[3];
   assign accept       = prim_valid_i && prim_ready_o;
+
+  assign tok = {tok_q, start};
+  assign tag = {tag_q, alloc_slot, ring_q};
+
+  always_comb begin
+    for (int offset = 0; offset <= TLast; offset++) begin
+      slot_at[offset] = tag[offset].slot;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      started_q <= 1'b0;
-      tok_q     <= '0;
-      gap_q     <= '0;
+      live_q <= 1'b0;
+      tok_q  <= '0;
+      tag_q  <= '0;
+      ring_q <= '0;
     end else begin
-      started_q <= 1'b1;
-      if (run) begin
-        tok_q <= {tok_q[TOut-1:0], accept};
-        if (accept) begin
-          gap_q <= 2'(Interval - 1);
-        end else if (gap_q != '0) begin
-          gap_q <= gap_q - 1'b1;
-        end
+      live_q <= 1'b1;
+      tok_q  <= tok[TLast-1:0];
+      tag_q  <= tag[TLast-1:0];
+      if (start) begin
+        ring_q <= (ring_q == 2'(RingSize - 1)) ? '0 : ring_q + 1'b1;
       end
     end
   end
 
-  // INPUT
-  // The kind, strip flag and edge flags play no part in triangle setup
-  // verilator lint_off UNUSEDSIGNAL
-  mdr_prim_t prim_q;
-  // verilator lint_on UNUSEDSIGNAL
-
-  always_ff @(posedge clk_i) begin
-    if (accept) begin
-      prim_q <= prim_i;
+  // Tag of the triangle inside offsets base to base + span - 1, of which there is at most one
+  function automatic tag_t tag_within(input logic [TLast:0] tok_v, input tag_t [TLast:0] tag_v,
+                                      input int unsigned base, input int unsigned span);
+    tag_t found;
+    found = '0;
+    for (int offset = 0; offset < span; offset++) begin
+      if (tok_v[base+offset]) begin
+        found = tag_v[base+offset];
+      end
     end
-  end
+    return found;
+  endfunction
 
   // SNAP AND GUARD BAND
   function automatic logic in_guard(input logic [31:0] coord);
@@ -162,58 +160,76 @@ module mdr_tri_setup
     return 8'(rounded >> shift);
   endfunction
 
-  typedef struct packed {
-    sub_t [2:0]          x;
-    sub_t [2:0]          y;
-    logic [2:0][ZW-1:0]  z;
-    rgba_t [2:0]         color;
-    logic                guard_fail;
-    logic                eop;
-    logic                shade_ext;
-    logic                conservative;
-    logic                front_cw;
-    logic [1:0]          cull;
-    logic [3:0]          attr_count;
-    logic [DrawIdxW-1:0] draw_idx;
-  } snap_t;
+  // Positions, guard band and draw state at offset 0
+  sub_t [2:0]          x_q;
+  sub_t [2:0]          y_q;
+  logic                guard_fail_q;
+  logic                eop_q;
+  logic                shade_ext_q;
+  logic                conservative_q;
+  logic                front_cw_q;
+  logic [1:0]          cull_q;
+  logic [3:0]          attr_count_q;
+  logic [DrawIdxW-1:0] draw_idx_q;
 
-  snap_t snap_q;
+  // Loaded in every cycle in which no triangle still reads them, so also at
+  // the start of the next one
+  always_ff @(posedge clk_i) begin
+    if (!reading) begin
+      logic guard_fail;
+      guard_fail = 1'b0;
+      for (int vtx = 0; vtx < 3; vtx++) begin
+        x_q[vtx] <= snap(prim_i.v[vtx].x);
+        y_q[vtx] <= snap(prim_i.v[vtx].y);
+        if (!in_guard(prim_i.v[vtx].x) || !in_guard(prim_i.v[vtx].y)) begin
+          guard_fail = 1'b1;
+        end
+      end
+      guard_fail_q   <= guard_fail;
+      eop_q          <= prim_i.eop;
+      shade_ext_q    <= prim_i.state.shade_ext;
+      conservative_q <= prim_i.state.fill == FillConservative;
+      front_cw_q     <= prim_i.state.front_cw;
+      cull_q         <= prim_i.state.cull;
+      attr_count_q   <= (prim_i.state.attr_count > 4'(MaxAttrs)) ? 4'(MaxAttrs) :
+                        prim_i.state.attr_count;
+      draw_idx_q     <= prim_i.draw_idx;
+    end
+  end
+
+  // Depth and color of vertex k at offset k, through one set of converters
+  logic [2:0][ZW-1:0] z_q;
+  rgba_t [2:0]        color_q;
+  logic [3:0][31:0]   color_attr;
+  rgba_t              color_new;
+
+  always_comb begin
+    if (tok_q[1]) begin
+      color_attr = prim_i.v[1].attr[3:0];
+    end else if (tok_q[2]) begin
+      color_attr = prim_i.v[2].attr[3:0];
+    end else begin
+      color_attr = prim_i.v[0].attr[3:0];
+    end
+    for (int chan = 0; chan < 4; chan++) begin
+      color_new[chan] = to_unorm8(color_attr[chan]);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    if (run && tok_q[TSnap]) begin
-      snap_q.guard_fail   <= 1'b0;
-      snap_q.eop          <= prim_q.eop;
-      snap_q.shade_ext    <= prim_q.state.shade_ext;
-      snap_q.conservative <= prim_q.state.fill == FillConservative;
-      snap_q.front_cw     <= prim_q.state.front_cw;
-      snap_q.cull         <= prim_q.state.cull;
-      snap_q.attr_count   <= (prim_q.state.attr_count > 4'(MaxAttrs)) ? 4'(MaxAttrs) :
-                             prim_q.state.attr_count;
-      snap_q.draw_idx     <= prim_q.draw_idx;
-      for (int vtx = 0; vtx < 3; vtx++) begin
-        snap_q.x[vtx] <= snap(prim_q.v[vtx].x);
-        snap_q.y[vtx] <= snap(prim_q.v[vtx].y);
-        snap_q.z[vtx] <= prim_q.v[vtx].z;
-        for (int chan = 0; chan < 4; chan++) begin
-          snap_q.color[vtx][chan] <= to_unorm8(prim_q.v[vtx].attr[chan]);
-        end
-        if (!in_guard(prim_q.v[vtx].x) || !in_guard(prim_q.v[vtx].y)) begin
-          snap_q.guard_fail <= 1'b1;
-        end
+    if (!reading) begin
+      z_q[0]     <= prim_i.v[0].z;
+      color_q[0] <= color_new;
+    end
+    for (int vtx = 1; vtx < 3; vtx++) begin
+      if (tok_q[vtx]) begin
+        z_q[vtx]     <= prim_i.v[vtx].z;
+        color_q[vtx] <= color_new;
       end
     end
   end
 
-  // DIFFERENCES AND EXTENTS
-  diff_t dx1_q;
-  diff_t dy1_q;
-  diff_t dx2_q;
-  diff_t dy2_q;
-  sub_t  xlo_q;
-  sub_t  xhi_q;
-  sub_t  ylo_q;
-  sub_t  yhi_q;
-
+  // DIFFERENCES AND BOUNDING BOX
   function automatic sub_t min3(input sub_t a, input sub_t b, input sub_t c);
     sub_t low;
     low = (a < b) ? a : b;
@@ -225,28 +241,6 @@ module mdr_tri_setup
     high = (a > b) ? a : b;
     return (c > high) ? c : high;
   endfunction
-
-  always_ff @(posedge clk_i) begin
-    if (run && tok_q[TBox]) begin
-      dx1_q <= DiffW'(snap_q.x[1]) - DiffW'(snap_q.x[0]);
-      dy1_q <= DiffW'(snap_q.y[1]) - DiffW'(snap_q.y[0]);
-      dx2_q <= DiffW'(snap_q.x[2]) - DiffW'(snap_q.x[0]);
-      dy2_q <= DiffW'(snap_q.y[2]) - DiffW'(snap_q.y[0]);
-      xlo_q <= min3(snap_q.x[0], snap_q.x[1], snap_q.x[2]);
-      xhi_q <= max3(snap_q.x[0], snap_q.x[1], snap_q.x[2]);
-      ylo_q <= min3(snap_q.y[0], snap_q.y[1], snap_q.y[2]);
-      yhi_q <= max3(snap_q.y[0], snap_q.y[1], snap_q.y[2]);
-    end
-  end
-
-  // AREA PRODUCTS AND BOUNDING BOX
-  logic signed [AreaW-1:0] prod1_q;
-  logic signed [AreaW-1:0] prod2_q;
-  logic [BoxW-1:0]         xmin_q;
-  logic [BoxW-1:0]         xmax_q;
-  logic [BoxW-1:0]         ymin_q;
-  logic [BoxW-1:0]         ymax_q;
-  logic                    box_empty_q;
 
   function automatic pix_t box_low(input sub_t low, input logic widen);
     if (widen) begin
@@ -267,18 +261,30 @@ module mdr_tri_setup
     return BoxW'(value);
   endfunction
 
+  diff_t           dx1_q;
+  diff_t           dy1_q;
+  diff_t           dx2_q;
+  diff_t           dy2_q;
+  logic [BoxW-1:0] xmin_q;
+  logic [BoxW-1:0] xmax_q;
+  logic [BoxW-1:0] ymin_q;
+  logic [BoxW-1:0] ymax_q;
+  logic            box_empty_q;
+
   always_ff @(posedge clk_i) begin
-    if (run && tok_q[TArea]) begin
+    if (tok[TDiff]) begin
       pix_t x_low;
       pix_t x_high;
       pix_t y_low;
       pix_t y_high;
-      prod1_q <= AreaW'(dx1_q) * AreaW'(dy2_q);
-      prod2_q <= AreaW'(dx2_q) * AreaW'(dy1_q);
-      x_low  = box_low(xlo_q, snap_q.conservative);
-      y_low  = box_low(ylo_q, snap_q.conservative);
-      x_high = PixW'(xhi_q >>> 4);
-      y_high = PixW'(yhi_q >>> 4);
+      dx1_q <= DiffW'(x_q[1]) - DiffW'(x_q[0]);
+      dy1_q <= DiffW'(y_q[1]) - DiffW'(y_q[0]);
+      dx2_q <= DiffW'(x_q[2]) - DiffW'(x_q[0]);
+      dy2_q <= DiffW'(y_q[2]) - DiffW'(y_q[0]);
+      x_low  = box_low(min3(x_q[0], x_q[1], x_q[2]), conservative_q);
+      y_low  = box_low(min3(y_q[0], y_q[1], y_q[2]), conservative_q);
+      x_high = PixW'(max3(x_q[0], x_q[1], x_q[2]) >>> 4);
+      y_high = PixW'(max3(y_q[0], y_q[1], y_q[2]) >>> 4);
       xmin_q <= clip_box(x_low, pass_i.target_w);
       xmax_q <= clip_box(x_high, pass_i.target_w);
       ymin_q <= clip_box(y_low, pass_i.target_h);
@@ -289,120 +295,117 @@ module mdr_tri_setup
     end
   end
 
-  // DECISION
-  logic                    swap_q;
-  logic                    drop_q;
-  logic                    front_q;
-  logic                    flat_q;
-  logic [47:0]             area_abs_q;
-  logic                    reject_q;
-  logic                    cull_q;
+  // AREA
+  logic signed [AreaW-1:0] area2_q;
 
   always_ff @(posedge clk_i) begin
-    if (run && tok_q[TDecide]) begin
-      logic signed [AreaW-1:0] area2;
-      logic                    zero;
-      logic                    front;
-      logic                    culled;
-      area2  = prod1_q - prod2_q;
-      zero   = area2 == '0;
-      front  = snap_q.front_cw ? (area2 < 0) : (area2 > 0);
-      culled = ((snap_q.cull == CullBack) && !front) ||
-               ((snap_q.cull == CullFront) && front);
-      swap_q     <= area2 < 0;
+    if (tok[TArea]) begin
+      area2_q <= AreaW'(dx1_q) * AreaW'(dy2_q) - AreaW'(dx2_q) * AreaW'(dy1_q);
+    end
+  end
+
+  // DECISION
+  logic        swap_q;
+  logic        drop_q;
+  logic        front_q;
+  logic        flat_q;
+  logic [47:0] area_abs_q;
+  logic        zero_area;
+  logic        front;
+  logic        culled;
+
+  assign zero_area = area2_q == '0;
+  assign front     = front_cw_q ? (area2_q < 0) : (area2_q > 0);
+  assign culled    = ((cull_q == CullBack) && !front) || ((cull_q == CullFront) && front);
+
+  always_ff @(posedge clk_i) begin
+    if (tok[TDecide]) begin
+      swap_q     <= area2_q < 0;
       front_q    <= front;
-      drop_q     <= snap_q.eop || snap_q.guard_fail || zero || culled || box_empty_q;
-      // Both differences in parallel, to keep one carry chain in the stage
-      area_abs_q <= (area2 < 0) ? 48'(prod2_q - prod1_q) : 48'(area2);
-      flat_q     <= (snap_q.color[0] == snap_q.color[1]) && (snap_q.color[0] == snap_q.color[2]);
+      drop_q     <= eop_q || guard_fail_q || zero_area || culled || box_empty_q;
+      area_abs_q <= (area2_q < 0) ? 48'(-area2_q) : 48'(area2_q);
+      flat_q     <= (color_q[0] == color_q[1]) && (color_q[0] == color_q[2]);
     end
   end
 
   // Counter pulses
+  logic reject_q;
+  logic cull_count_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reject_q <= 1'b0;
-      cull_q   <= 1'b0;
+      reject_q     <= 1'b0;
+      cull_count_q <= 1'b0;
     end else begin
-      reject_q <= 1'b0;
-      cull_q   <= 1'b0;
-      if (run && tok_q[TDecide] && !snap_q.eop && !abort_i) begin
-        logic signed [AreaW-1:0] area2;
-        logic                    front;
-        logic                    culled;
-        area2  = prod1_q - prod2_q;
-        front  = snap_q.front_cw ? (area2 < 0) : (area2 > 0);
-        culled = ((snap_q.cull == CullBack) && !front) ||
-                 ((snap_q.cull == CullFront) && front);
-        reject_q <= snap_q.guard_fail;
-        cull_q   <= !snap_q.guard_fail && ((area2 == '0) || culled || box_empty_q);
-      end
+      reject_q     <= tok[TDecide] && !eop_q && !abort_i && guard_fail_q;
+      cull_count_q <= tok[TDecide] && !eop_q && !abort_i && !guard_fail_q &&
+                      (zero_area || culled || box_empty_q);
     end
   end
 
   assign reject_o = reject_q;
-  assign cull_o   = cull_q;
+  assign cull_o   = cull_count_q;
 
   // SWAP
-  // v1 and v2 trade places with all their data when area2 < 0
-  tri_hold_t hold_q [RelayCount];
-  tri_hold_t swapped;
+  // v1 and v2 trade places with all their data when area2 < 0. Vertex v0
+  // stays, so only the second and third vertex are chosen here.
+  logic [5:0][SubW-1:0] geom;   // x0, y0, x1, y1, x2, y2 from bit 0
+
+  assign geom[0] = x_q[0];
+  assign geom[1] = y_q[0];
+  assign geom[2] = swap_q ? x_q[2] : x_q[1];
+  assign geom[3] = swap_q ? y_q[2] : y_q[1];
+  assign geom[4] = swap_q ? x_q[1] : x_q[2];
+  assign geom[5] = swap_q ? y_q[1] : y_q[2];
+
+  // PLANE INPUTS
+  // What the gradient stages read from offset 15 to 19, held in one entry per
+  // triangle from offset 5. A triangle enters at most every four cycles, so
+  // four entries cover the fifteen cycles.
+  typedef struct packed {
+    diff_t                  dx1;
+    diff_t                  dy1;
+    diff_t                  dx2;
+    diff_t                  dy2;
+    dz_t                    dz1;
+    dz_t                    dz2;
+    logic [3:0][CDiffW-1:0] dc1;
+    logic [3:0][CDiffW-1:0] dc2;
+  } plane_in_t;
+
+  localparam int unsigned PlaneInEntries = 4;
+
+  plane_in_t plane_in_q [PlaneInEntries];
+  plane_in_t plane_in_new;
+  plane_in_t grad_in;
+  // The plane scale reads the position differences only
+  // verilator lint_off UNUSEDSIGNAL
+  plane_in_t scale_in;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
-    logic [1:0] v1;
-    logic [1:0] v2;
-    v1 = swap_q ? 2'd2 : 2'd1;
-    v2 = swap_q ? 2'd1 : 2'd2;
-    swapped.x[0]        = snap_q.x[0];
-    swapped.y[0]        = snap_q.y[0];
-    swapped.x[1]        = snap_q.x[v1];
-    swapped.y[1]        = snap_q.y[v1];
-    swapped.x[2]        = snap_q.x[v2];
-    swapped.y[2]        = snap_q.y[v2];
-    swapped.dx1         = swap_q ? dx2_q : dx1_q;
-    swapped.dy1         = swap_q ? dy2_q : dy1_q;
-    swapped.dx2         = swap_q ? dx1_q : dx2_q;
-    swapped.dy2         = swap_q ? dy1_q : dy2_q;
-    swapped.z0          = snap_q.z[0];
-    swapped.dz1         = DzW'({1'b0, snap_q.z[v1]}) - DzW'({1'b0, snap_q.z[0]});
-    swapped.dz2         = DzW'({1'b0, snap_q.z[v2]}) - DzW'({1'b0, snap_q.z[0]});
-    swapped.color[0]    = snap_q.color[0];
-    swapped.color[1]    = snap_q.color[v1];
-    swapped.color[2]    = snap_q.color[v2];
-    swapped.xmin        = xmin_q;
-    swapped.xmax        = xmax_q;
-    swapped.ymin        = ymin_q;
-    swapped.ymax        = ymax_q;
-    swapped.front       = front_q;
-    swapped.flat        = flat_q;
-    swapped.drop        = drop_q;
-    swapped.eop         = snap_q.eop;
-    swapped.shade_ext   = snap_q.shade_ext;
-    swapped.conservative = snap_q.conservative;
-    swapped.attr_count  = snap_q.attr_count;
-    swapped.draw_idx    = snap_q.draw_idx;
-  end
-
-  // RELAYS
-  // Copies at offsets 4, 8, 12, 14, 18 and 22 cover the readers at 15 to 18
-  // (numerators, plane scale), 20 to 22 (edges) and 25 (record).
-  localparam int unsigned RelayAt [RelayCount] = '{4, 8, 12, 14, 18, 22};
-  localparam int unsigned HoldNum   = 3;  // read at 15 to 18
-  localparam int unsigned HoldEdge  = 4;  // read at 20 to 22
-  localparam int unsigned HoldOut   = 5;  // read at 25
-
-  always_ff @(posedge clk_i) begin
-    if (run) begin
-      if (tok_q[RelayAt[0]]) begin
-        hold_q[0] <= swapped;
-      end
-      for (int relay = 1; relay < RelayCount; relay++) begin
-        if (tok_q[RelayAt[relay]]) begin
-          hold_q[relay] <= hold_q[relay-1];
-        end
-      end
+    plane_in_new.dx1 = swap_q ? dx2_q : dx1_q;
+    plane_in_new.dy1 = swap_q ? dy2_q : dy1_q;
+    plane_in_new.dx2 = swap_q ? dx1_q : dx2_q;
+    plane_in_new.dy2 = swap_q ? dy1_q : dy2_q;
+    plane_in_new.dz1 = DzW'({1'b0, swap_q ? z_q[2] : z_q[1]}) - DzW'({1'b0, z_q[0]});
+    plane_in_new.dz2 = DzW'({1'b0, swap_q ? z_q[1] : z_q[2]}) - DzW'({1'b0, z_q[0]});
+    for (int chan = 0; chan < 4; chan++) begin
+      plane_in_new.dc1[chan] = CDiffW'({1'b0, swap_q ? color_q[2][chan] : color_q[1][chan]}) -
+                               CDiffW'({1'b0, color_q[0][chan]});
+      plane_in_new.dc2[chan] = CDiffW'({1'b0, swap_q ? color_q[1][chan] : color_q[2][chan]}) -
+                               CDiffW'({1'b0, color_q[0][chan]});
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (tok[TSwap]) begin
+      plane_in_q[tag[TSwap].slot[1:0]] <= plane_in_new;
+    end
+  end
+
+  assign scale_in = plane_in_q[tag[TScale].slot[1:0]];
+  assign grad_in  = plane_in_q[tag_within(tok, tag, TNumer, 4).slot[1:0]];
 
   // RECIPROCAL OF AREA2
   logic        recip_valid;
@@ -412,173 +415,116 @@ module mdr_tri_setup
   mdr_recip u_recip (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .stall_i(!run),
-    .valid_i(tok_q[TSwap] && !drop_q),
+    .stall_i(1'b0),
+    .valid_i(tok[TSwap] && !drop_q),
     .a_i    (drop_q ? 48'd1 : area_abs_q),
     .valid_o(recip_valid),
     .r_o    (recip_r),
     .e_o    (recip_e)
   );
 
-  // DEPTH AND COLOR PLANES
-  logic signed [ZGradW-1:0]           zgx;
-  logic signed [ZGradW-1:0]           zgy;
-  logic [3:0][CGradW-1:0]             cgx;
-  logic [3:0][CGradW-1:0]             cgy;
-
-  mdr_tri_planes u_planes (
-    .clk_i  (clk_i),
-    .run_i  (run),
-    .tok_i  (tok_q),
-    .dx1_i  (hold_q[HoldNum].dx1),
-    .dy1_i  (hold_q[HoldNum].dy1),
-    .dx2_i  (hold_q[HoldNum].dx2),
-    .dy2_i  (hold_q[HoldNum].dy2),
-    .dz1_i  (hold_q[HoldNum].dz1),
-    .dz2_i  (hold_q[HoldNum].dz2),
-    .color_i(hold_q[HoldNum].color),
-    .r_i    (recip_r),
-    .e_i    (recip_e),
-    .zgx_o  (zgx),
-    .zgy_o  (zgy),
-    .cgx_o  (cgx),
-    .cgy_o  (cgy)
-  );
-
-  // PERSPECTIVE PLANES
-  mdr_persp_plane_t [MaxAttrs:0] persp;
-
-  mdr_tri_persp u_persp (
-    .clk_i  (clk_i),
-    .run_i  (run),
-    .tok_i  (tok_q),
-    .vtx_i  (prim_q.v),
-    .swap_i (swap_q),
-    .dx1_i  (hold_q[HoldNum].dx1),
-    .dy1_i  (hold_q[HoldNum].dy1),
-    .dx2_i  (hold_q[HoldNum].dx2),
-    .dy2_i  (hold_q[HoldNum].dy2),
-    .r_i    (recip_r),
-    .e_i    (recip_e),
-    .plane_o(persp)
-  );
-
   // EDGES
-  mdr_edge_t [2:0] edges;
+  mdr_edge_t edge_first;
+  mdr_edge_t edge_next;
 
   mdr_tri_edges u_edges (
     .clk_i  (clk_i),
-    .run_i  (run),
-    .tok_i  (tok_q),
-    .x_i    (hold_q[HoldEdge].x),
-    .y_i    (hold_q[HoldEdge].y),
-    .edges_o(edges)
+    .rst_ni (rst_ni),
+    .tok_i  (tok),
+    .x_i    (x_q),
+    .y_i    (y_q),
+    .first_o(edge_first),
+    .next_o (edge_next)
   );
 
-  // RECORD
-  function automatic logic [RecLenW-1:0] record_len(input logic shade_ext, input logic flat,
-                                                     input logic [3:0] attr_count);
-    if (!shade_ext) begin
-      return flat ? RecLenW'(3) : RecLenW'(5);
-    end
-    // 3 + ceil(3 * (attr_count + 1) / 4)
-    return RecLenW'(3) + RecLenW'((3 * (32'(attr_count) + 1) + 3) >> 2);
-  endfunction
+  // DEPTH AND COLOR PLANES
+  logic signed [ZGradW-1:0] zgrad;
+  logic [1:0][CGradW-1:0]   cgrad;
+  logic [1:0][CGradW-1:0]   cfirst;
 
-  // The differences in the copy are read only by the plane units
-  // verilator lint_off UNUSEDSIGNAL
-  tri_hold_t hold;
-  // verilator lint_on UNUSEDSIGNAL
-
-  always_comb begin
-    mdr_rec_hdr_t                           hdr;
-    mdr_tri_geom_t                          geom;
-    mdr_z_plane_t                           zplane;
-    mdr_color_planes_t                      cplanes;
-    logic [MaxRecBeats*DataW-1:0]           beats;
-    logic [(MaxAttrs+1)*96-1:0]             persp_bits;
-    logic                                   present;
-
-    hold    = hold_q[HoldOut];
-    present = !hold.drop && !hold.eop && !abort_i;
-
-    hdr            = '0;
-    hdr.kind       = RecTri;
-    hdr.front      = hold.front;
-    hdr.color_flat = !hold.shade_ext && hold.flat;
-    hdr.nplanes    = hold.shade_ext ? hold.attr_count + 4'd1 : 4'd0;
-    hdr.len        = record_len(hold.shade_ext, hold.flat, hold.attr_count);
-    hdr.draw_idx   = hold.draw_idx;
-    hdr.seq        = '0;
-    hdr.xmin       = hold.xmin;
-    hdr.xmax       = hold.xmax;
-    hdr.ymin       = hold.ymin;
-    hdr.ymax       = hold.ymax;
-    hdr.aux        = hdr.color_flat ? 40'(hold.color[0]) : 40'd0;
-
-    geom    = '0;
-    geom.x0 = hold.x[0];
-    geom.y0 = hold.y[0];
-    geom.x1 = hold.x[1];
-    geom.y1 = hold.y[1];
-    geom.x2 = hold.x[2];
-    geom.y2 = hold.y[2];
-
-    zplane    = '0;
-    zplane.z0 = hold.z0;
-    zplane.gx = zgx;
-    zplane.gy = zgy;
-
-    for (int chan = 0; chan < 4; chan++) begin
-      cplanes[chan].c0 = hold.color[0][chan];
-      cplanes[chan].gx = cgx[chan];
-      cplanes[chan].gy = cgy[chan];
-    end
-
-    for (int plane = 0; plane <= MaxAttrs; plane++) begin
-      persp_bits[plane*96+:96] = (plane <= 32'(hold.attr_count)) ? persp[plane] : 96'd0;
-    end
-
-    beats          = '0;
-    beats[0+:128]  = hdr;
-    beats[128+:128] = geom;
-    beats[256+:128] = zplane;
-    if (hold.shade_ext) begin
-      beats[384+:(MaxAttrs+1)*96] = persp_bits;
-    end else if (!hold.flat) begin
-      beats[384+:256] = cplanes;
-    end
-
-    rec_d              = '0;
-    rec_d.prim_last    = 1'b1;
-    rec_d.eop          = hold.eop;
-    rec_d.present      = present;
-    if (present) begin
-      rec_d.beat         = beats;
-      rec_d.edges[2:0]   = edges;
-      rec_d.edge_en      = 4'b0111;
-      rec_d.conservative = hold.conservative;
-    end
-  end
-
-  // OUTPUT FIFO
-  mdr_fifo #(
-    .data_t(mdr_setup_rec_t),
-    .Depth (FifoDepth)
-  ) u_out_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (run && tok_q[TOut]),
-    .in_ready_o (fifo_in_ready),
-    .in_data_i  (rec_d),
-    .out_valid_o(rec_valid_o),
-    .out_ready_i(rec_ready_i),
-    .out_data_o (rec_o),
-    .count_o    (fifo_count)
+  mdr_tri_planes u_planes (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .tok_i   (tok),
+    .dx1_i   (grad_in.dx1),
+    .dy1_i   (grad_in.dy1),
+    .dx2_i   (grad_in.dx2),
+    .dy2_i   (grad_in.dy2),
+    .dz1_i   (grad_in.dz1),
+    .dz2_i   (grad_in.dz2),
+    .dc1_i   (grad_in.dc1),
+    .dc2_i   (grad_in.dc2),
+    .r_i     (recip_r),
+    .e_i     (recip_e),
+    .zgrad_o (zgrad),
+    .cgrad_o (cgrad),
+    .cfirst_o(cfirst)
   );
 
-  assign idle_o = (tok_q == '0) && (fifo_count == '0) && started_q;
+  // PERSPECTIVE PLANES
+  logic [2:0][31:0] persp_v0;
+  logic [2:0][63:0] persp_grad;
+
+  mdr_tri_persp u_persp (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .tok_i       (tok),
+    .ring_write_i(tag_within(tok, tag, TSwap, 3).ring),
+    .ring_read_i (tag_within(tok, tag, TNumer, 3).ring),
+    .vtx_i       (prim_i.v),
+    .swap_i      (swap_q),
+    .dx1_i       (scale_in.dx1),
+    .dy1_i       (scale_in.dy1),
+    .dx2_i       (scale_in.dx2),
+    .dy2_i       (scale_in.dy2),
+    .r_i         (recip_r),
+    .e_i         (recip_e),
+    .v0_o        (persp_v0),
+    .grad_o      (persp_grad)
+  );
+
+  // RECORD SLOTS
+  mdr_tri_record #(
+    .Slots(Slots)
+  ) u_record (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .abort_i       (abort_i),
+    .tok_i         (tok),
+    .slot_i        (slot_at),
+    .alloc_i       (start),
+    .alloc_slot_o  (alloc_slot),
+    .room_o        (room),
+    .xmin_i        (xmin_q),
+    .xmax_i        (xmax_q),
+    .ymin_i        (ymin_q),
+    .ymax_i        (ymax_q),
+    .z0_i          (z_q[0]),
+    .color0_i      (color_q[0]),
+    .geom_i        (geom),
+    .swap_i        (swap_q),
+    .edge_first_i  (edge_first),
+    .edge_next_i   (edge_next),
+    .v0_i          (persp_v0),
+    .present_i     (!drop_q),
+    .draw_idx_i    (draw_idx_q),
+    .front_i       (front_q),
+    .conservative_i(conservative_q),
+    .eop_i         (eop_q),
+    .shade_ext_i   (shade_ext_q),
+    .flat_i        (flat_q),
+    .attr_count_i  (attr_count_q),
+    .persp_grad_i  (persp_grad),
+    .zgrad_i       (zgrad),
+    .cgrad_i       (cgrad),
+    .cfirst_i      (cfirst),
+    .rec_valid_o   (rec_valid_o),
+    .rec_ready_i   (rec_ready_i),
+    .rec_o         (rec_o),
+    .empty_o       (rec_empty)
+  );
+
+  assign idle_o = live_q && (tok_q == '0) && rec_empty;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -590,12 +536,24 @@ module mdr_tri_setup
     rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(rec_o));
   a_tri_only : assert property (@(posedge clk_i) disable iff (!rst_ni)
     accept |-> prim_i.eop || (prim_i.kind == PrimTri));
+  // The input is read over offsets 0 to 3, so it must stay offered
+  a_input_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    reading |-> prim_valid_i);
   a_interval : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tok_q[0] |-> tok_q[Interval-1:1] == '0);
-  a_fifo_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    run && tok_q[TOut] |-> fifo_in_ready);
+    tok_q[1] |-> tok_q[3:2] == '0 && !start);
   a_recip_on_time : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    recip_valid |-> tok_q[TRecipOut]);
+    recip_valid |-> tok[TRecipOut]);
+  // The record keeps 21 bits of A and B and 40 of C
+  function automatic logic edge_fits(input logic signed [21:0] a, input logic signed [21:0] b,
+                                     input logic signed [47:0] c);
+    return (a >= -22'sd1048576) && (a < 22'sd1048576) && (b >= -22'sd1048576) &&
+           (b < 22'sd1048576) && (c >= -(48'sd1 <<< 39)) && (c < (48'sd1 <<< 39));
+  endfunction
+
+  a_edge_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (tok[TSwap] || tok[TSwap+1]) && !drop_q |->
+    edge_fits(edge_first.a, edge_first.b, edge_first.c) &&
+    edge_fits(edge_next.a, edge_next.b, edge_next.c));
   a_one_count : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(reject_o && cull_o));
   // From the second edge in reset, since a random start without a reset edge clears at the first clock
