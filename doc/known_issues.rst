@@ -22,11 +22,11 @@ Each row is a failing test, a missed target or a feature not yet built, with its
    * - ``test_rast_sys.test_sys_quads_per_clock_shaded_depth1``
      - 0.856 quads per clock against 0.9 for the same scene with external shading at the nominal 16-cycle latency, for the same reason. At depth complexity three both shading modes meet the target (0.986 and 0.985), and ``test_rast_flow.test_dense_msaa_blend`` reaches 0.847 (0.732 counting only quads sent to the shading stage).
    * - ``test_rast_sys.test_sys_setup_rate_scattered``
-     - 6.04 cycles a record against 4 for indexed strips of three constant-color triangles, each strip on a tile that the 15 strips before it did not touch. Index and vertex reads take 3.58 beats a record and do not bind. The first record of each strip evicts an open block, and the eviction writes the whole 4-beat block.
+     - 6.30 cycles a record against 4 for indexed strips of three constant-color triangles, each strip on a tile that the 15 strips before it did not touch. Index and vertex reads take 3.58 beats a record. The first record of each strip evicts an open block, and the eviction writes the whole 4-beat block, so the binner holds off setup (377 of the 1213 cycles). Setup also waits 445 cycles for a primitive. It reads each primitive over four cycles and takes it only then, and while it reads, primitive assembly cannot take the restart index and first vertices of the next strip. The figure was 6.04 when setup took the primitive in its first cycle into a register of its own.
    * - ``test_binner.test_rate_scattered_misses``
      - 8.50 cycles a record against 4 for single-tile 3-beat records that all miss the binner's cache, with 7 write beats a record (the 3 record beats and the whole 4-beat block of the eviction). An eviction that writes only its new entry in one strobed beat, and record writes in long bursts, fit 4 beats a record. ``test_binner.test_rate_scattered_tiles`` keeps the earlier limit of 9 cycles.
    * - setup rate on triangle lists with separate vertices
-     - ``test_rast_flow.test_setup_rate`` reports 8.58 cycles a record for a triangle list spread over 16 tiles with separate 32-byte vertices. The 16-byte read port needs 6 cycles for the vertices of each triangle, and every record misses the binner's cache.
+     - ``test_rast_flow.test_setup_rate`` reports 8.59 cycles a record for a triangle list spread over 16 tiles with separate 32-byte vertices. The 16-byte read port needs 6 cycles for the vertices of each triangle, and every record misses the binner's cache.
    * - early access after a late access on the same quad
      - An early depth access to a quad with a late access outstanding waits for it instead of being demoted (design review R2-5). The wait is up to one shading round trip where late and early draws meet on a quad.
    * - eight-attribute small triangles
