@@ -230,8 +230,10 @@ module mdr_prim_asm
 
   // ASSEMBLY
   // held_q counts the vertices of the current list, strip or fan up to two.
-  // A vertex that completes a primitive is taken only into an empty output,
-  // so the output ready reaches no more than the output valid.
+  // A vertex that completes a primitive is taken into an empty output or in
+  // the cycle the output is taken, so setup sees the next primitive without a
+  // gap. The output ready then moves only the slot numbers and the history,
+  // never the store.
   logic                  take;
   logic [1:0]            held_q;
   logic [1:0]            phase_q;        // position inside a list entry
@@ -245,7 +247,7 @@ module mdr_prim_asm
   logic                  new_cont;
   logic                  new_eop;
 
-  assign vx_ready = info_valid && !abort_i && (!prim_valid_q || !emit);
+  assign vx_ready = info_valid && !abort_i && (!prim_valid_q || prim_ready_i || !emit);
   assign take     = vx_valid && vx_ready;
   assign info_pop = take && vx_last;
 
@@ -426,8 +428,8 @@ module mdr_prim_asm
     vx_valid |-> info_valid);
   a_prim_kind : assert property (@(posedge clk_i) disable iff (!rst_ni)
     prim_valid_o |-> prim_o.kind != 2'd3);
-  a_emit_into_empty : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    take && emit |-> !prim_valid_q);
+  a_emit_into_free : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    take && emit |-> !prim_valid_q || prim_ready_i);
   a_output_draw_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
     prim_valid_q |-> !draw_free[out_tag_q]);
   a_store_not_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
