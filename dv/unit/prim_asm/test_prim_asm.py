@@ -173,13 +173,16 @@ def pack_draw(draw):
 
 
 class Bench:
-    def __init__(self, dut, seed, latency=20, ready_pct=80, gap_pct=10, prim_ready_pct=80):
+    def __init__(self, dut, seed, latency=20, ready_pct=80, gap_pct=10, prim_ready_pct=80,
+                 setup_reads=0):
         self.dut = dut
         self.rng = random.Random(seed)
         self.mem = Memory(self.rng)
         self.idx = ReadPort(dut, "idx", self.mem, self.rng, latency, ready_pct, gap_pct)
         self.vtx = ReadPort(dut, "vtx", self.mem, self.rng, latency, ready_pct, gap_pct)
         self.prim_ready_pct = prim_ready_pct
+        self.setup_reads = setup_reads   # ready only in this cycle of a valid, when nonzero
+        self.offered = 0
         self.received = []
         self.prim_cycles = []
         self.cycle = 0
@@ -206,10 +209,16 @@ class Bench:
         while True:
             await FallingEdge(dut.clk_i)
             self.cycle += 1
-            ready = int(self.rng.randrange(100) < self.prim_ready_pct)
-            if ready and int(dut.prim_valid_o.value):
+            valid = int(dut.prim_valid_o.value)
+            if self.setup_reads:
+                self.offered = self.offered + 1 if valid else 0
+                ready = int(self.offered == self.setup_reads)
+            else:
+                ready = int(self.rng.randrange(100) < self.prim_ready_pct)
+            if ready and valid:
                 self.received.append(unpack_prim(int(dut.prim_o.value)))
                 self.prim_cycles.append(self.cycle)
+                self.offered = 0
             dut.prim_ready_i.value = ready
 
     async def send(self, draw):
@@ -398,6 +407,31 @@ async def test_strip_rate(dut):
     rate = span / (len(bench.prim_cycles) - 21)
     dut._log.info("strip: %.2f cycles per triangle", rate)
     assert rate <= 4.0, f"{rate:.2f} cycles per triangle"
+
+
+@cocotb.test()
+async def test_strip_rate_setup_reads(dut):
+    # Triangle setup reads a primitive over four cycles and raises its ready in
+    # the fourth, then starts the next one in the following cycle. A strip must
+    # keep that interval, so no cycle may pass between a handshake and the
+    # next primitive.
+    bench = Bench(dut, seed=8, latency=LAT, ready_pct=100, gap_pct=0, setup_reads=4)
+    await bench.start()
+    for n, (attr_count, stride) in enumerate([(0, 16), (4, 32), (8, 48)]):
+        bench.received = []
+        bench.prim_cycles = []
+        draw = random_draw(bench.rng, TOPO_TRI_STRIP, 0, n, count=122, attr_count=attr_count)
+        draw["stride"] = stride
+        draw["vertex_base"] &= ~0xF
+        await bench.send(draw)
+        expected = reference(draw, bench.mem)
+        await bench.wait_idle()
+        bench.check(expected)
+        cycles = bench.prim_cycles
+        rate = (cycles[-1] - cycles[20]) / (len(cycles) - 21)
+        dut._log.info("strip with %d attributes, setup reads of 4 cycles: %.2f cycles per triangle",
+                      attr_count, rate)
+        assert rate <= 4.0, f"{attr_count} attributes: {rate:.2f} cycles per triangle"
 
 
 def write_indices(rng, mem, draw, values):
