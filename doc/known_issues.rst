@@ -12,7 +12,7 @@ Each row is a failing test, a missed target or a feature not yet built, with its
    * - ``test_rast_sys.test_sys_setup_rate_scattered``
      - 6.26 cycles a record against 4 for indexed strips of three constant-color triangles, each strip on a tile that the 15 strips before it did not touch. Index and vertex reads take 3.58 beats a record and do not bind. The first record of each strip evicts an open block, and the eviction writes the whole 4-beat block.
    * - setup rate on scattered triangle lists
-     - ``test_rast_flow.test_setup_rate`` reports 5.94 cycles per record for a triangle list spread over 16 tiles with separate 32-byte vertices. The binner keeps 4 cycles a record on such tiles (``test_binner.test_rate_scattered_tiles``), so the 16-byte read port sets the pace, at 6 cycles for the vertices of a triangle. The measured case of the requirement, a strip inside one tile, takes 3.99 cycles (``test_rast_sys.test_sys_setup_rate_strip``).
+     - ``test_rast_flow.test_setup_rate`` reports 5.95 cycles per record for a triangle list spread over 16 tiles with separate 32-byte vertices. The binner keeps 4 cycles a record on such tiles (``test_binner.test_rate_scattered_tiles``), so the 16-byte read port sets the pace, at 6 cycles for the vertices of a triangle. The measured case of the requirement, a strip inside one tile, takes 3.99 cycles (``test_rast_sys.test_sys_setup_rate_strip``).
    * - early access after a late access on the same quad
      - An early depth access to a quad with a late access outstanding waits for it instead of being demoted (design review R2-5). The wait is up to one shading round trip where late and early draws meet on a quad.
    * - eight-attribute small triangles

@@ -88,7 +88,7 @@ Targets are the customer's. Each figure names the make target that measured it, 
 | the same at depth complexity 1 | missed, 0.862 with Gouraud bypass and 0.856 with external shading (listed in the known issues) | `make test` (`test_rast_sys.test_sys_quads_per_clock_depth1`, `test_sys_quads_per_clock_shaded_depth1`) |
 | the same on 120 random 4x triangles with external shading, which do not cover their tiles | 0.847 | `make test` (`test_rast_flow.test_dense_msaa_blend`) |
 | a triangle every 4 cycles into the binner | 3.99 cycles on a strip inside one tile | `make test` (`test_rast_sys.test_sys_setup_rate_strip`) |
-| the same on scattered tiles | missed, 6.04 cycles on indexed strips of three triangles on scattered tiles, and 8.50 cycles in the binner's own testbench when every record misses its cache (listed in the known issues) | `make test` (`test_rast_sys.test_sys_setup_rate_scattered`, `test_binner.test_rate_scattered_misses`) |
+| the same on scattered tiles | missed, 6.26 cycles on indexed strips of three triangles on scattered tiles, and 8.50 cycles in the binner's own testbench when every record misses its cache (listed in the known issues) | `make test` (`test_rast_sys.test_sys_setup_rate_scattered`, `test_binner.test_rate_scattered_misses`) |
 | anti-aliased line coverage within 1/16 of the exact area | largest error 0.0118 | `make test` (`test_raster.test_smooth_lines`) |
 | 90 % of lines and branches, every cover point of the test plan | 90.4 % of lines, 94.0 % of branches, all 12 cover points hit | `make coverage` |
 | proofs of ordering and bin-chain integrity | 8 of 8 pass: two unbounded proofs, four bounded (depths in `formal/README.rst`) and two cover checks | `make formal` |
