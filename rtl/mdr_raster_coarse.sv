@@ -54,9 +54,9 @@ module mdr_raster_coarse
   output logic [2:0]                                     out_kind_o,
   output logic [BlkW-1:0]                                out_bx_o,
   output logic [BlkW-1:0]                                out_by_o,
-  output logic [NumEdges-1:0]                            out_edge_en_o,
-  output logic [NumEdges-1:0][CoefW-1:0]                 out_a_o,
-  output logic [NumEdges-1:0][CoefW-1:0]                 out_b_o,
+  output logic [NumEdges-1:0]                            out_edge_en_o, // with a primitive token
+  output logic [NumEdges-1:0][CoefW-1:0]                 out_a_o,       // with a primitive token
+  output logic [NumEdges-1:0][CoefW-1:0]                 out_b_o,       // with a primitive token
   output logic [NumEdges-1:0][NumSamples-1:0][BlockW-1:0] out_be_o,     // block origin
   output logic [BlockPix*BlockPix-1:0]                   out_pix_o,     // box and clip
   output logic                                           idle_o
@@ -103,18 +103,17 @@ module mdr_raster_coarse
   // ISSUE CONTROL
   logic                 alive_q;
   logic [NumBlocks-1:0] pend_q;
-  logic [NumBlocks-1:0] pend_live;
   logic [NumBlocks-1:0] pick;
   logic                 issue_block;
   logic                 issue_token;
   logic                 load_prim;
   logic                 load_tile;
 
-  // Abort drops the blocks still pending, every token still goes out
-  assign pend_live   = abort_i ? '0 : pend_q;
-  assign pick        = pend_live & (~pend_live + 1'b1);
-  assign issue_block = alive_q && credit_i && (pend_live != '0);
-  assign issue_token = alive_q && credit_i && (pend_live == '0) && in_valid_i;
+  // Abort drops the blocks still pending, every token still goes out. The pick is
+  // taken from the register alone, so abort reaches only the issue strobes.
+  assign pick        = pend_q & (~pend_q + 1'b1);
+  assign issue_block = alive_q && credit_i && !abort_i && (pend_q != '0);
+  assign issue_token = alive_q && credit_i && (abort_i || (pend_q == '0)) && in_valid_i;
   assign in_pop_o    = issue_token;
   assign load_prim   = issue_token && (in_kind_i == TokPrim);
   assign load_tile   = issue_token && (in_kind_i == TokTileBegin);
@@ -225,7 +224,6 @@ module mdr_raster_coarse
   end
 
   // HELD PRIMITIVE
-  logic [NumEdges-1:0]            h_en;
   coef_vec_t                      h_a;
   coef_vec_t                      h_b;
   logic [NumEdges-1:0][EdgeW-1:0] h_e0;
@@ -246,7 +244,7 @@ module mdr_raster_coarse
       if (load_prim) begin
         pend_q <= abort_i ? '0 : survivors;
       end else if (issue_block) begin
-        pend_q <= pend_live & ~pick;
+        pend_q <= pend_q & ~pick;
       end else if (abort_i) begin
         pend_q <= '0;
       end
@@ -255,7 +253,6 @@ module mdr_raster_coarse
 
   always_ff @(posedge clk_i) begin
     if (load_prim) begin
-      h_en      <= in_edge_en_i;
       h_a       <= in_a_i;
       h_b       <= in_b_i;
       h_e0      <= in_e0_i;
@@ -374,19 +371,22 @@ module mdr_raster_coarse
     end
   end
 
+  // The fine stage takes the coefficients from the primitive token and keeps them
   always_ff @(posedge clk_i) begin
     if (issue_block || issue_token) begin
       out_block_o <= issue_block;
       out_kind_o  <= issue_block ? 3'(TokQuad) : in_kind_i;
     end
+    if (load_prim) begin
+      out_edge_en_o <= in_edge_en_i;
+      out_a_o       <= in_a_i;
+      out_b_o       <= in_b_i;
+    end
     if (issue_block) begin
-      out_bx_o      <= sel_bx;
-      out_by_o      <= sel_by;
-      out_edge_en_o <= h_en;
-      out_a_o       <= h_a;
-      out_b_o       <= h_b;
-      out_be_o      <= be;
-      out_pix_o     <= sel_pix;
+      out_bx_o  <= sel_bx;
+      out_by_o  <= sel_by;
+      out_be_o  <= be;
+      out_pix_o <= sel_pix;
     end
   end
 
@@ -403,7 +403,9 @@ module mdr_raster_coarse
   a_pending_shrinks : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !load_prim |=> (pend_q & ~$past(pend_q)) == '0);
   a_block_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    out_valid_o && out_block_o |-> !$isunknown({out_bx_o, out_by_o, out_edge_en_o, out_pix_o}));
+    out_valid_o && out_block_o |-> !$isunknown({out_bx_o, out_by_o, out_pix_o}));
+  a_prim_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o && !out_block_o && (out_kind_o == TokPrim) |-> !$isunknown(out_edge_en_o));
 `endif
 
 endmodule
