@@ -23,7 +23,11 @@ table, wanted, src = sys.argv[1], sys.argv[2], Path(sys.argv[3])
 row = next(r for r in csv.DictReader(open(table), delimiter="\t") if r["id"] == wanted)
 lines = (src / row["file"]).read_text().splitlines(keepends=True)
 number = int(row["line"])
-assert lines[number - 1].strip() == row["old"], f"line {number} of {row['file']} has changed"
+if number > len(lines) or lines[number - 1].strip() != row["old"]:
+    # A line that moved is found again by its text when it occurs once in the file
+    places = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+    assert len(places) == 1, f"line {number} of {row['file']} is gone"
+    number = places[0]
 indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
 lines[number - 1] = indent + row["new"] + "\n"
 (src / "mutant.sv").write_text("".join(lines))
