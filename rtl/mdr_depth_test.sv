@@ -19,16 +19,16 @@ module mdr_depth_test
 
   localparam int unsigned SampleW = 32;
 
-  function automatic logic compare(input logic [2:0] func, input logic [ZW-1:0] a,
-                                   input logic [ZW-1:0] b);
+  // One less-than and one equality per comparison, shared by every function
+  function automatic logic compare(input logic [2:0] func, input logic less, input logic equal);
     unique case (func)
       CmpNever:    return 1'b0;
-      CmpLess:     return a < b;
-      CmpEqual:    return a == b;
-      CmpLequal:   return a <= b;
-      CmpGreater:  return a > b;
-      CmpNotequal: return a != b;
-      CmpGequal:   return a >= b;
+      CmpLess:     return less;
+      CmpEqual:    return equal;
+      CmpLequal:   return less || equal;
+      CmpGreater:  return !(less || equal);
+      CmpNotequal: return !equal;
+      CmpGequal:   return !less;
       default:     return 1'b1;
     endcase
   endfunction
@@ -47,47 +47,73 @@ module mdr_depth_test
     endcase
   endfunction
 
+  logic [7:0] ref_masked;
+
+  assign ref_masked = draw_i.stencil_ref & draw_i.stencil_read_mask;
+
   // PER SAMPLE
+  // Each stencil outcome, and whether it changes the stored byte, is formed beside the
+  // comparisons, so the byte enables follow the test by a select and not by a compare
+  // of the new word against the old.
   for (genvar k = 0; k < SamplesPerQuad; k++) begin : g_sample
     logic [ZW-1:0]      zd;
     logic [7:0]         sd;
     logic               stencil_pass;
     logic               depth_pass;
-    logic [2:0]         op;
+    logic               depth_equal;
+    logic               depth_store;
+    logic [2:0][7:0]    outcome;       // stencil fail, depth fail, both pass
+    logic [2:0]         outcome_changes;
+    logic [7:0]         stencil_sel;
+    logic               stencil_changes;
     logic [7:0]         stencil_new;
     logic [ZW-1:0]      depth_new;
-    logic [SampleW-1:0] word_new;
+    logic               change;
 
     assign zd = old_i[SampleW*k +: ZW];
     assign sd = old_i[SampleW*k + ZW +: 8];
 
+    assign depth_equal  = (z_i[k] == zd);
     assign stencil_pass = !draw_i.stencil_en ||
                           compare(draw_i.stencil_func,
-                                  ZW'(draw_i.stencil_ref & draw_i.stencil_read_mask),
-                                  ZW'(sd & draw_i.stencil_read_mask));
-    assign depth_pass   = !draw_i.depth_en || compare(draw_i.depth_func, z_i[k], zd);
+                                  ref_masked < (sd & draw_i.stencil_read_mask),
+                                  ref_masked == (sd & draw_i.stencil_read_mask));
+    assign depth_pass   = !draw_i.depth_en ||
+                          compare(draw_i.depth_func, z_i[k] < zd, depth_equal);
+    assign depth_store  = draw_i.depth_en && draw_i.depth_write && stencil_pass && depth_pass;
+
+    assign outcome[0] = stencil_op(draw_i.stencil_sfail, sd, draw_i.stencil_ref);
+    assign outcome[1] = stencil_op(draw_i.stencil_zfail, sd, draw_i.stencil_ref);
+    assign outcome[2] = stencil_op(draw_i.stencil_zpass, sd, draw_i.stencil_ref);
+
+    for (genvar o = 0; o < 3; o++) begin : g_outcome
+      assign outcome_changes[o] = ((outcome[o] ^ sd) & draw_i.stencil_write_mask) != '0;
+    end
 
     always_comb begin
       if (!stencil_pass) begin
-        op = draw_i.stencil_sfail;
+        stencil_sel   = outcome[0];
+        stencil_changes = outcome_changes[0];
       end else if (!depth_pass) begin
-        op = draw_i.stencil_zfail;
+        stencil_sel   = outcome[1];
+        stencil_changes = outcome_changes[1];
       end else begin
-        op = draw_i.stencil_zpass;
+        stencil_sel   = outcome[2];
+        stencil_changes = outcome_changes[2];
       end
     end
 
     assign stencil_new = draw_i.stencil_en ?
-        (sd & ~draw_i.stencil_write_mask) |
-        (stencil_op(op, sd, draw_i.stencil_ref) & draw_i.stencil_write_mask) : sd;
-    assign depth_new   = (draw_i.depth_en && draw_i.depth_write && stencil_pass && depth_pass) ?
-                         z_i[k] : zd;
+        (sd & ~draw_i.stencil_write_mask) | (stencil_sel & draw_i.stencil_write_mask) : sd;
+    assign depth_new   = depth_store ? z_i[k] : zd;
 
     // Uncovered samples keep their stored word
-    assign word_new = cov_i[k] ? {stencil_new, depth_new} : old_i[SampleW*k +: SampleW];
+    assign change = cov_i[k] && ((depth_store && !depth_equal) ||
+                                 (draw_i.stencil_en && stencil_changes));
 
-    assign new_o[SampleW*k +: SampleW] = word_new;
-    assign be_o[4*k +: 4]              = (word_new != old_i[SampleW*k +: SampleW]) ? 4'hf : 4'h0;
+    assign new_o[SampleW*k +: SampleW] = cov_i[k] ? {stencil_new, depth_new} :
+                                                    old_i[SampleW*k +: SampleW];
+    assign be_o[4*k +: 4]              = {4{change}};
     assign pass_o[k]                   = cov_i[k] && stencil_pass && depth_pass;
   end
 
