@@ -392,6 +392,7 @@ module mdr_depth
   logic [NumDepthLanes-1:0][ByteW-1:0]          test_be;
   logic [NumDepthLanes-1:0][SamplesPerQuad-1:0] test_pass;
   logic [NumDepthLanes-1:0]                     c_test;
+  mdr_quad_addr_t [NumDepthLanes-1:0]           b_addr;
   mdr_quad_addr_t [NumDepthLanes-1:0]           c_addr;
   mdr_draw_state_t [NumDepthLanes-1:0]          c_draw;
   quad_z_t [NumDepthLanes-1:0]                  c_z;
@@ -400,6 +401,8 @@ module mdr_depth
 
   assign early_c_quad = mdr_depth_quad_t'(early_c_q.data[$bits(mdr_depth_quad_t)-1:0]);
 
+  assign b_addr[LaneEarly] = early_b_q.addr;
+  assign b_addr[LaneLate]  = late_b_q.addr;
   assign c_test[LaneEarly] = early_c_valid_q && early_c_q.test;
   assign c_addr[LaneEarly] = early_c_q.addr;
   assign c_draw[LaneEarly] = draw_of(ds_q);
@@ -417,23 +420,28 @@ module mdr_depth
   // and the write register in this cycle are the lane's own writes that its
   // read two cycles ago could not see, whether they left at once or slid.
   // The other lane's writes of that window are kept out by the admission,
-  // so they are never needed here.
+  // so they are never needed here. The history is given the addresses of the
+  // next cycle, the read's from stage B and the push's from the input of the
+  // write register, so that its byte selects come from registers.
   for (genvar l = 0; l < NumDepthLanes; l++) begin : g_lane
     logic [ByteW-1:0] push_be;
+    mdr_quad_addr_t   write_addr_next;
 
-    assign push_be = write_valid_q[l] ? write_be_q[l] : '0;
+    assign push_be         = write_valid_q[l] ? write_be_q[l] : '0;
+    assign write_addr_next = c_test[l] ? c_addr[l] : write_addr_q[l];
 
     mdr_wr_history #(
       .Depth    (HistDepth),
-      .QuadAddrW(QuadAddrW)
+      .QuadAddrW(QuadAddrW),
+      .Ahead    (1'b1)
     ) u_history (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .push_i     (1'b1),
-      .push_addr_i(write_addr_q[l]),
+      .push_addr_i(write_addr_next),
       .push_data_i(write_data_q[l]),
       .push_be_i  (push_be),
-      .rd_addr_i  (c_addr[l]),
+      .rd_addr_i  (b_addr[l]),
       .rd_data_i  (tb_rd_rsp_i[l].data),
       .merged_o   (stored[l])
     );
@@ -475,9 +483,7 @@ module mdr_depth
         slide_valid_q[l] <= 1'b0;
       end else begin
         write_valid_q[l] <= c_test[l] && (test_be[l] != '0);
-        if (c_test[l]) begin
-          write_addr_q[l] <= c_addr[l];
-        end
+        write_addr_q[l]  <= write_addr_next;
         slide_valid_q[l] <= write_valid_q[l] && !write_fire[l];
       end
     end
