@@ -39,7 +39,9 @@ PY
   status=0
   (cd "$work/src" && timeout "${EQY_WALL:-300}" eqy -j "$(nproc)" -f -d "$work/eqy" "$here/m$id.eqy") > "$work/eqy.log" 2>&1 \
     || status=$?
-  grep -E "designs equivalent|Failed to prove|Could not prove|DONE|ERROR|Keyboard interrupt" "$work/eqy.log" > "$here/m$id.result" || true
+  # The work folder that eqy names on each line is left out of the kept result
+  grep -E "designs equivalent|Failed to prove|Could not prove|DONE|ERROR|Keyboard interrupt" "$work/eqy.log" \
+    | sed -E 's/ \[[^]]*\]//' > "$here/m$id.result" || true
   echo "exit $status" >> "$here/m$id.result"
   echo "m$id: exit $status"
 done
