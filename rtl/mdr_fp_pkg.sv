@@ -124,6 +124,44 @@ package mdr_fp_pkg;
     return {raw.sign, biased[7:0], frac_inc[22:0]};
   endfunction
 
+  // Rounding of a product of two normal mantissas, the same as fp_round. The
+  // leading one of such a product is at bit 46 or 47, so a one-bit shift
+  // replaces the leading-zero count and the wide shift.
+  function automatic logic [31:0] fp_round_product(input fp_raw_t raw);
+    logic                     lz;
+    logic [FpRawW-1:0]        norm;
+    logic signed [FpExpW-1:0] exp_unb;
+    logic [23:0]              frac_inc;
+    logic                     round_up;
+    logic signed [FpExpW-1:0] biased;
+
+    if (raw.nan) begin
+      return FpQNaN;
+    end
+    if (raw.infinite) begin
+      return {raw.sign, 8'hff, 23'd0};
+    end
+    if (raw.zero || (raw.mant == '0)) begin
+      return {raw.sign, 31'd0};
+    end
+
+    lz      = !raw.mant[FpRawW-1];
+    norm    = lz ? (raw.mant << 1) : raw.mant;
+    exp_unb = raw.exp + FpExpW'(1) - FpExpW'(signed'({1'b0, lz}));
+
+    round_up = norm[23] && ((norm[22:0] != '0) || norm[24]);
+    frac_inc = {1'b0, norm[46:24]} + 24'(round_up);
+    biased   = exp_unb + FpExpW'(FpBias) + FpExpW'(signed'({1'b0, frac_inc[23]}));
+
+    if (biased >= FpExpW'(255)) begin
+      return {raw.sign, 8'hff, 23'd0};
+    end
+    if (biased <= FpExpW'(0)) begin
+      return {raw.sign, 31'd0};
+    end
+    return {raw.sign, biased[7:0], frac_inc[22:0]};
+  endfunction
+
   // MULTIPLY
   // One 24x24 multiplier
   function automatic fp_raw_t fp_mul_raw(input logic [31:0] a, input logic [31:0] b);
@@ -255,6 +293,11 @@ package mdr_fp_pkg;
   // COMBINATIONAL FORMS
   function automatic logic [31:0] fp_mul(input logic [31:0] a, input logic [31:0] b);
     return fp_round(fp_mul_raw(a, b));
+  endfunction
+
+  // The same result as fp_mul in less time
+  function automatic logic [31:0] fp_mul_fast(input logic [31:0] a, input logic [31:0] b);
+    return fp_round_product(fp_mul_raw(a, b));
   endfunction
 
   function automatic logic [31:0] fp_add(input logic [31:0] a, input logic [31:0] b);

@@ -3,8 +3,11 @@ module mdr_line_setup
   import mdr_pkg::*;
   import mdr_fp_pkg::*;
 #(
-  parameter mdr_cfg_t    Cfg       = MdrDefaultCfg,
-  parameter int unsigned WaitDepth = 16   // slots waiting for their reciprocal, a power of two
+  // Kept for a uniform parameter list, nothing here depends on it
+  /* verilator lint_off UNUSEDPARAM */
+  parameter mdr_cfg_t    Cfg  = MdrDefaultCfg,
+  /* verilator lint_on UNUSEDPARAM */
+  parameter int unsigned Tags = 8   // records in flight or waiting, a power of two
 ) (
   input  logic           clk_i,
   /* verilator lint_off SYNCASYNCNET */
@@ -30,71 +33,80 @@ module mdr_line_setup
   output logic           idle_o
 );
 
-  localparam int unsigned PlanesPerSlot = 3;
-  localparam int unsigned RecipDepth    = WaitDepth + 4;   // four more wait in flops
-  localparam int unsigned LW            = 43;          // DX*DX + DY*DY
-  localparam int unsigned CountW        = 16;
-  localparam int signed   GuardMax      = GuardBand * 256;
+  localparam int unsigned TagW     = $clog2(Tags);
+  localparam int unsigned Lanes    = 3;    // perspective planes of one slot
+  localparam int unsigned DqSlots  = 12;   // slots between their plane deltas and gradients
+  localparam int unsigned DqW      = $clog2(DqSlots);
+  localparam int unsigned LW       = 43;   // DX*DX + DY*DY
+  localparam int unsigned CountW   = 16;
+  localparam int unsigned BoxW     = SubW + 2;
+  localparam int unsigned PixW     = BoxW - 4;
+  localparam int unsigned KW       = 2 * SubW + 2;
+  localparam int unsigned HaW      = SubW + 14;
+  localparam int signed   GuardMax = GuardBand * 256;
 
-  // SLOT
-  // A line is carried as one to three slots, each with three perspective planes.
+  // SLOTS
+  // A line is issued as one to three slots, each with three perspective planes.
+  // Stage 1 holds what the front end read from the primitive.
   typedef struct packed {
-    logic                       first;     // first slot of the line: header, geometry, z, color
-    logic                       last;      // last slot of the line
-    logic [1:0]                 group;     // planes 3*group to 3*group+2
-    logic                       prim_last;
-    logic                       emit;      // a record, else an empty token
-    logic                       cont;      // stipple continues from the line before
-    logic                       point;
-    logic                       smooth;
-    logic                       shade_ext;
-    logic [3:0]                 attr_count;
-    logic [DrawIdxW-1:0]        draw_idx;
-    logic signed [SubW-1:0]     x0;
-    logic signed [SubW-1:0]     y0;
-    logic signed [SubW-1:0]     x1;
-    logic signed [SubW-1:0]     y1;
-    logic [11:0]                half;      // half width or half size
-    logic [ZW-1:0]              z0;
-    logic [ZW-1:0]              z1;
-    logic [3:0][31:0]           color0;
-    logic [3:0][31:0]           color1;
-    logic [PlanesPerSlot-1:0][31:0] value0;
-    logic [PlanesPerSlot-1:0][31:0] value1;
-    logic [31:0]                rhw0;
-    logic [31:0]                rhw1;
+    logic                   first;      // first slot: header, geometry, depth, color
+    logic                   last;
+    logic [1:0]             group;      // planes 3*group to 3*group+2
+    logic                   prim_last;
+    logic                   emit;       // a record, else an empty token
+    logic                   cont;       // stipple continues from the line before
+    logic                   point;
+    logic                   smooth;
+    logic                   shade_ext;
+    logic [3:0]             nplanes;
+    logic [DrawIdxW-1:0]    draw_idx;
+    logic [TagW-1:0]        tag;
+    logic [DqW-1:0]         dq_idx;
+    logic signed [SubW-1:0] x0;
+    logic signed [SubW-1:0] y0;
+    logic signed [SubW-1:0] x1;
+    logic signed [SubW-1:0] y1;
+    logic [11:0]            half;       // half width or half size
+    logic [ZW-1:0]          z0;
+    logic [ZW-1:0]          z1;
+    logic [3:0][31:0]       value0;     // four colors, or three plane values and rhw
+    logic [3:0][31:0]       value1;
   } slot_t;
 
-  // Slot after the first stages, waiting for the reciprocal
+  // Stage 2: differences, products and plane values
   typedef struct packed {
-    logic                       first;
-    logic                       last;
-    logic [1:0]                 group;
-    logic                       prim_last;
-    logic                       emit;
-    logic                       point;
-    logic                       smooth;
-    logic                       shade_ext;
-    logic [3:0]                 attr_count;
-    logic [DrawIdxW-1:0]        draw_idx;
-    logic signed [SubW-1:0]     x0;
-    logic signed [SubW-1:0]     y0;
-    logic signed [SubW-1:0]     x1;
-    logic signed [SubW-1:0]     y1;
-    logic signed [SubW:0]       dx;
-    logic signed [SubW:0]       dy;
-    logic                       x_major;
-    logic [11:0]                half;
-    logic [CountW-1:0]          s0;
-    logic [ZW-1:0]              z0;
-    logic signed [ZW:0]         dz;
-    logic                       flat;
-    logic [3:0][7:0]            c0;
-    logic [3:0][8:0]            dc;
-    logic [LW-1:0]              len2;
-    logic [PlanesPerSlot-1:0][31:0] q0;
-    logic [PlanesPerSlot-1:0][31:0] dq;
-  } wait_t;
+    logic                   first;
+    logic                   last;
+    logic [1:0]             group;
+    logic                   prim_last;
+    logic                   emit;
+    logic                   cont;
+    logic                   point;
+    logic                   smooth;
+    logic                   shade_ext;
+    logic [3:0]             nplanes;
+    logic [DrawIdxW-1:0]    draw_idx;
+    logic [TagW-1:0]        tag;
+    logic [DqW-1:0]         dq_idx;
+    logic signed [SubW-1:0] x0;
+    logic signed [SubW-1:0] y0;
+    logic signed [SubW-1:0] x1;
+    logic signed [SubW-1:0] y1;
+    logic signed [SubW:0]   dx;
+    logic signed [SubW:0]   dy;
+    logic [2*SubW+1:0]      dx2;
+    logic [2*SubW+1:0]      dy2;
+    logic                   x_major;
+    logic [CountW-1:0]      count;
+    logic [11:0]            half;
+    logic [ZW-1:0]          z0;
+    logic signed [ZW:0]     dz;
+    logic signed [KW-1:0]   px;         // DY * X0
+    logic signed [KW-1:0]   py;         // DX * Y0
+    logic [HaW-1:0]         ha;         // band times the major-axis length
+    logic [Lanes-1:0][31:0] q0;         // plane values at the ends; colors in lane 0 in bypass
+    logic [Lanes-1:0][31:0] q1;
+  } stage2_t;
 
   // Gouraud channel from binary32: floor(f * 255 + 1/2), clamped to 0..255
   function automatic logic [7:0] unorm8(input logic [31:0] f);
@@ -137,10 +149,25 @@ module mdr_line_setup
     return SubW'($signed(sum) >>> 4);
   endfunction
 
-  // Difference widened to the product width, so that the product keeps every bit
-  function automatic logic signed [2*SubW+1:0] tri_d(input logic signed [SubW-1:0] a,
-                                                      input logic signed [SubW-1:0] b);
-    return (2*SubW+2)'(a) - (2*SubW+2)'(b);
+  function automatic mdr_vertex_t vertex_of(input mdr_vertex_t [2:0] verts, input logic [1:0] index);
+    unique case (index)
+      2'd1:    return verts[1];
+      2'd2:    return verts[2];
+      default: return verts[0];
+    endcase
+  endfunction
+
+  // Plane 0 is rhw, plane p > 0 is attribute p - 1
+  function automatic logic [31:0] plane_value(input logic [MaxAttrs-1:0][31:0] attr,
+                                               input logic [3:0]               plane);
+    logic [31:0] value;
+    value = FpOne;
+    for (int unsigned a = 0; a < MaxAttrs; a++) begin
+      if (plane == 4'(a + 1)) begin
+        value = attr[a];
+      end
+    end
+    return value;
   endfunction
 
   // Out of reset only after the first clock, so that no ready is high in reset
@@ -155,66 +182,83 @@ module mdr_line_setup
   end
 
   // FRONT END
-  typedef enum logic [1:0] {
+  // The primitive stays at the port until its last slot has left, so that it
+  // is held once, by primitive assembly. The ready follows a cycle later.
+  typedef enum logic [2:0] {
     FrIdle,
     FrArea,
     FrCull,
-    FrIssue
+    FrIssue,
+    FrAck
   } front_e;
 
-  front_e      front_q;
-  logic [2:0]  cull_pending_q;
-  logic        back_cull;
-  logic        back_idle;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // End-of-pass markers never come here
-  mdr_prim_t   cur_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        cur_abort_q;    // taken during an abort, answered with an empty token
-  logic        front_stall;
-  logic        issue;          // a slot leaves the front end
-  logic        take_prim;
+  front_e          front_q;
+  logic [1:0]      group_q;
+  logic            abort_q;        // taken during an abort, answered with an empty token
+  logic            none_job_q;     // one empty token only
+  logic            swap_q;
+  logic [2:0]      edge_todo_q;    // edges still to issue, in edge order
+  logic            edge_any_q;     // an edge was issued for this triangle
+  logic [TagW-1:0] tag_q;          // record of the line being issued
+  logic [TagW-1:0] next_tag_q;
+  logic [DqW-1:0]  dq_ptr_q;
+  logic [2:0]      cull_pending_q;
+  logic            credit;
+  logic            start;
+  logic            issue_state;
+  logic            issue;
+  logic            admit;
+  logic            tri_mode;
+  logic            cur_abort;
+  logic            back_cull;
 
-  assign prim_ready_o = live_q && (front_q == FrIdle);
-  assign take_prim    = prim_valid_i && prim_ready_o;
+  assign prim_ready_o = live_q && (front_q == FrAck);
+  assign start        = live_q && prim_valid_i && (front_q == FrIdle);
+  assign tri_mode     = (prim_i.kind == PrimTri);
+  assign cur_abort    = (front_q == FrIdle) ? abort_i : abort_q;
+  assign issue_state  = (front_q == FrIssue) || (start && !tri_mode);
+  assign issue        = issue_state && ((group_q != '0) || credit);
+  assign admit        = issue && (group_q == '0);
 
-  // Snapped triangle vertices and guard band
-  logic signed [SubW-1:0] tri_x [3];
-  logic signed [SubW-1:0] tri_y [3];
-  logic [2:0]             tri_inside;
-
-  always_comb begin
-    for (int unsigned v = 0; v < 3; v++) begin
-      tri_x[v]      = snap(cur_q.v[v].x);
-      tri_y[v]      = snap(cur_q.v[v].y);
-      tri_inside[v] = in_guard(cur_q.v[v].x) && in_guard(cur_q.v[v].y);
-    end
-  end
-
-  // Outline triangle: area products, then sign, cull and edge selection
+  // Outline triangle: snapped differences, area products, then sign, cull and edges
+  logic signed [SubW-1:0]   tri_x [3];
+  logic signed [SubW-1:0]   tri_y [3];
+  logic [2:0]               tri_inside;
+  logic signed [SubW:0]     d1x_q;
+  logic signed [SubW:0]     d1y_q;
+  logic signed [SubW:0]     d2x_q;
+  logic signed [SubW:0]     d2y_q;
+  logic                     tri_inside_q;
   logic signed [2*SubW+1:0] area_p1_q;
   logic signed [2*SubW+1:0] area_p2_q;
-  logic                     tri_inside_q;
   logic signed [2*SubW+2:0] area2;
   logic                     area_front;
   logic                     area_culled;
-  logic                     swap_q;
-  logic [2:0]               edge_todo_q;   // edges still to issue, in edge order
-  logic                     edge_any_q;    // an edge was issued for this triangle
-  logic                     none_job_q;    // one empty token only
-  logic                     tri_mode;
 
-  assign tri_mode    = (cur_q.kind == PrimTri);
+  always_comb begin
+    for (int unsigned v = 0; v < 3; v++) begin
+      tri_x[v]      = snap(prim_i.v[v].x);
+      tri_y[v]      = snap(prim_i.v[v].y);
+      tri_inside[v] = in_guard(prim_i.v[v].x) && in_guard(prim_i.v[v].y);
+    end
+  end
+
   assign area2       = (2*SubW+3)'(area_p1_q) - (2*SubW+3)'(area_p2_q);
-  assign area_front  = cur_q.state.front_cw ? (area2 < 0) : (area2 > 0);
-  assign area_culled = ((cur_q.state.cull == CullBack) && !area_front) ||
-                       ((cur_q.state.cull == CullFront) && area_front);
+  assign area_front  = prim_i.state.front_cw ? (area2 < 0) : (area2 > 0);
+  assign area_culled = ((prim_i.state.cull == CullBack) && !area_front) ||
+                       ((prim_i.state.cull == CullFront) && area_front);
 
   always_ff @(posedge clk_i) begin
-    if (front_q == FrArea) begin
-      area_p1_q    <= tri_d(tri_x[1], tri_x[0]) * tri_d(tri_y[2], tri_y[0]);
-      area_p2_q    <= tri_d(tri_x[2], tri_x[0]) * tri_d(tri_y[1], tri_y[0]);
+    if (start && tri_mode) begin
+      d1x_q        <= (SubW+1)'(tri_x[1]) - (SubW+1)'(tri_x[0]);
+      d1y_q        <= (SubW+1)'(tri_y[1]) - (SubW+1)'(tri_y[0]);
+      d2x_q        <= (SubW+1)'(tri_x[2]) - (SubW+1)'(tri_x[0]);
+      d2y_q        <= (SubW+1)'(tri_y[2]) - (SubW+1)'(tri_y[0]);
       tri_inside_q <= &tri_inside;
+    end
+    if (front_q == FrArea) begin
+      area_p1_q <= (2*SubW+2)'(d1x_q) * (2*SubW+2)'(d2y_q);
+      area_p2_q <= (2*SubW+2)'(d2x_q) * (2*SubW+2)'(d1y_q);
     end
   end
 
@@ -227,16 +271,16 @@ module mdr_line_setup
   mdr_vertex_t va;
   mdr_vertex_t vb;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic        job_point;
   logic        line_inside;
   logic        line_zero;
-  logic        job_point;
   logic        job_emit;
 
   always_comb begin
     edge_sel = edge_todo_q[0] ? 2'd0 : edge_todo_q[1] ? 2'd1 : 2'd2;
     if (!tri_mode) begin
       vert_a = 2'd0;
-      vert_b = (cur_q.kind == PrimPoint) ? 2'd0 : 2'd1;
+      vert_b = (prim_i.kind == PrimPoint) ? 2'd0 : 2'd1;
     end else begin
       // After the swap the edges are (v0, v2), (v2, v1), (v1, v0)
       unique case (edge_sel)
@@ -254,54 +298,90 @@ module mdr_line_setup
         end
       endcase
     end
-    va = cur_q.v[vert_a];
-    vb = cur_q.v[vert_b];
+    va = vertex_of(prim_i.v, vert_a);
+    vb = vertex_of(prim_i.v, vert_b);
   end
 
-  assign job_point   = (cur_q.kind == PrimPoint);
+  assign job_point   = (prim_i.kind == PrimPoint);
   assign line_inside = in_guard(va.x) && in_guard(va.y) && in_guard(vb.x) && in_guard(vb.y);
   assign line_zero   = !job_point && (snap(va.x) == snap(vb.x)) && (snap(va.y) == snap(vb.y));
-  assign job_emit    = !none_job_q && !cur_abort_q && (tri_mode || (line_inside && !line_zero));
+  assign job_emit    = !(tri_mode && none_job_q) && !cur_abort &&
+                       (tri_mode || (line_inside && !line_zero));
 
-  // Slots of the current job
-  logic [1:0] group_q;
+  // Slots of the current line; an empty token takes one
   logic [1:0] groups;
   logic       slot_last;
   logic       job_last;
   logic [3:0] planes;
 
-  assign planes    = 4'd1 + cur_q.state.attr_count;
-  assign groups    = !cur_q.state.shade_ext ? 2'd1 :
+  assign planes    = 4'd1 + prim_i.state.attr_count;
+  assign groups    = (!prim_i.state.shade_ext || !job_emit) ? 2'd1 :
                      (planes <= 4'd3) ? 2'd1 : (planes <= 4'd6) ? 2'd2 : 2'd3;
   assign slot_last = (group_q == groups - 2'd1);
   assign job_last  = !tri_mode || none_job_q || ((edge_todo_q & ~(3'b001 << edge_sel)) == '0);
-  assign issue     = (front_q == FrIssue) && !front_stall;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      front_q <= FrIdle;
-      group_q <= '0;
+      front_q     <= FrIdle;
+      group_q     <= '0;
+      abort_q     <= 1'b0;
+      none_job_q  <= 1'b0;
+      swap_q      <= 1'b0;
+      edge_todo_q <= '0;
+      edge_any_q  <= 1'b0;
+      tag_q       <= '0;
+      next_tag_q  <= '0;
+      dq_ptr_q    <= '0;
     end else begin
+      if (admit) begin
+        tag_q      <= next_tag_q;
+        next_tag_q <= next_tag_q + 1'b1;
+      end
+      if (issue) begin
+        dq_ptr_q <= (dq_ptr_q == DqW'(DqSlots - 1)) ? '0 : dq_ptr_q + 1'b1;
+      end
+
       unique case (front_q)
         FrIdle: begin
           group_q <= '0;
-          if (take_prim) begin
-            front_q <= (prim_i.kind == PrimTri && !abort_i) ? FrArea : FrIssue;
+          if (start && tri_mode) begin
+            abort_q     <= abort_i;
+            none_job_q  <= abort_i;
+            edge_todo_q <= '0;
+            edge_any_q  <= 1'b0;
+            front_q     <= abort_i ? FrIssue : FrArea;
+          end else if (issue) begin
+            abort_q <= abort_i;
+            group_q <= slot_last ? 2'd0 : 2'd1;
+            front_q <= slot_last ? FrAck : FrIssue;
           end
         end
         FrArea: begin
           front_q <= FrCull;
         end
         FrCull: begin
-          front_q <= FrIssue;
+          swap_q      <= area2 < 0;
+          edge_todo_q <= {prim_i.v[area2 < 0 ? 1 : 2].edge_flag,
+                          prim_i.v[area2 < 0 ? 2 : 1].edge_flag,
+                          prim_i.v[0].edge_flag};
+          none_job_q  <= !tri_inside_q || (area2 == 0) || area_culled ||
+                         !(prim_i.v[0].edge_flag || prim_i.v[1].edge_flag || prim_i.v[2].edge_flag);
+          front_q     <= FrIssue;
         end
         FrIssue: begin
           if (issue) begin
             group_q <= slot_last ? 2'd0 : group_q + 1'b1;
+            if (slot_last && tri_mode) begin
+              edge_todo_q[edge_sel] <= 1'b0;
+              edge_any_q            <= 1'b1;
+            end
             if (slot_last && job_last) begin
-              front_q <= FrIdle;
+              front_q <= FrAck;
             end
           end
+        end
+        FrAck: begin
+          front_q <= FrIdle;
         end
         default: begin
           front_q <= FrIdle;
@@ -310,44 +390,23 @@ module mdr_line_setup
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (take_prim) begin
-      cur_q       <= prim_i;
-      cur_abort_q <= abort_i;
-      none_job_q  <= abort_i;
-      edge_todo_q <= 3'b000;
-      edge_any_q  <= 1'b0;
-    end else if (front_q == FrCull) begin
-      swap_q      <= area2 < 0;
-      edge_todo_q <= {cur_q.v[area2 < 0 ? 1 : 2].edge_flag,
-                      cur_q.v[area2 < 0 ? 2 : 1].edge_flag,
-                      cur_q.v[0].edge_flag};
-      none_job_q  <= !tri_inside_q || (area2 == 0) || area_culled ||
-                     !(cur_q.v[0].edge_flag || cur_q.v[1].edge_flag || cur_q.v[2].edge_flag);
-    end else if (issue && slot_last && tri_mode) begin
-      edge_todo_q[edge_sel] <= 1'b0;
-      edge_any_q            <= 1'b1;
-    end
-  end
-
-  // A front-end drop and a back-end drop can fall in one cycle, so drops are
-  // counted here and sent out one pulse a cycle.
+  // A front-end drop and a drop of an empty box can fall in one cycle, so drops
+  // are counted here and sent out one pulse a cycle.
   logic       front_cull;
   logic [2:0] cull_total;
 
-  assign front_cull = !abort_i && !cur_abort_q &&
+  assign front_cull = !abort_i && !cur_abort &&
                       (((front_q == FrCull) && tri_inside_q && ((area2 == 0) || area_culled)) ||
                        (issue && group_q == '0 && !tri_mode && line_inside && line_zero));
   assign cull_total = cull_pending_q + {2'b00, front_cull} + {2'b00, back_cull};
 
-  // Drop counts
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reject_o       <= 1'b0;
       cull_o         <= 1'b0;
       cull_pending_q <= '0;
     end else begin
-      reject_o <= !abort_i && !cur_abort_q &&
+      reject_o <= !abort_i && !cur_abort &&
                   (((front_q == FrCull) && !tri_inside_q) ||
                    (issue && group_q == '0 && !tri_mode && !line_inside));
       cull_o   <= (cull_total != '0);
@@ -355,63 +414,60 @@ module mdr_line_setup
     end
   end
 
-  // Slot contents
+  // Slot contents, read from the port
   slot_t slot_new;
 
   always_comb begin
-    slot_new            = '0;
-    slot_new.first      = (group_q == '0);
-    slot_new.last       = slot_last;
-    slot_new.group      = group_q;
-    slot_new.prim_last  = job_last;
-    slot_new.emit       = job_emit;
-    slot_new.cont       = tri_mode ? edge_any_q : cur_q.strip_cont;
-    slot_new.point      = job_point;
-    slot_new.smooth     = !job_point && (cur_q.state.line_mode == LineSmooth);
-    slot_new.shade_ext  = cur_q.state.shade_ext;
-    slot_new.attr_count = cur_q.state.attr_count;
-    slot_new.draw_idx   = cur_q.draw_idx;
-    slot_new.x0         = snap(va.x);
-    slot_new.y0         = snap(va.y);
-    slot_new.x1         = snap(vb.x);
-    slot_new.y1         = snap(vb.y);
-    slot_new.z0         = va.z;
-    slot_new.z1         = vb.z;
-    slot_new.rhw0       = va.rhw;
-    slot_new.rhw1       = vb.rhw;
-    for (int unsigned c = 0; c < 4; c++) begin
-      slot_new.color0[c] = va.attr[c];
-      slot_new.color1[c] = vb.attr[c];
-    end
-    for (int unsigned j = 0; j < PlanesPerSlot; j++) begin
-      // Plane 0 is rhw, plane p > 0 is attribute p - 1
-      if (group_q == '0 && j == 0) begin
-        slot_new.value0[j] = FpOne;
-        slot_new.value1[j] = FpOne;
-      end else begin
-        slot_new.value0[j] = va.attr[3 * group_q + 2'(j) - 1];
-        slot_new.value1[j] = vb.attr[3 * group_q + 2'(j) - 1];
+    slot_new           = '0;
+    slot_new.first     = (group_q == '0);
+    slot_new.last      = slot_last;
+    slot_new.group     = group_q;
+    slot_new.prim_last = job_last;
+    slot_new.emit      = job_emit;
+    slot_new.cont      = tri_mode ? edge_any_q : prim_i.strip_cont;
+    slot_new.point     = job_point;
+    slot_new.smooth    = !job_point && (prim_i.state.line_mode == LineSmooth);
+    slot_new.shade_ext = prim_i.state.shade_ext;
+    slot_new.nplanes   = prim_i.state.shade_ext ? planes : 4'd0;
+    slot_new.draw_idx  = prim_i.draw_idx;
+    slot_new.tag       = (group_q == '0) ? next_tag_q : tag_q;
+    slot_new.dq_idx    = dq_ptr_q;
+    slot_new.x0        = snap(va.x);
+    slot_new.y0        = snap(va.y);
+    slot_new.x1        = snap(vb.x);
+    slot_new.y1        = snap(vb.y);
+    slot_new.z0        = va.z;
+    slot_new.z1        = vb.z;
+    if (prim_i.state.shade_ext) begin
+      for (int unsigned j = 0; j < Lanes; j++) begin
+        slot_new.value0[j] = plane_value(va.attr, 4'(3 * group_q + 2'(j)));
+        slot_new.value1[j] = plane_value(vb.attr, 4'(3 * group_q + 2'(j)));
+      end
+      slot_new.value0[3] = va.rhw;
+      slot_new.value1[3] = vb.rhw;
+    end else begin
+      for (int unsigned c = 0; c < 4; c++) begin
+        slot_new.value0[c] = va.attr[c];
+        slot_new.value1[c] = vb.attr[c];
       end
     end
     if (job_point) begin
-      slot_new.half = half_size(cur_q.state.point_size);
-    end else if (cur_q.state.line_mode == LineAliased) begin
+      slot_new.half = half_size(prim_i.state.point_size);
+    end else if (prim_i.state.line_mode == LineAliased) begin
       slot_new.half = 12'd8;
     end else begin
-      slot_new.half = half_size(cur_q.state.line_width);
+      slot_new.half = half_size(prim_i.state.line_width);
     end
   end
 
-  // FIRST STAGES
-  // s1: differences, channels and plane values; s2: squares and plane deltas;
-  // s3: squared length, then into the wait queue with a reciprocal request.
+  // STAGE 1
   logic  s1_valid_q;
   slot_t s1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
-    end else if (!front_stall) begin
+    end else begin
       s1_valid_q <= issue;
     end
   end
@@ -422,7 +478,7 @@ module mdr_line_setup
     end
   end
 
-  // Stage 1
+  // Differences, pixel count, edge products, colors and plane values
   logic signed [SubW:0]    s1_dx;
   logic signed [SubW:0]    s1_dy;
   logic [SubW:0]           s1_adx;
@@ -431,6 +487,9 @@ module mdr_line_setup
   logic [CountW-1:0]       s1_count;
   logic signed [SubW-4:0]  s1_pix0;
   logic signed [SubW-4:0]  s1_pix1;
+  logic [12:0]             s1_band;
+  logic [Lanes-1:0][31:0]  s1_q0;
+  logic [Lanes-1:0][31:0]  s1_q1;
 
   assign s1_dx      = (SubW+1)'(s1_q.x1) - (SubW+1)'(s1_q.x0);
   assign s1_dy      = (SubW+1)'(s1_q.y1) - (SubW+1)'(s1_q.y0);
@@ -439,6 +498,7 @@ module mdr_line_setup
   assign s1_x_major = (s1_adx >= s1_ady);
   assign s1_pix0    = s1_x_major ? (SubW-3)'(s1_q.x0 >>> 4) : (SubW-3)'(s1_q.y0 >>> 4);
   assign s1_pix1    = s1_x_major ? (SubW-3)'(s1_q.x1 >>> 4) : (SubW-3)'(s1_q.y1 >>> 4);
+  assign s1_band    = {1'b0, s1_q.half} + (s1_q.smooth ? 13'd16 : 13'd0);
 
   always_comb begin
     logic signed [SubW-3:0] diff;
@@ -446,47 +506,71 @@ module mdr_line_setup
     s1_count = CountW'(diff[SubW-3] ? -diff : diff);
   end
 
-  logic                           s2_valid_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The plane inputs are used up in stage 1, so synthesis drops their copies here
-  slot_t                          s2_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [SubW:0]           s2_dx;
-  logic signed [SubW:0]           s2_dy;
-  logic                           s2_x_major;
-  logic [CountW-1:0]              s2_count;
-  logic [3:0][7:0]                s2_c0;
-  logic [3:0][7:0]                s2_c1;
-  logic [PlanesPerSlot-1:0][31:0] s2_q0;
-  logic [PlanesPerSlot-1:0][31:0] s2_q1;
+  always_comb begin
+    s1_q0 = '0;
+    s1_q1 = '0;
+    if (s1_q.shade_ext) begin
+      for (int unsigned j = 0; j < Lanes; j++) begin
+        s1_q0[j] = fp_mul_fast(s1_q.value0[j], s1_q.value0[3]);
+        s1_q1[j] = fp_mul_fast(s1_q.value1[j], s1_q.value1[3]);
+      end
+    end else begin
+      for (int unsigned c = 0; c < 4; c++) begin
+        s1_q0[0][8*c+:8] = unorm8(s1_q.value0[c]);
+        s1_q1[0][8*c+:8] = unorm8(s1_q.value1[c]);
+      end
+    end
+  end
+
+  // STAGE 2
+  logic    s2_valid_q;
+  stage2_t s2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
-    end else if (!front_stall) begin
+    end else begin
       s2_valid_q <= s1_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (!front_stall && s1_valid_q) begin
-      s2_q       <= s1_q;
-      s2_dx      <= s1_dx;
-      s2_dy      <= s1_dy;
-      s2_x_major <= s1_x_major;
-      s2_count   <= (s1_q.emit || s1_q.point) ? s1_count : '0;
-      for (int unsigned c = 0; c < 4; c++) begin
-        s2_c0[c] <= unorm8(s1_q.color0[c]);
-        s2_c1[c] <= unorm8(s1_q.color1[c]);
-      end
-      for (int unsigned j = 0; j < PlanesPerSlot; j++) begin
-        s2_q0[j] <= fp_mul(s1_q.value0[j], s1_q.rhw0);
-        s2_q1[j] <= fp_mul(s1_q.value1[j], s1_q.rhw1);
-      end
+    if (s1_valid_q) begin
+      s2_q.first     <= s1_q.first;
+      s2_q.last      <= s1_q.last;
+      s2_q.group     <= s1_q.group;
+      s2_q.prim_last <= s1_q.prim_last;
+      s2_q.emit      <= s1_q.emit;
+      s2_q.cont      <= s1_q.cont;
+      s2_q.point     <= s1_q.point;
+      s2_q.smooth    <= s1_q.smooth;
+      s2_q.shade_ext <= s1_q.shade_ext;
+      s2_q.nplanes   <= s1_q.nplanes;
+      s2_q.draw_idx  <= s1_q.draw_idx;
+      s2_q.tag       <= s1_q.tag;
+      s2_q.dq_idx    <= s1_q.dq_idx;
+      s2_q.x0        <= s1_q.x0;
+      s2_q.y0        <= s1_q.y0;
+      s2_q.x1        <= s1_q.x1;
+      s2_q.y1        <= s1_q.y1;
+      s2_q.dx        <= s1_dx;
+      s2_q.dy        <= s1_dy;
+      s2_q.dx2       <= (2*SubW+2)'(s1_dx) * (2*SubW+2)'(s1_dx);
+      s2_q.dy2       <= (2*SubW+2)'(s1_dy) * (2*SubW+2)'(s1_dy);
+      s2_q.x_major   <= s1_x_major;
+      s2_q.count     <= (s1_q.emit || s1_q.point) ? s1_count : '0;
+      s2_q.half      <= s1_q.half;
+      s2_q.z0        <= s1_q.z0;
+      s2_q.dz        <= (ZW+1)'(s1_q.z1) - (ZW+1)'(s1_q.z0);
+      s2_q.px        <= KW'(s1_dy) * KW'(s1_q.x0);
+      s2_q.py        <= KW'(s1_dx) * KW'(s1_q.y0);
+      s2_q.ha        <= HaW'(s1_band) * HaW'(s1_x_major ? s1_adx : s1_ady);
+      s2_q.q0        <= s1_q0;
+      s2_q.q1        <= s1_q1;
     end
   end
 
-  // Stage 2, with the stipple start carried along strips and outline edges
+  // Stipple start, carried along strips and outline edges
   logic [CountW-1:0] stipple_next_q;
   logic [CountW-1:0] s2_s0;
 
@@ -495,203 +579,301 @@ module mdr_line_setup
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stipple_next_q <= '0;
-    end else if (!front_stall && s2_valid_q && s2_q.first) begin
-      stipple_next_q <= s2_s0 + s2_count;
+    end else if (s2_valid_q && s2_q.first) begin
+      stipple_next_q <= s2_s0 + s2_q.count;
     end
   end
 
-  logic             s3_valid_q;
-  wait_t            s3_q;
-  logic [2*SubW+1:0] s3_dx2;
-  logic [2*SubW+1:0] s3_dy2;
+  // Squared length, at least 1 for points and dropped lines
+  logic [LW-1:0] s2_len2;
+  logic [LW-1:0] s2_len2_sum;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s3_valid_q <= 1'b0;
-    end else if (!front_stall) begin
-      s3_valid_q <= s2_valid_q;
-    end
-  end
+  assign s2_len2_sum = LW'(s2_q.dx2) + LW'(s2_q.dy2);
+  assign s2_len2     = (s2_q.point || s2_len2_sum == '0) ? LW'(1) : s2_len2_sum;
 
-  always_ff @(posedge clk_i) begin
-    if (!front_stall && s2_valid_q) begin
-      s3_q.first      <= s2_q.first;
-      s3_q.last       <= s2_q.last;
-      s3_q.group      <= s2_q.group;
-      s3_q.prim_last  <= s2_q.prim_last;
-      s3_q.emit       <= s2_q.emit;
-      s3_q.point      <= s2_q.point;
-      s3_q.smooth     <= s2_q.smooth;
-      s3_q.shade_ext  <= s2_q.shade_ext;
-      s3_q.attr_count <= s2_q.attr_count;
-      s3_q.draw_idx   <= s2_q.draw_idx;
-      s3_q.x0         <= s2_q.x0;
-      s3_q.y0         <= s2_q.y0;
-      s3_q.x1         <= s2_q.point ? s2_q.x0 : s2_q.x1;
-      s3_q.y1         <= s2_q.point ? s2_q.y0 : s2_q.y1;
-      s3_q.dx         <= s2_q.point ? '0 : s2_dx;
-      s3_q.dy         <= s2_q.point ? '0 : s2_dy;
-      s3_q.x_major    <= s2_x_major;
-      s3_q.half       <= s2_q.half;
-      s3_q.s0         <= s2_s0;
-      s3_q.z0         <= s2_q.z0;
-      s3_q.dz         <= s2_q.point ? '0 : (ZW+1)'(s2_q.z1) - (ZW+1)'(s2_q.z0);
-      s3_q.flat       <= s2_q.point || (s2_c0 == s2_c1);
-      s3_q.c0         <= s2_c0;
-      s3_q.len2       <= '0;
-      for (int unsigned c = 0; c < 4; c++) begin
-        s3_q.dc[c] <= s2_q.point ? '0 : 9'(s2_c1[c]) - 9'(s2_c0[c]);
-      end
-      for (int unsigned j = 0; j < PlanesPerSlot; j++) begin
-        s3_q.q0[j] <= s2_q0[j];
-        s3_q.dq[j] <= s2_q.point ? '0 : fp_sub(s2_q1[j], s2_q0[j]);
-      end
-      s3_dx2 <= (2*SubW+2)'(s2_dx) * (2*SubW+2)'(s2_dx);
-      s3_dy2 <= (2*SubW+2)'(s2_dy) * (2*SubW+2)'(s2_dy);
-    end
-  end
+  // Colors, plane deltas
+  logic [3:0][7:0]        s2_c0;
+  logic [3:0][7:0]        s2_c1;
+  logic [3:0][8:0]        s2_dc;
+  logic                   s2_flat;
+  logic [Lanes-1:0][31:0] s2_dq;
+  logic [Lanes-1:0]       s2_lane_en;
 
-  // Stage 3: squared length, at least 1 for points and dropped lines
-  wait_t            wait_in;
-  logic [LW-1:0]    s3_len2;
-  logic             wait_in_ready;
-  logic             wait_push;
+  assign s2_c0   = s2_q.q0[0];
+  assign s2_c1   = s2_q.q1[0];
+  assign s2_flat = s2_q.point || (s2_c0 == s2_c1);
 
-  assign s3_len2     = LW'(s3_dx2) + LW'(s3_dy2);
   always_comb begin
-    wait_in      = s3_q;
-    wait_in.len2 = (s3_q.point || s3_len2 == '0) ? LW'(1) : s3_len2;
+    for (int unsigned c = 0; c < 4; c++) begin
+      s2_dc[c] = s2_q.point ? '0 : 9'(s2_c1[c]) - 9'(s2_c0[c]);
+    end
+    for (int unsigned j = 0; j < Lanes; j++) begin
+      s2_dq[j]      = s2_q.point ? '0 : fp_sub(s2_q.q1[j], s2_q.q0[j]);
+      s2_lane_en[j] = s2_q.shade_ext ? (4'(3 * s2_q.group + 2'(j)) < s2_q.nplanes) : (j == 0);
+    end
   end
 
-  assign front_stall = s3_valid_q && !wait_in_ready;
-  assign wait_push   = s3_valid_q && wait_in_ready;
+  // Bounding box: corners reach past the end points, then pixels against the target
+  logic signed [BoxW-1:0] x_reach;
+  logic signed [BoxW-1:0] y_reach;
+  logic signed [BoxW-1:0] box [4];   // xlo, xhi, ylo, yhi in subpixels
+  logic signed [PixW-1:0] pix [4];
+  logic signed [PixW-1:0] limit_x;
+  logic signed [PixW-1:0] limit_y;
+  logic [12:0]            s2_band;
+  logic [3:0]             s2_cap;
+  logic                   s2_empty;
+  logic [3:0][CoordW-2:0] s2_box;
 
-  // RECIPROCAL AND WAIT QUEUE
-  // Every queued slot has its reciprocal on the way or in the result queue, so
-  // neither queue can overflow and the reciprocal never stalls.
-  logic        recip_valid;
-  logic [31:0] recip_r;
-  logic [5:0]  recip_e;
-  logic        wait_valid;
-  wait_t       wait_head;
-  logic [$bits(wait_t)-1:0] wait_head_bits;
-  logic        rr_valid;
-  logic [37:0] rr_head;
-  logic        back_pop;
-  logic        rr_in_ready;
-  logic [$clog2(WaitDepth + 4)-1:0]  wait_count;
-  logic [$clog2(RecipDepth + 1)-1:0] rr_count;
+  assign s2_band = {1'b0, s2_q.half} + (s2_q.smooth ? 13'd16 : 13'd0);
+  assign s2_cap  = s2_q.smooth ? 4'd8 : 4'd0;
+  assign limit_x = PixW'(pass_i.target_w) - PixW'(1);
+  assign limit_y = PixW'(pass_i.target_h) - PixW'(1);
 
-  mdr_recip u_recip (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .stall_i(1'b0),
-    .valid_i(wait_push),
-    .a_i    (48'(wait_in.len2)),
-    .valid_o(recip_valid),
-    .r_o    (recip_r),
-    .e_o    (recip_e)
-  );
+  always_comb begin
+    if (s2_q.point) begin
+      x_reach = BoxW'(s2_q.half);
+      y_reach = BoxW'(s2_q.half);
+    end else if (s2_q.x_major) begin
+      x_reach = BoxW'(s2_cap);
+      y_reach = BoxW'(s2_band);
+    end else begin
+      x_reach = BoxW'(s2_band);
+      y_reach = BoxW'(s2_cap);
+    end
+    box[0] = BoxW'((s2_q.x0 < s2_q.x1) ? s2_q.x0 : s2_q.x1) - x_reach;
+    box[1] = BoxW'((s2_q.x0 < s2_q.x1) ? s2_q.x1 : s2_q.x0) + x_reach;
+    box[2] = BoxW'((s2_q.y0 < s2_q.y1) ? s2_q.y0 : s2_q.y1) - y_reach;
+    box[3] = BoxW'((s2_q.y0 < s2_q.y1) ? s2_q.y1 : s2_q.y0) + y_reach;
+    for (int unsigned k = 0; k < 4; k++) begin
+      pix[k] = PixW'(box[k] >>> 4);
+    end
+    s2_empty  = (pix[1] < 0) || (pix[0] > limit_x) || (pix[3] < 0) || (pix[2] > limit_y);
+    s2_box[0] = (CoordW-1)'((pix[0] < 0) ? '0 : pix[0]);
+    s2_box[1] = (CoordW-1)'((pix[1] > limit_x) ? limit_x : pix[1]);
+    s2_box[2] = (CoordW-1)'((pix[2] < 0) ? '0 : pix[2]);
+    s2_box[3] = (CoordW-1)'((pix[3] > limit_y) ? limit_y : pix[3]);
+  end
 
-  mdr_beat_buf #(
-    .Width($bits(wait_t)),
-    .Depth(WaitDepth)
-  ) u_wait (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (wait_push),
-    .in_ready_o (wait_in_ready),
-    .in_data_i  (wait_in),
-    .out_valid_o(wait_valid),
-    .out_ready_i(back_pop),
-    .out_data_o (wait_head_bits),
-    .count_o    (wait_count)
-  );
+  // Edges: two sides and two caps, or the four sides of a point
+  mdr_edge_t [3:0] s2_edges;
 
-  mdr_fifo #(
-    .data_t(logic [37:0]),
-    .Depth (RecipDepth)
-  ) u_recip_out (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (recip_valid),
-    .in_ready_o (rr_in_ready),
-    .in_data_i  ({recip_e, recip_r}),
-    .out_valid_o(rr_valid),
-    .out_ready_i(back_pop),
-    .out_data_o (rr_head),
-    .count_o    (rr_count)
-  );
+  always_comb begin
+    logic               neg;      // major-axis difference is negative
+    logic signed [47:0] k_pos;
+    logic signed [47:0] ha;
+    logic signed [21:0] sg;
+    logic signed [47:0] cap;
+    neg   = s2_q.x_major ? s2_q.dx[SubW] : s2_q.dy[SubW];
+    k_pos = neg ? -(48'(s2_q.px) - 48'(s2_q.py)) : (48'(s2_q.px) - 48'(s2_q.py));
+    ha    = 48'(s2_q.ha);
+    sg    = neg ? -22'sd1 : 22'sd1;
+    cap   = 48'(s2_cap);
+    for (int unsigned k = 0; k < 4; k++) begin
+      s2_edges[k].incl_zero = (k == 0) || (k == 2);
+    end
+    if (s2_q.point) begin
+      s2_edges[0].a = 22'sd1;
+      s2_edges[0].b = '0;
+      s2_edges[0].c = 48'(s2_q.half) - 48'(s2_q.x0);
+      s2_edges[1].a = -22'sd1;
+      s2_edges[1].b = '0;
+      s2_edges[1].c = 48'(s2_q.x0) + 48'(s2_q.half);
+      s2_edges[2].a = '0;
+      s2_edges[2].b = 22'sd1;
+      s2_edges[2].c = 48'(s2_q.half) - 48'(s2_q.y0);
+      s2_edges[3].a = '0;
+      s2_edges[3].b = -22'sd1;
+      s2_edges[3].c = 48'(s2_q.y0) + 48'(s2_q.half);
+    end else if (s2_q.x_major) begin
+      s2_edges[0].a = neg ? 22'(s2_q.dy) : -22'(s2_q.dy);
+      s2_edges[0].b = neg ? -22'(s2_q.dx) : 22'(s2_q.dx);
+      s2_edges[0].c = k_pos + ha;
+      s2_edges[1].a = -s2_edges[0].a;
+      s2_edges[1].b = -s2_edges[0].b;
+      s2_edges[1].c = ha - k_pos;
+      s2_edges[2].a = sg;
+      s2_edges[2].b = '0;
+      s2_edges[2].c = cap - 48'(sg) * 48'(s2_q.x0);
+      s2_edges[3].a = -sg;
+      s2_edges[3].b = '0;
+      s2_edges[3].c = cap + 48'(sg) * 48'(s2_q.x1);
+    end else begin
+      s2_edges[0].a = neg ? -22'(s2_q.dy) : 22'(s2_q.dy);
+      s2_edges[0].b = neg ? 22'(s2_q.dx) : -22'(s2_q.dx);
+      s2_edges[0].c = ha - k_pos;
+      s2_edges[1].a = -s2_edges[0].a;
+      s2_edges[1].b = -s2_edges[0].b;
+      s2_edges[1].c = k_pos + ha;
+      s2_edges[2].a = '0;
+      s2_edges[2].b = sg;
+      s2_edges[2].c = cap - 48'(sg) * 48'(s2_q.y0);
+      s2_edges[3].a = '0;
+      s2_edges[3].b = -sg;
+      s2_edges[3].c = cap + 48'(sg) * 48'(s2_q.y1);
+    end
+  end
 
-  assign wait_head = wait_t'(wait_head_bits);
+  // Header, geometry and the values of this slot
+  logic [3:0]             len_ext;
+  mdr_rec_hdr_t           s2_hdr;
+  mdr_line_geom_t         s2_geom;
+  logic [Lanes-1:0][31:0] s2_value;
 
-  // BACK END
-  logic back_stall;
+  always_comb begin
+    unique case (s2_q.nplanes)
+      4'd1:    len_ext = 4'd4;
+      4'd2:    len_ext = 4'd5;
+      4'd3:    len_ext = 4'd6;
+      4'd4:    len_ext = 4'd6;
+      4'd5:    len_ext = 4'd7;
+      4'd6:    len_ext = 4'd8;
+      4'd7:    len_ext = 4'd9;
+      4'd8:    len_ext = 4'd9;
+      default: len_ext = 4'd10;
+    endcase
+
+    s2_hdr            = '0;
+    s2_hdr.kind       = s2_q.smooth ? RecSmooth : RecQuad;
+    s2_hdr.front      = 1'b1;
+    s2_hdr.color_flat = !s2_q.shade_ext && s2_flat;
+    s2_hdr.nplanes    = s2_q.nplanes;
+    s2_hdr.len        = s2_q.shade_ext ? len_ext : (s2_flat ? 4'd3 : 4'd5);
+    s2_hdr.draw_idx   = s2_q.draw_idx;
+    s2_hdr.xmin       = s2_box[0];
+    s2_hdr.xmax       = s2_box[1];
+    s2_hdr.ymin       = s2_box[2];
+    s2_hdr.ymax       = s2_box[3];
+    s2_hdr.aux[15:0]  = s2_s0;
+
+    s2_geom            = '0;
+    s2_geom.x0         = s2_q.x0;
+    s2_geom.y0         = s2_q.y0;
+    s2_geom.x1         = s2_q.x1;
+    s2_geom.y1         = s2_q.y1;
+    s2_geom.half_width = s2_q.half;
+    s2_geom.point      = s2_q.point;
+    s2_geom.x_major    = s2_q.x_major;
+    s2_geom.color      = s2_hdr.color_flat ? s2_c0 : '0;
+
+    // Varying colors are kept in lane 0 in bypass
+    for (int unsigned j = 0; j < Lanes; j++) begin
+      s2_value[j] = s2_lane_en[j] ? s2_q.q0[j] : '0;
+    end
+    if (!s2_q.shade_ext && s2_flat) begin
+      s2_value[0] = '0;
+    end
+  end
+
+  assign back_cull = s2_valid_q && s2_q.first && s2_q.emit && s2_empty && !abort_i;
+
+  // GRADIENTS
+  logic                     late_valid;
+  logic                     late_first;
+  logic                     late_last;
+  logic [1:0]               late_group;
+  logic [TagW-1:0]          late_tag;
+  logic [Lanes-1:0]         late_lane_en;
+  logic                     late_shade_ext;
+  logic signed [ZGradW-1:0] late_zgx;
+  logic signed [ZGradW-1:0] late_zgy;
+  logic [3:0][2*CGradW-1:0] late_color;
+  logic [Lanes-1:0][63:0]   late_persp;
+  logic [23:0]              late_inv;
+  logic                     back_idle;
 
   mdr_line_back #(
-    .Cfg(Cfg)
+    .Tags   (Tags),
+    .DqSlots(DqSlots)
   ) u_back (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .abort_i     (abort_i),
-    .target_w_i  (pass_i.target_w),
-    .target_h_i  (pass_i.target_h),
-    .in_valid_i  (wait_valid && rr_valid),
-    .in_pop_o    (back_pop),
-    .in_first_i  (wait_head.first),
-    .in_last_i   (wait_head.last),
-    .in_group_i  (wait_head.group),
-    .in_prim_last_i(wait_head.prim_last),
-    .in_emit_i   (wait_head.emit),
-    .in_point_i  (wait_head.point),
-    .in_smooth_i (wait_head.smooth),
-    .in_shade_ext_i(wait_head.shade_ext),
-    .in_attr_count_i(wait_head.attr_count),
-    .in_draw_idx_i(wait_head.draw_idx),
-    .in_x0_i     (wait_head.x0),
-    .in_y0_i     (wait_head.y0),
-    .in_x1_i     (wait_head.x1),
-    .in_y1_i     (wait_head.y1),
-    .in_dx_i     (wait_head.dx),
-    .in_dy_i     (wait_head.dy),
-    .in_x_major_i(wait_head.x_major),
-    .in_half_i   (wait_head.half),
-    .in_s0_i     (wait_head.s0),
-    .in_z0_i     (wait_head.z0),
-    .in_dz_i     (wait_head.dz),
-    .in_flat_i   (wait_head.flat),
-    .in_c0_i     (wait_head.c0),
-    .in_dc_i     (wait_head.dc),
-    .in_len2_i   (wait_head.len2),
-    .in_q0_i     (wait_head.q0),
-    .in_dq_i     (wait_head.dq),
-    .in_r_i      (rr_head[31:0]),
-    .in_e_i      (rr_head[37:32]),
-    .stall_o     (back_stall),
-    .cull_o      (back_cull),
-    .rec_valid_o (rec_valid_o),
-    .rec_ready_i (rec_ready_i),
-    .rec_o       (rec_o),
-    .idle_o      (back_idle)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .in_valid_i     (s2_valid_q),
+    .in_first_i     (s2_q.first),
+    .in_last_i      (s2_q.last),
+    .in_group_i     (s2_q.group),
+    .in_tag_i       (s2_q.tag),
+    .in_dq_idx_i    (s2_q.dq_idx),
+    .in_len2_i      (s2_len2),
+    .in_dx_i        (s2_q.dx),
+    .in_dy_i        (s2_q.dy),
+    .in_dz_i        (s2_q.point ? '0 : s2_q.dz),
+    .in_dc_i        (s2_dc),
+    .in_dq_i        (s2_dq),
+    .in_shade_ext_i (s2_q.shade_ext),
+    .in_smooth_i    (s2_q.smooth),
+    .in_nplanes_i   (s2_q.nplanes),
+    .out_valid_o    (late_valid),
+    .out_first_o    (late_first),
+    .out_last_o     (late_last),
+    .out_group_o    (late_group),
+    .out_tag_o      (late_tag),
+    .out_lane_en_o  (late_lane_en),
+    .out_shade_ext_o(late_shade_ext),
+    .out_zgx_o      (late_zgx),
+    .out_zgy_o      (late_zgy),
+    .out_color_o    (late_color),
+    .out_persp_o    (late_persp),
+    .out_inv_o      (late_inv),
+    .idle_o         (back_idle)
   );
 
-  assign idle_o = (front_q == FrIdle) && !s1_valid_q && !s2_valid_q && !s3_valid_q &&
-                  (wait_count == '0) && back_idle;
+  // RECORD STORE
+  logic store_idle;
+
+  mdr_line_store #(
+    .Tags(Tags)
+  ) u_store (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .abort_i          (abort_i),
+    .admit_i          (admit),
+    .credit_o         (credit),
+    .early_valid_i    (s2_valid_q),
+    .early_first_i    (s2_q.first),
+    .early_group_i    (s2_q.group),
+    .early_tag_i      (s2_q.tag),
+    .early_lane_en_i  (s2_lane_en),
+    .early_hdr_i      (s2_hdr),
+    .early_geom_i     (s2_geom),
+    .early_z0_i       (s2_q.z0),
+    .early_value_i    (s2_value),
+    .early_edges_i    (s2_edges),
+    .early_present_i  (s2_q.emit && !s2_empty),
+    .early_prim_last_i(s2_q.prim_last),
+    .early_shade_ext_i(s2_q.shade_ext),
+    .late_valid_i     (late_valid),
+    .late_first_i     (late_first),
+    .late_last_i      (late_last),
+    .late_group_i     (late_group),
+    .late_tag_i       (late_tag),
+    .late_lane_en_i   (late_lane_en),
+    .late_shade_ext_i (late_shade_ext),
+    .late_zgx_i       (late_zgx),
+    .late_zgy_i       (late_zgy),
+    .late_color_i     (late_color),
+    .late_persp_i     (late_persp),
+    .late_inv_i       (late_inv),
+    .rec_valid_o      (rec_valid_o),
+    .rec_ready_i      (rec_ready_i),
+    .rec_o            (rec_o),
+    .idle_o           (store_idle)
+  );
+
+  assign idle_o = (front_q == FrIdle) && !s1_valid_q && !s2_valid_q && back_idle && store_idle;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_prim_kind : assert property (@(posedge clk_i) disable iff (!rst_ni)
     prim_valid_i |-> !prim_i.eop);
-  a_rr_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    recip_valid |-> rr_in_ready);
-  a_rr_behind_wait : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $bits(wait_count)'(rr_count) <= wait_count);
+  a_prim_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (front_q != FrIdle) |-> prim_valid_i && $stable(prim_i));
+  a_admit_credit : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    admit |-> credit);
   a_cull_pending : assert property (@(posedge clk_i) disable iff (!rst_ni)
     cull_pending_q != 3'd7);
-  a_back_unused : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    back_stall |-> rec_valid_o);
+  a_slots_in_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s2_valid_q && !s2_q.first |-> $past(s2_valid_q) && ($past(s2_q.tag) == s2_q.tag));
 `endif
 
 endmodule

@@ -28,6 +28,7 @@ mdr_interp_persp.sv
 mdr_line_back.sv
 mdr_line_rsqrt.sv
 mdr_line_setup.sv
+mdr_line_store.sv
 mdr_mem_arb.sv
 mdr_mem_arb_rd.sv
 mdr_mem_arb_track.sv

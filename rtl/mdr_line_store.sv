@@ -1,0 +1,348 @@
+// Line setup record store: both halves of each record in RAM by tag, and the record output.
+module mdr_line_store
+  import mdr_pkg::*;
+#(
+  parameter int unsigned  Tags   = 8,   // a power of two
+  localparam int unsigned TagW   = $clog2(Tags),
+  localparam int unsigned Lanes  = 3,
+  localparam int unsigned Planes = 9
+) (
+  input  logic                     clk_i,
+  /* verilator lint_off SYNCASYNCNET */
+  // The assertions sample the reset in their disable condition
+  input  logic                     rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+  input  logic                     abort_i,
+
+  // Credits of the front end
+  input  logic                     admit_i,
+  output logic                     credit_o,
+
+  // Early half, from stage 2
+  input  logic                     early_valid_i,
+  input  logic                     early_first_i,
+  input  logic [1:0]               early_group_i,
+  input  logic [TagW-1:0]          early_tag_i,
+  input  logic [Lanes-1:0]         early_lane_en_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Constant and late header fields are not stored
+  input  mdr_rec_hdr_t             early_hdr_i,
+  input  mdr_line_geom_t           early_geom_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic [ZW-1:0]            early_z0_i,
+  input  logic [Lanes-1:0][31:0]   early_value_i,
+  input  mdr_edge_t [3:0]          early_edges_i,
+  input  logic                     early_present_i,
+  input  logic                     early_prim_last_i,
+  input  logic                     early_shade_ext_i,
+
+  // Late half, from the gradient stages
+  input  logic                     late_valid_i,
+  input  logic                     late_first_i,
+  input  logic                     late_last_i,
+  input  logic [1:0]               late_group_i,
+  input  logic [TagW-1:0]          late_tag_i,
+  input  logic [Lanes-1:0]         late_lane_en_i,
+  input  logic                     late_shade_ext_i,
+  input  logic signed [ZGradW-1:0] late_zgx_i,
+  input  logic signed [ZGradW-1:0] late_zgy_i,
+  input  logic [3:0][2*CGradW-1:0] late_color_i,
+  input  logic [Lanes-1:0][63:0]   late_persp_i,
+  input  logic [23:0]              late_inv_i,
+
+  output logic                     rec_valid_o,
+  input  logic                     rec_ready_i,
+  output mdr_setup_rec_t           rec_o,
+  output logic                     idle_o
+);
+
+  localparam int unsigned CPlaneW = 2 * CGradW;
+
+  typedef struct packed {
+    logic signed [47:0] c;
+    logic signed [21:0] b;
+    logic signed [21:0] a;
+  } edge_store_t;
+
+  // Fields known at stage 2. Values hold q0 of each plane, or the varying RGBA8 in word 0.
+  typedef struct packed {
+    logic                    present;
+    logic                    prim_last;
+    logic [1:0]              kind;
+    logic                    color_flat;
+    logic [3:0]              nplanes;
+    logic [RecLenW-1:0]      len;
+    logic [DrawIdxW-1:0]     draw_idx;
+    logic [CoordW-2:0]       xmin;
+    logic [CoordW-2:0]       xmax;
+    logic [CoordW-2:0]       ymin;
+    logic [CoordW-2:0]       ymax;
+    logic [15:0]             s0;
+    logic [31:0]             color;
+    logic                    x_major;
+    logic                    point;
+    logic [11:0]             half;
+    logic signed [SubW-1:0]  y1;
+    logic signed [SubW-1:0]  x1;
+    logic signed [SubW-1:0]  y0;
+    logic signed [SubW-1:0]  x0;
+    logic [ZW-1:0]           z0;
+    logic [Planes-1:0][31:0] value;
+    edge_store_t [3:0]       edges;
+  } early_t;
+
+  // Fields known behind the reciprocal. Gradients hold gy, gx of each plane,
+  // or gy, gx of the four color channels from bit 0.
+  typedef struct packed {
+    logic [23:0]              inv;
+    logic signed [ZGradW-1:0] zgy;
+    logic signed [ZGradW-1:0] zgx;
+    logic [Planes-1:0][63:0]  grad;
+  } late_t;
+
+  // WRITE DATA
+  // A first slot writes its whole entry, so that unused planes read as zero.
+  // A later slot writes only its own planes.
+  early_t early_wdata;
+  early_t early_wmask;
+  late_t  late_wdata;
+  late_t  late_wmask;
+
+  always_comb begin
+    early_wdata            = '0;
+    early_wdata.present    = early_present_i;
+    early_wdata.prim_last  = early_prim_last_i;
+    early_wdata.kind       = early_hdr_i.kind;
+    early_wdata.color_flat = early_hdr_i.color_flat;
+    early_wdata.nplanes    = early_hdr_i.nplanes;
+    early_wdata.len        = early_hdr_i.len;
+    early_wdata.draw_idx   = early_hdr_i.draw_idx;
+    early_wdata.xmin       = early_hdr_i.xmin;
+    early_wdata.xmax       = early_hdr_i.xmax;
+    early_wdata.ymin       = early_hdr_i.ymin;
+    early_wdata.ymax       = early_hdr_i.ymax;
+    early_wdata.s0         = early_hdr_i.aux[15:0];
+    early_wdata.color      = early_geom_i.color;
+    early_wdata.x_major    = early_geom_i.x_major;
+    early_wdata.point      = early_geom_i.point;
+    early_wdata.half       = early_geom_i.half_width;
+    early_wdata.x0         = early_geom_i.x0;
+    early_wdata.y0         = early_geom_i.y0;
+    early_wdata.x1         = early_geom_i.x1;
+    early_wdata.y1         = early_geom_i.y1;
+    early_wdata.z0         = early_z0_i;
+    for (int unsigned k = 0; k < 4; k++) begin
+      early_wdata.edges[k].a = early_edges_i[k].a;
+      early_wdata.edges[k].b = early_edges_i[k].b;
+      early_wdata.edges[k].c = early_edges_i[k].c;
+    end
+
+    early_wmask = early_first_i ? '1 : '0;
+    for (int unsigned g = 0; g < 3; g++) begin
+      for (int unsigned j = 0; j < Lanes; j++) begin
+        if (early_group_i == 2'(g)) begin
+          early_wdata.value[3*g+j] = early_value_i[j];
+          if (early_lane_en_i[j]) begin
+            early_wmask.value[3*g+j] = '1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    late_wdata     = '0;
+    late_wdata.inv = late_inv_i;
+    late_wdata.zgx = late_zgx_i;
+    late_wdata.zgy = late_zgy_i;
+    late_wmask     = late_first_i ? '1 : '0;
+    if (late_shade_ext_i) begin
+      for (int unsigned g = 0; g < 3; g++) begin
+        for (int unsigned j = 0; j < Lanes; j++) begin
+          if (late_group_i == 2'(g)) begin
+            late_wdata.grad[3*g+j] = late_lane_en_i[j] ? late_persp_i[j] : '0;
+            if (late_lane_en_i[j]) begin
+              late_wmask.grad[3*g+j] = '1;
+            end
+          end
+        end
+      end
+    end else begin
+      late_wdata.grad = (Planes*64)'(late_color_i);
+    end
+  end
+
+  // READ CONTROL
+  // The record at the output is the read data of both RAMs, which hold it
+  // until their next read. Writes of later records do not disturb it.
+  logic [TagW:0]   alloc_q;      // records admitted and not yet taken
+  logic [TagW:0]   complete_q;   // records with both halves written and not yet taken
+  logic [TagW-1:0] rd_tag_q;
+  logic            early_got_q;
+  logic            late_got_q;
+  logic [Tags-1:0] shade_q;      // layout of beats 3 on, by record
+  logic            out_shade_q;
+  logic            early_read;
+  logic            late_read;
+  logic            take;
+
+  assign credit_o    = (alloc_q != (TagW + 1)'(Tags));
+  assign early_read  = (complete_q != '0) && !early_got_q && !early_valid_i;
+  assign late_read   = (complete_q != '0) && !late_got_q && !late_valid_i;
+  assign rec_valid_o = early_got_q && late_got_q;
+  assign take        = rec_valid_o && rec_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_q     <= '0;
+      complete_q  <= '0;
+      rd_tag_q    <= '0;
+      early_got_q <= 1'b0;
+      late_got_q  <= 1'b0;
+    end else begin
+      alloc_q    <= alloc_q + (TagW + 1)'(admit_i) - (TagW + 1)'(take);
+      complete_q <= complete_q + (TagW + 1)'(late_valid_i && late_last_i) - (TagW + 1)'(take);
+      if (take) begin
+        rd_tag_q    <= rd_tag_q + 1'b1;
+        early_got_q <= 1'b0;
+        late_got_q  <= 1'b0;
+      end else begin
+        early_got_q <= early_got_q || early_read;
+        late_got_q  <= late_got_q || late_read;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (early_valid_i && early_first_i) begin
+      shade_q[early_tag_i] <= early_shade_ext_i;
+    end
+    if (early_read) begin
+      out_shade_q <= shade_q[rd_tag_q];
+    end
+  end
+
+  // RAMS
+  logic [$bits(early_t)-1:0] early_rdata;
+  logic [$bits(late_t)-1:0]  late_rdata;
+
+  mdr_ram_sp #(
+    .Words(Tags),
+    .Width($bits(early_t))
+  ) u_early (
+    .clk_i  (clk_i),
+    .req_i  (early_valid_i || early_read),
+    .we_i   (early_valid_i),
+    .addr_i (early_valid_i ? early_tag_i : rd_tag_q),
+    .wdata_i(early_wdata),
+    .wmask_i(early_wmask),
+    .rdata_o(early_rdata)
+  );
+
+  mdr_ram_sp #(
+    .Words(Tags),
+    .Width($bits(late_t))
+  ) u_late (
+    .clk_i  (clk_i),
+    .req_i  (late_valid_i || late_read),
+    .we_i   (late_valid_i),
+    .addr_i (late_valid_i ? late_tag_i : rd_tag_q),
+    .wdata_i(late_wdata),
+    .wmask_i(late_wmask),
+    .rdata_o(late_rdata)
+  );
+
+  // RECORD
+  early_t            early;
+  late_t             late;
+  mdr_rec_hdr_t      hdr;
+  mdr_line_geom_t    geom;
+  mdr_z_plane_t      zplane;
+  mdr_color_planes_t cplanes;
+  mdr_persp_plane_t [Planes-1:0] pplanes;
+  logic [Planes*64-1:0] grad_bits;
+
+  assign early     = early_t'(early_rdata);
+  assign late      = late_t'(late_rdata);
+  assign grad_bits = late.grad;
+
+  always_comb begin
+    hdr            = '0;
+    hdr.kind       = early.kind;
+    hdr.front      = 1'b1;
+    hdr.color_flat = early.color_flat;
+    hdr.nplanes    = early.nplanes;
+    hdr.len        = early.len;
+    hdr.draw_idx   = early.draw_idx;
+    hdr.xmin       = early.xmin;
+    hdr.xmax       = early.xmax;
+    hdr.ymin       = early.ymin;
+    hdr.ymax       = early.ymax;
+    hdr.aux        = {late.inv, early.s0};
+
+    geom            = '0;
+    geom.x0         = early.x0;
+    geom.y0         = early.y0;
+    geom.x1         = early.x1;
+    geom.y1         = early.y1;
+    geom.half_width = early.half;
+    geom.point      = early.point;
+    geom.x_major    = early.x_major;
+    geom.color      = early.color;
+
+    zplane    = '0;
+    zplane.z0 = early.z0;
+    zplane.gx = late.zgx;
+    zplane.gy = late.zgy;
+
+    for (int unsigned c = 0; c < 4; c++) begin
+      cplanes[c].c0 = early.value[0][8*c+:8];
+      {cplanes[c].gy, cplanes[c].gx} = grad_bits[CPlaneW*c+:CPlaneW];
+    end
+    for (int unsigned p = 0; p < Planes; p++) begin
+      pplanes[p].v0 = early.value[p];
+      pplanes[p].gx = late.grad[p][31:0];
+      pplanes[p].gy = late.grad[p][63:32];
+    end
+  end
+
+  always_comb begin
+    rec_o         = '0;
+    rec_o.beat[0] = hdr;
+    rec_o.beat[1] = geom;
+    rec_o.beat[2] = zplane;
+    if (out_shade_q) begin
+      rec_o.beat[MaxRecBeats-1:3] = (DataW*(MaxRecBeats-3))'(pplanes);
+    end else begin
+      rec_o.beat[4:3] = cplanes;
+    end
+    for (int unsigned k = 0; k < 4; k++) begin
+      rec_o.edges[k].a         = early.edges[k].a;
+      rec_o.edges[k].b         = early.edges[k].b;
+      rec_o.edges[k].c         = early.edges[k].c;
+      rec_o.edges[k].incl_zero = (k == 0) || (k == 2);
+    end
+    rec_o.edge_en   = early.point ? 4'b0000 : 4'b1111;
+    rec_o.present   = early.present && !abort_i;
+    rec_o.prim_last = early.prim_last;
+  end
+
+  assign idle_o = (alloc_q == '0);
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_rec_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(early_rdata) && $stable(late_rdata));
+  a_alloc_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_q <= (TagW + 1)'(Tags));
+  a_admit_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    admit_i |-> credit_o);
+  a_complete_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    complete_q <= alloc_q);
+  a_rec_last : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rec_valid_o && !rec_o.present |-> !rec_o.eop);
+  a_len_fits : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rec_valid_o |-> hdr.len <= 4'(MaxRecBeats));
+`endif
+
+endmodule
