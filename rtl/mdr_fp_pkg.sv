@@ -295,9 +295,13 @@ package mdr_fp_pkg;
     return fp_round(fp_mul_raw(a, b));
   endfunction
 
-  // The same result as fp_mul in less time
+  // The same result as fp_mul in less time. The mantissas enter the multiplier
+  // without the zero test, whose flag alone decides a zero result.
   function automatic logic [31:0] fp_mul_fast(input logic [31:0] a, input logic [31:0] b);
-    return fp_round_product(fp_mul_raw(a, b));
+    fp_raw_t raw;
+    raw      = fp_mul_raw(a, b);
+    raw.mant = {1'b1, a[22:0]} * {1'b1, b[22:0]};
+    return fp_round_product(raw);
   endfunction
 
   function automatic logic [31:0] fp_add(input logic [31:0] a, input logic [31:0] b);

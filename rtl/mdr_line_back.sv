@@ -8,7 +8,8 @@ module mdr_line_back
   localparam int unsigned TagW    = $clog2(Tags),
   localparam int unsigned DqW     = $clog2(DqSlots),
   localparam int unsigned LW      = 43,
-  localparam int unsigned Lanes   = 3
+  localparam int unsigned Lanes   = 3,
+  localparam int unsigned Planes  = 9
 ) (
   input  logic                     clk_i,
   /* verilator lint_off SYNCASYNCNET */
@@ -33,18 +34,15 @@ module mdr_line_back
   input  logic                     in_smooth_i,
   input  logic [3:0]               in_nplanes_i,
 
-  // Late half of the record, one slot a cycle
+  // Writes of the late half of a record
   output logic                     out_valid_o,
-  output logic                     out_first_o,
+  output logic                     out_full_o,     // the whole entry, else the enabled planes
   output logic                     out_last_o,
-  output logic [1:0]               out_group_o,
   output logic [TagW-1:0]          out_tag_o,
-  output logic [Lanes-1:0]         out_lane_en_o,
-  output logic                     out_shade_ext_o,
   output logic signed [ZGradW-1:0] out_zgx_o,
   output logic signed [ZGradW-1:0] out_zgy_o,
-  output logic [3:0][2*CGradW-1:0] out_color_o,    // gy, gx of each channel
-  output logic [Lanes-1:0][63:0]   out_persp_o,    // gy, gx of each plane
+  output logic [Planes-1:0][63:0]  out_grad_o,     // gy, gx of each plane, or of the colors from bit 0
+  output logic [Planes-1:0]        out_grad_en_o,
   output logic [23:0]              out_inv_o,      // shift and mantissa of the inverse length
   output logic                     idle_o
 );
@@ -169,7 +167,8 @@ module mdr_line_back
   end
 
   // STAGE 1: products with the reciprocal
-  logic signed [TW-1:0] b1_tx_q;
+  // The axis register holds DX * r for the first slot and DY * r for the second.
+  logic signed [TW-1:0] b1_t_q;
   logic signed [TW-1:0] b1_ty_q;
   logic [5:0]           b1_e_q;
   logic signed [ZW:0]   b1_dz_q;
@@ -177,19 +176,22 @@ module mdr_line_back
 
   always_ff @(posedge clk_i) begin
     if (r_ctrl.valid && r_ctrl.first) begin
-      b1_tx_q <= TW'(line_dx_q[r_ctrl.tag]) * TW'($signed({1'b0, recip_r}));
+      b1_t_q  <= TW'(line_dx_q[r_ctrl.tag]) * TW'($signed({1'b0, recip_r}));
       b1_ty_q <= TW'(line_dy_q[r_ctrl.tag]) * TW'($signed({1'b0, recip_r}));
       b1_e_q  <= recip_e;
       b1_dz_q <= line_dz_q[r_ctrl.tag];
       b1_dc_q <= line_dc_q[r_ctrl.tag];
+    end else if (r_ctrl.valid && (r_ctrl.group == 2'd1)) begin
+      b1_t_q <= b1_ty_q;
     end
   end
 
   // STAGE 2: rounded sums, binary32 factors, the slot's plane deltas
-  // Color sums and plane deltas share one register, since a line has only one kind.
-  logic signed [SumW-1:0]     b2_zx_q;
-  logic signed [SumW-1:0]     b2_zy_q;
-  logic [7:0][CSumW-1:0]      b2_sum_q;    // color x sums in 3:0, y sums in 7:4; or plane deltas
+  // The first slot of a line forms the x gradients of depth and color and the
+  // second the y gradients, so one set of multipliers serves both axes. Color
+  // sums and plane deltas share one register, since a line has only one kind.
+  logic signed [SumW-1:0]     b2_z_q;
+  logic [3:0][CSumW-1:0]      b2_sum_q;    // color sums, or plane deltas
   logic [31:0]                b2_dxl_q;
   logic [31:0]                b2_dyl_q;
   logic [5:0]                 b2_e_q;
@@ -198,7 +200,7 @@ module mdr_line_back
   logic [3:0]                 b2_nplanes_q;
   logic [23:0]                b2_inv_q;
   logic signed [SumW-1:0]     b1_round;
-  logic [7:0][CSumW-1:0]      b1_sum;
+  logic [3:0][CSumW-1:0]      b1_sum;
   logic [Lanes-1:0][31:0]     b1_dq;
   logic                       b1_shade;
 
@@ -213,17 +215,17 @@ module mdr_line_back
       end
     end
     if (b1_shade) begin
-      b1_sum = (8*CSumW)'(b1_dq);
+      b1_sum = (4*CSumW)'(b1_dq);
     end else begin
       for (int unsigned c = 0; c < 4; c++) begin
-        b1_sum[c]     = CSumW'($signed(b1_dc_q[c])) * CSumW'(b1_tx_q) + CSumW'(b1_round);
-        b1_sum[c + 4] = CSumW'($signed(b1_dc_q[c])) * CSumW'(b1_ty_q) + CSumW'(b1_round);
+        b1_sum[c] = CSumW'($signed(b1_dc_q[c])) * CSumW'(b1_t_q) + CSumW'(b1_round);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (b1_ctrl_q.valid) begin
+      b2_z_q       <= SumW'(b1_dz_q) * SumW'(b1_t_q) + b1_round;
       b2_sum_q     <= b1_sum;
       b2_shade_q   <= b1_shade;
       b2_smooth_q  <= line_smooth_q[b1_ctrl_q.tag];
@@ -231,9 +233,7 @@ module mdr_line_back
       b2_inv_q     <= line_inv_q[b1_ctrl_q.tag];
     end
     if (b1_ctrl_q.valid && b1_ctrl_q.first) begin
-      b2_zx_q  <= SumW'(b1_dz_q) * SumW'(b1_tx_q) + b1_round;
-      b2_zy_q  <= SumW'(b1_dz_q) * SumW'(b1_ty_q) + b1_round;
-      b2_dxl_q <= fp_from_int(64'(b1_tx_q), 31 + int'(b1_e_q));
+      b2_dxl_q <= fp_from_int(64'(b1_t_q), 31 + int'(b1_e_q));
       b2_dyl_q <= fp_from_int(64'(b1_ty_q), 31 + int'(b1_e_q));
       b2_e_q   <= b1_e_q;
     end
@@ -263,30 +263,75 @@ module mdr_line_back
     return CGradW'(value);
   endfunction
 
-  logic [Lanes-1:0][31:0] b2_dq;
+  // The x gradients and the first planes of a line wait a cycle for its
+  // second slot, so that the late half is written once for most lines.
+  logic signed [ZGradW-1:0] b2_zg;
+  logic [3:0][CGradW-1:0]   b2_color;
+  logic [Lanes-1:0][63:0]   b2_lanes;        // gy, gx of the slot's planes, zero past the last
+  logic [Lanes-1:0][31:0]   b2_dq;
+  logic                     b2_hold;
+  logic signed [ZGradW-1:0] hold_zg_q;
+  logic [Lanes-1:0][63:0]   hold_lanes_q;    // planes 0 to 2, or the x color gradients from bit 0
+  logic [3:0][CGradW-1:0]   hold_color;
+  logic [8*CGradW-1:0]      color_bits;      // gy, gx of each color channel
 
-  assign b2_dq = (Lanes*32)'(b2_sum_q);
+  assign b2_dq      = (Lanes*32)'(b2_sum_q);
+  assign b2_hold    = b2_ctrl_q.valid && b2_ctrl_q.first && !b2_ctrl_q.last;
+  assign hold_color = (4*CGradW)'(hold_lanes_q);
 
   always_comb begin
-    out_zgx_o = clamp_z(b2_zx_q >>> (15 + b2_e_q));
-    out_zgy_o = clamp_z(b2_zy_q >>> (15 + b2_e_q));
+    b2_zg = clamp_z(b2_z_q >>> (15 + b2_e_q));
     for (int unsigned c = 0; c < 4; c++) begin
-      out_color_o[c] = {clamp_c($signed(b2_sum_q[c + 4]) >>> (15 + b2_e_q)),
-                        clamp_c($signed(b2_sum_q[c]) >>> (15 + b2_e_q))};
+      b2_color[c] = clamp_c($signed(b2_sum_q[c]) >>> (15 + b2_e_q));
     end
     for (int unsigned j = 0; j < Lanes; j++) begin
-      out_persp_o[j]   = {fp_mul_fast(b2_dq[j], b2_dyl_q), fp_mul_fast(b2_dq[j], b2_dxl_q)};
-      out_lane_en_o[j] = b2_shade_q ? (4'(3 * b2_ctrl_q.group + 2'(j)) < b2_nplanes_q) : (j == 0);
+      if (4'(3 * b2_ctrl_q.group + 2'(j)) < b2_nplanes_q) begin
+        b2_lanes[j] = {fp_mul_fast(b2_dq[j], b2_dyl_q), fp_mul_fast(b2_dq[j], b2_dxl_q)};
+      end else begin
+        b2_lanes[j] = '0;
+      end
     end
   end
 
-  assign out_valid_o     = b2_ctrl_q.valid;
-  assign out_first_o     = b2_ctrl_q.first;
-  assign out_last_o      = b2_ctrl_q.last;
-  assign out_group_o     = b2_ctrl_q.group;
-  assign out_tag_o       = b2_ctrl_q.tag;
-  assign out_shade_ext_o = b2_shade_q;
-  assign out_inv_o       = b2_smooth_q ? b2_inv_q : '0;
+  always_ff @(posedge clk_i) begin
+    if (b2_hold) begin
+      hold_zg_q    <= b2_zg;
+      hold_lanes_q <= b2_shade_q ? b2_lanes : (Lanes*64)'(b2_color);
+    end
+  end
+
+  // A write of the whole entry comes from the second slot, or from the only
+  // slot of a point or an empty token. A third slot writes its own planes.
+  always_comb begin
+    out_zgx_o     = b2_ctrl_q.first ? b2_zg : hold_zg_q;
+    out_zgy_o     = b2_ctrl_q.first ? '0 : b2_zg;
+    out_grad_o    = '0;
+    out_grad_en_o = '0;
+    color_bits    = '0;
+    if (b2_shade_q) begin
+      for (int unsigned j = 0; j < Lanes; j++) begin
+        out_grad_o[j] = b2_ctrl_q.first ? b2_lanes[j] : hold_lanes_q[j];
+        for (int unsigned g = 1; g < 3; g++) begin
+          if (b2_ctrl_q.group == 2'(g)) begin
+            out_grad_o[3*g+j]    = b2_lanes[j];
+            out_grad_en_o[3*g+j] = 1'b1;
+          end
+        end
+      end
+    end else begin
+      for (int unsigned c = 0; c < 4; c++) begin
+        color_bits[2*CGradW*c+:CGradW]        = b2_ctrl_q.first ? b2_color[c] : hold_color[c];
+        color_bits[2*CGradW*c+CGradW+:CGradW] = b2_ctrl_q.first ? '0 : b2_color[c];
+      end
+      out_grad_o = (Planes*64)'(color_bits);
+    end
+  end
+
+  assign out_valid_o = b2_ctrl_q.valid && (!b2_ctrl_q.first || b2_ctrl_q.last);
+  assign out_full_o  = b2_ctrl_q.first || (b2_ctrl_q.group == 2'd1);
+  assign out_last_o  = b2_ctrl_q.last;
+  assign out_tag_o   = b2_ctrl_q.tag;
+  assign out_inv_o   = b2_smooth_q ? b2_inv_q : '0;
 
   always_comb begin
     idle_o = !b1_ctrl_q.valid && !b2_ctrl_q.valid;

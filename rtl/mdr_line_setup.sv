@@ -51,6 +51,8 @@ module mdr_line_setup
   typedef struct packed {
     logic                   first;      // first slot: header, geometry, depth, color
     logic                   last;
+    logic                   reject;     // a line outside the guard band, counted here
+    logic                   zero;       // a line of zero length, counted here
     logic [1:0]             group;      // planes 3*group to 3*group+2
     logic                   prim_last;
     logic                   emit;       // a record, else an empty token
@@ -183,7 +185,10 @@ module mdr_line_setup
 
   // FRONT END
   // The primitive stays at the port until its last slot has left, so that it
-  // is held once, by primitive assembly. The ready follows a cycle later.
+  // is held once, by primitive assembly. The ready is a register, set in the
+  // cycle before the last slot. A primitive whose later slots carry planes, or
+  // a point of one slot, takes a cycle after its last slot instead, which
+  // leaves the record store a cycle without writes to read in.
   typedef enum logic [2:0] {
     FrIdle,
     FrArea,
@@ -194,6 +199,7 @@ module mdr_line_setup
 
   front_e          front_q;
   logic [1:0]      group_q;
+  logic            ack_q;          // the last slot leaves now, with the ready
   logic            abort_q;        // taken during an abort, answered with an empty token
   logic            none_job_q;     // one empty token only
   logic            swap_q;
@@ -212,7 +218,7 @@ module mdr_line_setup
   logic            cur_abort;
   logic            back_cull;
 
-  assign prim_ready_o = live_q && (front_q == FrAck);
+  assign prim_ready_o = live_q && ((front_q == FrAck) || ack_q);
   assign start        = live_q && prim_valid_i && (front_q == FrIdle);
   assign tri_mode     = (prim_i.kind == PrimTri);
   assign cur_abort    = (front_q == FrIdle) ? abort_i : abort_q;
@@ -308,15 +314,20 @@ module mdr_line_setup
   assign job_emit    = !(tri_mode && none_job_q) && !cur_abort &&
                        (tri_mode || (line_inside && !line_zero));
 
-  // Slots of the current line; an empty token takes one
+  // Slots of the current line. A line takes at least two, for the x and y
+  // gradients, and a point needs none. The count does not depend on the drop
+  // tests, which are too late for the state update.
   logic [1:0] groups;
+  logic [1:0] plane_groups;
   logic       slot_last;
   logic       job_last;
   logic [3:0] planes;
 
-  assign planes    = 4'd1 + prim_i.state.attr_count;
-  assign groups    = (!prim_i.state.shade_ext || !job_emit) ? 2'd1 :
-                     (planes <= 4'd3) ? 2'd1 : (planes <= 4'd6) ? 2'd2 : 2'd3;
+  assign planes       = 4'd1 + prim_i.state.attr_count;
+  assign plane_groups = !prim_i.state.shade_ext ? 2'd1 :
+                        (planes <= 4'd3) ? 2'd1 : (planes <= 4'd6) ? 2'd2 : 2'd3;
+  assign groups       = job_point ? plane_groups :
+                        (plane_groups == 2'd1) ? 2'd2 : plane_groups;
   assign slot_last = (group_q == groups - 2'd1);
   assign job_last  = !tri_mode || none_job_q || ((edge_todo_q & ~(3'b001 << edge_sel)) == '0);
 
@@ -324,6 +335,7 @@ module mdr_line_setup
     if (!rst_ni) begin
       front_q     <= FrIdle;
       group_q     <= '0;
+      ack_q       <= 1'b0;
       abort_q     <= 1'b0;
       none_job_q  <= 1'b0;
       swap_q      <= 1'b0;
@@ -340,6 +352,8 @@ module mdr_line_setup
       if (issue) begin
         dq_ptr_q <= (dq_ptr_q == DqW'(DqSlots - 1)) ? '0 : dq_ptr_q + 1'b1;
       end
+      ack_q <= issue && !slot_last && (group_q + 2'd1 == groups - 2'd1) && job_last &&
+               (plane_groups == 2'd1);
 
       unique case (front_q)
         FrIdle: begin
@@ -376,7 +390,7 @@ module mdr_line_setup
               edge_any_q            <= 1'b1;
             end
             if (slot_last && job_last) begin
-              front_q <= FrAck;
+              front_q <= ack_q ? FrIdle : FrAck;
             end
           end
         end
@@ -390,15 +404,21 @@ module mdr_line_setup
     end
   end
 
-  // A front-end drop and a drop of an empty box can fall in one cycle, so drops
-  // are counted here and sent out one pulse a cycle.
+  // DROP COUNTS
+  // Drops of the front end and of an empty box can fall in one cycle, so they
+  // are counted here and sent out one pulse a cycle. Lines are counted from
+  // stage 1; a triangle in its cull cycle never meets a first slot there.
+  logic       tri_reject;
+  logic       line_reject;
   logic       front_cull;
   logic [2:0] cull_total;
 
-  assign front_cull = !abort_i && !cur_abort &&
-                      (((front_q == FrCull) && tri_inside_q && ((area2 == 0) || area_culled)) ||
-                       (issue && group_q == '0 && !tri_mode && line_inside && line_zero));
-  assign cull_total = cull_pending_q + {2'b00, front_cull} + {2'b00, back_cull};
+  assign tri_reject  = !abort_i && !abort_q && (front_q == FrCull) && !tri_inside_q;
+  assign line_reject = s1_valid_q && s1_q.first && s1_q.reject;
+  assign front_cull  = (!abort_i && !abort_q &&
+                        (front_q == FrCull) && tri_inside_q && ((area2 == 0) || area_culled)) ||
+                       (s1_valid_q && s1_q.first && s1_q.zero);
+  assign cull_total  = cull_pending_q + {2'b00, front_cull} + {2'b00, back_cull};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -406,10 +426,8 @@ module mdr_line_setup
       cull_o         <= 1'b0;
       cull_pending_q <= '0;
     end else begin
-      reject_o <= !abort_i && !cur_abort &&
-                  (((front_q == FrCull) && !tri_inside_q) ||
-                   (issue && group_q == '0 && !tri_mode && !line_inside));
-      cull_o   <= (cull_total != '0);
+      reject_o       <= tri_reject || line_reject;
+      cull_o         <= (cull_total != '0);
       cull_pending_q <= (cull_total != '0) ? cull_total - 1'b1 : '0;
     end
   end
@@ -421,6 +439,8 @@ module mdr_line_setup
     slot_new           = '0;
     slot_new.first     = (group_q == '0);
     slot_new.last      = slot_last;
+    slot_new.reject    = !tri_mode && !abort_i && !cur_abort && !line_inside;
+    slot_new.zero      = !tri_mode && !abort_i && !cur_abort && line_inside && line_zero;
     slot_new.group     = group_q;
     slot_new.prim_last = job_last;
     slot_new.emit      = job_emit;
@@ -461,6 +481,8 @@ module mdr_line_setup
   end
 
   // STAGE 1
+  // No stage stalls, so the stage registers load every cycle without an enable
+  // and the valid bits mark the slots.
   logic  s1_valid_q;
   slot_t s1_q;
 
@@ -473,9 +495,7 @@ module mdr_line_setup
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue) begin
-      s1_q <= slot_new;
-    end
+    s1_q <= slot_new;
   end
 
   // Differences, pixel count, edge products, colors and plane values
@@ -535,39 +555,37 @@ module mdr_line_setup
   end
 
   always_ff @(posedge clk_i) begin
-    if (s1_valid_q) begin
-      s2_q.first     <= s1_q.first;
-      s2_q.last      <= s1_q.last;
-      s2_q.group     <= s1_q.group;
-      s2_q.prim_last <= s1_q.prim_last;
-      s2_q.emit      <= s1_q.emit;
-      s2_q.cont      <= s1_q.cont;
-      s2_q.point     <= s1_q.point;
-      s2_q.smooth    <= s1_q.smooth;
-      s2_q.shade_ext <= s1_q.shade_ext;
-      s2_q.nplanes   <= s1_q.nplanes;
-      s2_q.draw_idx  <= s1_q.draw_idx;
-      s2_q.tag       <= s1_q.tag;
-      s2_q.dq_idx    <= s1_q.dq_idx;
-      s2_q.x0        <= s1_q.x0;
-      s2_q.y0        <= s1_q.y0;
-      s2_q.x1        <= s1_q.x1;
-      s2_q.y1        <= s1_q.y1;
-      s2_q.dx        <= s1_dx;
-      s2_q.dy        <= s1_dy;
-      s2_q.dx2       <= (2*SubW+2)'(s1_dx) * (2*SubW+2)'(s1_dx);
-      s2_q.dy2       <= (2*SubW+2)'(s1_dy) * (2*SubW+2)'(s1_dy);
-      s2_q.x_major   <= s1_x_major;
-      s2_q.count     <= (s1_q.emit || s1_q.point) ? s1_count : '0;
-      s2_q.half      <= s1_q.half;
-      s2_q.z0        <= s1_q.z0;
-      s2_q.dz        <= (ZW+1)'(s1_q.z1) - (ZW+1)'(s1_q.z0);
-      s2_q.px        <= KW'(s1_dy) * KW'(s1_q.x0);
-      s2_q.py        <= KW'(s1_dx) * KW'(s1_q.y0);
-      s2_q.ha        <= HaW'(s1_band) * HaW'(s1_x_major ? s1_adx : s1_ady);
-      s2_q.q0        <= s1_q0;
-      s2_q.q1        <= s1_q1;
-    end
+    s2_q.first     <= s1_q.first;
+    s2_q.last      <= s1_q.last;
+    s2_q.group     <= s1_q.group;
+    s2_q.prim_last <= s1_q.prim_last;
+    s2_q.emit      <= s1_q.emit;
+    s2_q.cont      <= s1_q.cont;
+    s2_q.point     <= s1_q.point;
+    s2_q.smooth    <= s1_q.smooth;
+    s2_q.shade_ext <= s1_q.shade_ext;
+    s2_q.nplanes   <= s1_q.nplanes;
+    s2_q.draw_idx  <= s1_q.draw_idx;
+    s2_q.tag       <= s1_q.tag;
+    s2_q.dq_idx    <= s1_q.dq_idx;
+    s2_q.x0        <= s1_q.x0;
+    s2_q.y0        <= s1_q.y0;
+    s2_q.x1        <= s1_q.x1;
+    s2_q.y1        <= s1_q.y1;
+    s2_q.dx        <= s1_dx;
+    s2_q.dy        <= s1_dy;
+    s2_q.dx2       <= (2*SubW+2)'(s1_dx) * (2*SubW+2)'(s1_dx);
+    s2_q.dy2       <= (2*SubW+2)'(s1_dy) * (2*SubW+2)'(s1_dy);
+    s2_q.x_major   <= s1_x_major;
+    s2_q.count     <= (s1_q.emit || s1_q.point) ? s1_count : '0;
+    s2_q.half      <= s1_q.half;
+    s2_q.z0        <= s1_q.z0;
+    s2_q.dz        <= (ZW+1)'(s1_q.z1) - (ZW+1)'(s1_q.z0);
+    s2_q.px        <= KW'(s1_dy) * KW'(s1_q.x0);
+    s2_q.py        <= KW'(s1_dx) * KW'(s1_q.y0);
+    s2_q.ha        <= HaW'(s1_band) * HaW'(s1_x_major ? s1_adx : s1_ady);
+    s2_q.q0        <= s1_q0;
+    s2_q.q1        <= s1_q1;
   end
 
   // Stipple start, carried along strips and outline edges
@@ -609,7 +627,8 @@ module mdr_line_setup
     end
     for (int unsigned j = 0; j < Lanes; j++) begin
       s2_dq[j]      = s2_q.point ? '0 : fp_sub(s2_q.q1[j], s2_q.q0[j]);
-      s2_lane_en[j] = s2_q.shade_ext ? (4'(3 * s2_q.group + 2'(j)) < s2_q.nplanes) : (j == 0);
+      s2_lane_en[j] = s2_q.shade_ext ? (4'(3 * s2_q.group + 2'(j)) < s2_q.nplanes) :
+                                       ((j == 0) && (s2_q.group == '0));
     end
   end
 
@@ -769,16 +788,13 @@ module mdr_line_setup
 
   // GRADIENTS
   logic                     late_valid;
-  logic                     late_first;
+  logic                     late_full;
   logic                     late_last;
-  logic [1:0]               late_group;
   logic [TagW-1:0]          late_tag;
-  logic [Lanes-1:0]         late_lane_en;
-  logic                     late_shade_ext;
   logic signed [ZGradW-1:0] late_zgx;
   logic signed [ZGradW-1:0] late_zgy;
-  logic [3:0][2*CGradW-1:0] late_color;
-  logic [Lanes-1:0][63:0]   late_persp;
+  logic [8:0][63:0]         late_grad;
+  logic [8:0]               late_grad_en;
   logic [23:0]              late_inv;
   logic                     back_idle;
 
@@ -804,16 +820,13 @@ module mdr_line_setup
     .in_smooth_i    (s2_q.smooth),
     .in_nplanes_i   (s2_q.nplanes),
     .out_valid_o    (late_valid),
-    .out_first_o    (late_first),
+    .out_full_o     (late_full),
     .out_last_o     (late_last),
-    .out_group_o    (late_group),
     .out_tag_o      (late_tag),
-    .out_lane_en_o  (late_lane_en),
-    .out_shade_ext_o(late_shade_ext),
     .out_zgx_o      (late_zgx),
     .out_zgy_o      (late_zgy),
-    .out_color_o    (late_color),
-    .out_persp_o    (late_persp),
+    .out_grad_o     (late_grad),
+    .out_grad_en_o  (late_grad_en),
     .out_inv_o      (late_inv),
     .idle_o         (back_idle)
   );
@@ -829,7 +842,7 @@ module mdr_line_setup
     .abort_i          (abort_i),
     .admit_i          (admit),
     .credit_o         (credit),
-    .early_valid_i    (s2_valid_q),
+    .early_valid_i    (s2_valid_q && (s2_q.first || (s2_lane_en != '0))),
     .early_first_i    (s2_q.first),
     .early_group_i    (s2_q.group),
     .early_tag_i      (s2_q.tag),
@@ -843,16 +856,13 @@ module mdr_line_setup
     .early_prim_last_i(s2_q.prim_last),
     .early_shade_ext_i(s2_q.shade_ext),
     .late_valid_i     (late_valid),
-    .late_first_i     (late_first),
+    .late_full_i      (late_full),
     .late_last_i      (late_last),
-    .late_group_i     (late_group),
     .late_tag_i       (late_tag),
-    .late_lane_en_i   (late_lane_en),
-    .late_shade_ext_i (late_shade_ext),
     .late_zgx_i       (late_zgx),
     .late_zgy_i       (late_zgy),
-    .late_color_i     (late_color),
-    .late_persp_i     (late_persp),
+    .late_grad_i      (late_grad),
+    .late_grad_en_i   (late_grad_en),
     .late_inv_i       (late_inv),
     .rec_valid_o      (rec_valid_o),
     .rec_ready_i      (rec_ready_i),
@@ -870,6 +880,8 @@ module mdr_line_setup
     (front_q != FrIdle) |-> prim_valid_i && $stable(prim_i));
   a_admit_credit : assert property (@(posedge clk_i) disable iff (!rst_ni)
     admit |-> credit);
+  a_ack_last : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ack_q |-> issue && slot_last && job_last);
   a_cull_pending : assert property (@(posedge clk_i) disable iff (!rst_ni)
     cull_pending_q != 3'd7);
   a_slots_in_order : assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -38,16 +38,13 @@ module mdr_line_store
 
   // Late half, from the gradient stages
   input  logic                     late_valid_i,
-  input  logic                     late_first_i,
+  input  logic                     late_full_i,
   input  logic                     late_last_i,
-  input  logic [1:0]               late_group_i,
   input  logic [TagW-1:0]          late_tag_i,
-  input  logic [Lanes-1:0]         late_lane_en_i,
-  input  logic                     late_shade_ext_i,
   input  logic signed [ZGradW-1:0] late_zgx_i,
   input  logic signed [ZGradW-1:0] late_zgy_i,
-  input  logic [3:0][2*CGradW-1:0] late_color_i,
-  input  logic [Lanes-1:0][63:0]   late_persp_i,
+  input  logic [Planes-1:0][63:0]  late_grad_i,
+  input  logic [Planes-1:0]        late_grad_en_i,
   input  logic [23:0]              late_inv_i,
 
   output logic                     rec_valid_o,
@@ -57,6 +54,7 @@ module mdr_line_store
 );
 
   localparam int unsigned CPlaneW = 2 * CGradW;
+  localparam int unsigned GradW   = Planes * 64;
 
   typedef struct packed {
     logic signed [47:0] c;
@@ -101,8 +99,8 @@ module mdr_line_store
   } late_t;
 
   // WRITE DATA
-  // A first slot writes its whole entry, so that unused planes read as zero.
-  // A later slot writes only its own planes.
+  // The first write of each half covers the whole entry, so that unused planes
+  // read as zero. A later write covers only its own planes.
   early_t early_wdata;
   early_t early_wmask;
   late_t  late_wdata;
@@ -151,24 +149,16 @@ module mdr_line_store
   end
 
   always_comb begin
-    late_wdata     = '0;
-    late_wdata.inv = late_inv_i;
-    late_wdata.zgx = late_zgx_i;
-    late_wdata.zgy = late_zgy_i;
-    late_wmask     = late_first_i ? '1 : '0;
-    if (late_shade_ext_i) begin
-      for (int unsigned g = 0; g < 3; g++) begin
-        for (int unsigned j = 0; j < Lanes; j++) begin
-          if (late_group_i == 2'(g)) begin
-            late_wdata.grad[3*g+j] = late_lane_en_i[j] ? late_persp_i[j] : '0;
-            if (late_lane_en_i[j]) begin
-              late_wmask.grad[3*g+j] = '1;
-            end
-          end
-        end
+    late_wdata      = '0;
+    late_wdata.inv  = late_inv_i;
+    late_wdata.zgx  = late_zgx_i;
+    late_wdata.zgy  = late_zgy_i;
+    late_wdata.grad = late_grad_i;
+    late_wmask      = late_full_i ? '1 : '0;
+    for (int unsigned p = 0; p < Planes; p++) begin
+      if (late_grad_en_i[p]) begin
+        late_wmask.grad[p] = '1;
       end
-    end else begin
-      late_wdata.grad = (Planes*64)'(late_color_i);
     end
   end
 
@@ -260,7 +250,7 @@ module mdr_line_store
   mdr_z_plane_t      zplane;
   mdr_color_planes_t cplanes;
   mdr_persp_plane_t [Planes-1:0] pplanes;
-  logic [Planes*64-1:0] grad_bits;
+  logic [GradW-1:0] grad_bits;
 
   assign early     = early_t'(early_rdata);
   assign late      = late_t'(late_rdata);
