@@ -8,8 +8,11 @@ module mdr_line_back
   localparam int unsigned TagW    = $clog2(Tags),
   localparam int unsigned DqW     = $clog2(DqSlots),
   localparam int unsigned LW      = 43,
-  localparam int unsigned Lanes   = 3,
-  localparam int unsigned Planes  = 9
+  localparam int unsigned Lanes   = 3,    // perspective planes of one slot
+  localparam int unsigned Planes  = 9,
+  localparam int unsigned PairW   = 64,   // gy and gx of one plane
+  localparam int unsigned DcW     = 9,    // signed difference of two color channels
+  localparam int unsigned InvW    = 24    // shift and mantissa of the inverse length
 ) (
   input  logic                     clk_i,
   /* verilator lint_off SYNCASYNCNET */
@@ -28,7 +31,7 @@ module mdr_line_back
   input  logic signed [SubW:0]     in_dx_i,
   input  logic signed [SubW:0]     in_dy_i,
   input  logic signed [ZW:0]       in_dz_i,
-  input  logic [3:0][8:0]          in_dc_i,
+  input  logic [3:0][DcW-1:0]      in_dc_i,
   input  logic [Lanes-1:0][31:0]   in_dq_i,
   input  logic                     in_shade_ext_i,
   input  logic                     in_smooth_i,
@@ -41,9 +44,9 @@ module mdr_line_back
   output logic [TagW-1:0]          out_tag_o,
   output logic signed [ZGradW-1:0] out_zgx_o,
   output logic signed [ZGradW-1:0] out_zgy_o,
-  output logic [Planes-1:0][63:0]  out_grad_o,     // gy, gx of each plane, or of the colors from bit 0
+  output logic [Planes-1:0][PairW-1:0] out_grad_o,     // gy, gx of each plane, or of the colors from bit 0
   output logic [Planes-1:0]        out_grad_en_o,
-  output logic [23:0]              out_inv_o,      // shift and mantissa of the inverse length
+  output logic [InvW-1:0]          out_inv_o,
   output logic                     idle_o
 );
 
@@ -68,11 +71,11 @@ module mdr_line_back
   logic signed [SubW:0] line_dx_q      [Tags];
   logic signed [SubW:0] line_dy_q      [Tags];
   logic signed [ZW:0]   line_dz_q      [Tags];
-  logic [3:0][8:0]      line_dc_q      [Tags];
+  logic [3:0][DcW-1:0]  line_dc_q      [Tags];
   logic                 line_shade_q   [Tags];
   logic                 line_smooth_q  [Tags];
   logic [3:0]           line_nplanes_q [Tags];
-  logic [23:0]          line_inv_q     [Tags];
+  logic [InvW-1:0]      line_inv_q     [Tags];
 
   // PER-SLOT PLANE DELTAS
   // At most DqSlots slots lie between stage 2 and their read behind the reciprocal.
@@ -172,7 +175,7 @@ module mdr_line_back
   logic signed [TW-1:0] b1_ty_q;
   logic [5:0]           b1_e_q;
   logic signed [ZW:0]   b1_dz_q;
-  logic [3:0][8:0]      b1_dc_q;
+  logic [3:0][DcW-1:0] b1_dc_q;
 
   always_ff @(posedge clk_i) begin
     if (r_ctrl.valid && r_ctrl.first) begin
@@ -198,7 +201,7 @@ module mdr_line_back
   logic                       b2_shade_q;
   logic                       b2_smooth_q;
   logic [3:0]                 b2_nplanes_q;
-  logic [23:0]                b2_inv_q;
+  logic [InvW-1:0]            b2_inv_q;
   logic signed [SumW-1:0]     b1_round;
   logic [3:0][CSumW-1:0]      b1_sum;
   logic [Lanes-1:0][31:0]     b1_dq;
@@ -267,11 +270,11 @@ module mdr_line_back
   // second slot, so that the late half is written once for most lines.
   logic signed [ZGradW-1:0] b2_zg;
   logic [3:0][CGradW-1:0]   b2_color;
-  logic [Lanes-1:0][63:0]   b2_lanes;        // gy, gx of the slot's planes, zero past the last
+  logic [Lanes-1:0][PairW-1:0] b2_lanes;        // gy, gx of the slot's planes, zero past the last
   logic [Lanes-1:0][31:0]   b2_dq;
   logic                     b2_hold;
   logic signed [ZGradW-1:0] hold_zg_q;
-  logic [Lanes-1:0][63:0]   hold_lanes_q;    // planes 0 to 2, or the x color gradients from bit 0
+  logic [Lanes-1:0][PairW-1:0] hold_lanes_q;    // planes 0 to 2, or the x color gradients from bit 0
   logic [3:0][CGradW-1:0]   hold_color;
   logic [8*CGradW-1:0]      color_bits;      // gy, gx of each color channel
 
@@ -296,7 +299,7 @@ module mdr_line_back
   always_ff @(posedge clk_i) begin
     if (b2_hold) begin
       hold_zg_q    <= b2_zg;
-      hold_lanes_q <= b2_shade_q ? b2_lanes : (Lanes*64)'(b2_color);
+      hold_lanes_q <= b2_shade_q ? b2_lanes : (Lanes*PairW)'(b2_color);
     end
   end
 
@@ -323,7 +326,7 @@ module mdr_line_back
         color_bits[2*CGradW*c+:CGradW]        = b2_ctrl_q.first ? b2_color[c] : hold_color[c];
         color_bits[2*CGradW*c+CGradW+:CGradW] = b2_ctrl_q.first ? '0 : b2_color[c];
       end
-      out_grad_o = (Planes*64)'(color_bits);
+      out_grad_o = (Planes*PairW)'(color_bits);
     end
   end
 

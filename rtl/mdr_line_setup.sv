@@ -35,6 +35,10 @@ module mdr_line_setup
 
   localparam int unsigned TagW     = $clog2(Tags);
   localparam int unsigned Lanes    = 3;    // perspective planes of one slot
+  localparam int unsigned Planes   = 9;
+  localparam int unsigned PairW    = 64;   // gy and gx of one plane
+  localparam int unsigned DcW      = 9;    // signed difference of two color channels
+  localparam int unsigned InvW     = 24;   // shift and mantissa of the inverse length
   localparam int unsigned DqSlots  = 12;   // slots between their plane deltas and gradients
   localparam int unsigned DqW      = $clog2(DqSlots);
   localparam int unsigned LW       = 43;   // DX*DX + DY*DY
@@ -96,8 +100,8 @@ module mdr_line_setup
     logic signed [SubW-1:0] y1;
     logic signed [SubW:0]   dx;
     logic signed [SubW:0]   dy;
-    logic [2*SubW+1:0]      dx2;
-    logic [2*SubW+1:0]      dy2;
+    logic signed [2*SubW+1:0] dx2;      // or the area products of a triangle in its cull cycle
+    logic signed [2*SubW+1:0] dy2;
     logic                   x_major;
     logic [CountW-1:0]      count;
     logic [11:0]            half;
@@ -183,6 +187,12 @@ module mdr_line_setup
     end
   end
 
+  // Stage registers, read by the front end for drop counts and triangle areas
+  logic    s1_valid_q;
+  slot_t   s1_q;
+  logic    s2_valid_q;
+  stage2_t s2_q;
+
   // FRONT END
   // The primitive stays at the port until its last slot has left, so that it
   // is held once, by primitive assembly. The ready is a register, set in the
@@ -226,7 +236,8 @@ module mdr_line_setup
   assign issue        = issue_state && ((group_q != '0) || credit);
   assign admit        = issue && (group_q == '0);
 
-  // Outline triangle: snapped differences, area products, then sign, cull and edges
+  // Outline triangle: snapped differences, area products, then sign, cull and edges.
+  // The products are formed by the multipliers of stage 1, which no slot uses then.
   logic signed [SubW-1:0]   tri_x [3];
   logic signed [SubW-1:0]   tri_y [3];
   logic [2:0]               tri_inside;
@@ -235,8 +246,6 @@ module mdr_line_setup
   logic signed [SubW:0]     d2x_q;
   logic signed [SubW:0]     d2y_q;
   logic                     tri_inside_q;
-  logic signed [2*SubW+1:0] area_p1_q;
-  logic signed [2*SubW+1:0] area_p2_q;
   logic signed [2*SubW+2:0] area2;
   logic                     area_front;
   logic                     area_culled;
@@ -249,7 +258,7 @@ module mdr_line_setup
     end
   end
 
-  assign area2       = (2*SubW+3)'(area_p1_q) - (2*SubW+3)'(area_p2_q);
+  assign area2       = (2*SubW+3)'(s2_q.dx2) - (2*SubW+3)'(s2_q.dy2);
   assign area_front  = prim_i.state.front_cw ? (area2 < 0) : (area2 > 0);
   assign area_culled = ((prim_i.state.cull == CullBack) && !area_front) ||
                        ((prim_i.state.cull == CullFront) && area_front);
@@ -261,10 +270,6 @@ module mdr_line_setup
       d2x_q        <= (SubW+1)'(tri_x[2]) - (SubW+1)'(tri_x[0]);
       d2y_q        <= (SubW+1)'(tri_y[2]) - (SubW+1)'(tri_y[0]);
       tri_inside_q <= &tri_inside;
-    end
-    if (front_q == FrArea) begin
-      area_p1_q <= (2*SubW+2)'(d1x_q) * (2*SubW+2)'(d2y_q);
-      area_p2_q <= (2*SubW+2)'(d2x_q) * (2*SubW+2)'(d1y_q);
     end
   end
 
@@ -483,9 +488,6 @@ module mdr_line_setup
   // STAGE 1
   // No stage stalls, so the stage registers load every cycle without an enable
   // and the valid bits mark the slots.
-  logic  s1_valid_q;
-  slot_t s1_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
@@ -510,6 +512,8 @@ module mdr_line_setup
   logic [12:0]             s1_band;
   logic [Lanes-1:0][31:0]  s1_q0;
   logic [Lanes-1:0][31:0]  s1_q1;
+  logic signed [SubW:0]    s1_mul_a [2];
+  logic signed [SubW:0]    s1_mul_b [2];
 
   assign s1_dx      = (SubW+1)'(s1_q.x1) - (SubW+1)'(s1_q.x0);
   assign s1_dy      = (SubW+1)'(s1_q.y1) - (SubW+1)'(s1_q.y0);
@@ -519,6 +523,10 @@ module mdr_line_setup
   assign s1_pix0    = s1_x_major ? (SubW-3)'(s1_q.x0 >>> 4) : (SubW-3)'(s1_q.y0 >>> 4);
   assign s1_pix1    = s1_x_major ? (SubW-3)'(s1_q.x1 >>> 4) : (SubW-3)'(s1_q.y1 >>> 4);
   assign s1_band    = {1'b0, s1_q.half} + (s1_q.smooth ? 13'd16 : 13'd0);
+  assign s1_mul_a[0] = (front_q == FrArea) ? d1x_q : s1_dx;
+  assign s1_mul_b[0] = (front_q == FrArea) ? d2y_q : s1_dx;
+  assign s1_mul_a[1] = (front_q == FrArea) ? d2x_q : s1_dy;
+  assign s1_mul_b[1] = (front_q == FrArea) ? d1y_q : s1_dy;
 
   always_comb begin
     logic signed [SubW-3:0] diff;
@@ -543,9 +551,6 @@ module mdr_line_setup
   end
 
   // STAGE 2
-  logic    s2_valid_q;
-  stage2_t s2_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
@@ -574,8 +579,8 @@ module mdr_line_setup
     s2_q.y1        <= s1_q.y1;
     s2_q.dx        <= s1_dx;
     s2_q.dy        <= s1_dy;
-    s2_q.dx2       <= (2*SubW+2)'(s1_dx) * (2*SubW+2)'(s1_dx);
-    s2_q.dy2       <= (2*SubW+2)'(s1_dy) * (2*SubW+2)'(s1_dy);
+    s2_q.dx2       <= (2*SubW+2)'(s1_mul_a[0]) * (2*SubW+2)'(s1_mul_b[0]);
+    s2_q.dy2       <= (2*SubW+2)'(s1_mul_a[1]) * (2*SubW+2)'(s1_mul_b[1]);
     s2_q.x_major   <= s1_x_major;
     s2_q.count     <= (s1_q.emit || s1_q.point) ? s1_count : '0;
     s2_q.half      <= s1_q.half;
@@ -612,7 +617,7 @@ module mdr_line_setup
   // Colors, plane deltas
   logic [3:0][7:0]        s2_c0;
   logic [3:0][7:0]        s2_c1;
-  logic [3:0][8:0]        s2_dc;
+  logic [3:0][DcW-1:0]    s2_dc;
   logic                   s2_flat;
   logic [Lanes-1:0][31:0] s2_dq;
   logic [Lanes-1:0]       s2_lane_en;
@@ -623,7 +628,7 @@ module mdr_line_setup
 
   always_comb begin
     for (int unsigned c = 0; c < 4; c++) begin
-      s2_dc[c] = s2_q.point ? '0 : 9'(s2_c1[c]) - 9'(s2_c0[c]);
+      s2_dc[c] = s2_q.point ? '0 : DcW'(s2_c1[c]) - DcW'(s2_c0[c]);
     end
     for (int unsigned j = 0; j < Lanes; j++) begin
       s2_dq[j]      = s2_q.point ? '0 : fp_sub(s2_q.q1[j], s2_q.q0[j]);
@@ -793,9 +798,9 @@ module mdr_line_setup
   logic [TagW-1:0]          late_tag;
   logic signed [ZGradW-1:0] late_zgx;
   logic signed [ZGradW-1:0] late_zgy;
-  logic [8:0][63:0]         late_grad;
-  logic [8:0]               late_grad_en;
-  logic [23:0]              late_inv;
+  logic [Planes-1:0][PairW-1:0] late_grad;
+  logic [Planes-1:0]        late_grad_en;
+  logic [InvW-1:0]          late_inv;
   logic                     back_idle;
 
   mdr_line_back #(
@@ -884,6 +889,8 @@ module mdr_line_setup
     ack_q |-> issue && slot_last && job_last);
   a_cull_pending : assert property (@(posedge clk_i) disable iff (!rst_ni)
     cull_pending_q != 3'd7);
+  a_area_free : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (front_q == FrArea) |-> !s1_valid_q);
   a_slots_in_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
     s2_valid_q && !s2_q.first |-> $past(s2_valid_q) && ($past(s2_q.tag) == s2_q.tag));
 `endif

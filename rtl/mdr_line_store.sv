@@ -5,7 +5,9 @@ module mdr_line_store
   parameter int unsigned  Tags   = 8,   // a power of two
   localparam int unsigned TagW   = $clog2(Tags),
   localparam int unsigned Lanes  = 3,
-  localparam int unsigned Planes = 9
+  localparam int unsigned Planes = 9,
+  localparam int unsigned PairW  = 64,   // gy and gx of one plane
+  localparam int unsigned InvW   = 24    // shift and mantissa of the inverse length
 ) (
   input  logic                     clk_i,
   /* verilator lint_off SYNCASYNCNET */
@@ -43,9 +45,9 @@ module mdr_line_store
   input  logic [TagW-1:0]          late_tag_i,
   input  logic signed [ZGradW-1:0] late_zgx_i,
   input  logic signed [ZGradW-1:0] late_zgy_i,
-  input  logic [Planes-1:0][63:0]  late_grad_i,
+  input  logic [Planes-1:0][PairW-1:0] late_grad_i,
   input  logic [Planes-1:0]        late_grad_en_i,
-  input  logic [23:0]              late_inv_i,
+  input  logic [InvW-1:0]          late_inv_i,
 
   output logic                     rec_valid_o,
   input  logic                     rec_ready_i,
@@ -54,7 +56,7 @@ module mdr_line_store
 );
 
   localparam int unsigned CPlaneW = 2 * CGradW;
-  localparam int unsigned GradW   = Planes * 64;
+  localparam int unsigned GradW   = Planes * PairW;
 
   typedef struct packed {
     logic signed [47:0] c;
@@ -62,14 +64,19 @@ module mdr_line_store
     logic signed [21:0] a;
   } edge_store_t;
 
-  // Fields known at stage 2. Values hold q0 of each plane, or the varying RGBA8 in word 0.
+  // Fields that the merge and the binner read for their handshakes, kept in flops
   typedef struct packed {
     logic                    present;
     logic                    prim_last;
+    logic                    shade_ext;   // layout of beats 3 on
+    logic [RecLenW-1:0]      len;
+  } control_t;
+
+  // Fields known at stage 2. Values hold q0 of each plane, or the varying RGBA8 in word 0.
+  typedef struct packed {
     logic [1:0]              kind;
     logic                    color_flat;
     logic [3:0]              nplanes;
-    logic [RecLenW-1:0]      len;
     logic [DrawIdxW-1:0]     draw_idx;
     logic [CoordW-2:0]       xmin;
     logic [CoordW-2:0]       xmax;
@@ -92,10 +99,10 @@ module mdr_line_store
   // Fields known behind the reciprocal. Gradients hold gy, gx of each plane,
   // or gy, gx of the four color channels from bit 0.
   typedef struct packed {
-    logic [23:0]              inv;
+    logic [InvW-1:0]          inv;
     logic signed [ZGradW-1:0] zgy;
     logic signed [ZGradW-1:0] zgx;
-    logic [Planes-1:0][63:0]  grad;
+    logic [Planes-1:0][PairW-1:0] grad;
   } late_t;
 
   // WRITE DATA
@@ -108,12 +115,9 @@ module mdr_line_store
 
   always_comb begin
     early_wdata            = '0;
-    early_wdata.present    = early_present_i;
-    early_wdata.prim_last  = early_prim_last_i;
     early_wdata.kind       = early_hdr_i.kind;
     early_wdata.color_flat = early_hdr_i.color_flat;
     early_wdata.nplanes    = early_hdr_i.nplanes;
-    early_wdata.len        = early_hdr_i.len;
     early_wdata.draw_idx   = early_hdr_i.draw_idx;
     early_wdata.xmin       = early_hdr_i.xmin;
     early_wdata.xmax       = early_hdr_i.xmax;
@@ -170,8 +174,8 @@ module mdr_line_store
   logic [TagW-1:0] rd_tag_q;
   logic            early_got_q;
   logic            late_got_q;
-  logic [Tags-1:0] shade_q;      // layout of beats 3 on, by record
-  logic            out_shade_q;
+  control_t        control_q [Tags];
+  control_t        out_control_q;
   logic            early_read;
   logic            late_read;
   logic            take;
@@ -205,10 +209,13 @@ module mdr_line_store
 
   always_ff @(posedge clk_i) begin
     if (early_valid_i && early_first_i) begin
-      shade_q[early_tag_i] <= early_shade_ext_i;
+      control_q[early_tag_i].present   <= early_present_i;
+      control_q[early_tag_i].prim_last <= early_prim_last_i;
+      control_q[early_tag_i].shade_ext <= early_shade_ext_i;
+      control_q[early_tag_i].len       <= early_hdr_i.len;
     end
     if (early_read) begin
-      out_shade_q <= shade_q[rd_tag_q];
+      out_control_q <= control_q[rd_tag_q];
     end
   end
 
@@ -262,7 +269,7 @@ module mdr_line_store
     hdr.front      = 1'b1;
     hdr.color_flat = early.color_flat;
     hdr.nplanes    = early.nplanes;
-    hdr.len        = early.len;
+    hdr.len        = out_control_q.len;
     hdr.draw_idx   = early.draw_idx;
     hdr.xmin       = early.xmin;
     hdr.xmax       = early.xmax;
@@ -301,7 +308,7 @@ module mdr_line_store
     rec_o.beat[0] = hdr;
     rec_o.beat[1] = geom;
     rec_o.beat[2] = zplane;
-    if (out_shade_q) begin
+    if (out_control_q.shade_ext) begin
       rec_o.beat[MaxRecBeats-1:3] = (DataW*(MaxRecBeats-3))'(pplanes);
     end else begin
       rec_o.beat[4:3] = cplanes;
@@ -313,8 +320,8 @@ module mdr_line_store
       rec_o.edges[k].incl_zero = (k == 0) || (k == 2);
     end
     rec_o.edge_en   = early.point ? 4'b0000 : 4'b1111;
-    rec_o.present   = early.present && !abort_i;
-    rec_o.prim_last = early.prim_last;
+    rec_o.present   = out_control_q.present && !abort_i;
+    rec_o.prim_last = out_control_q.prim_last;
   end
 
   assign idle_o = (alloc_q == '0);
@@ -322,7 +329,7 @@ module mdr_line_store
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_rec_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(early_rdata) && $stable(late_rdata));
+    rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable({out_control_q, early_rdata, late_rdata}));
   a_alloc_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_q <= (TagW + 1)'(Tags));
   a_admit_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
