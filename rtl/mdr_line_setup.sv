@@ -47,11 +47,10 @@ module mdr_line_setup
   localparam int unsigned PixW     = BoxW - 4;
   localparam int unsigned KW       = 2 * SubW + 2;
   localparam int unsigned HaW      = SubW + 14;
-  localparam int signed   GuardMax = GuardBand * 256;
 
   // SLOTS
-  // A line is issued as one to three slots, each with three perspective planes.
-  // Stage 1 holds what the front end read from the primitive.
+  // A line is issued as two or three slots and a point as one to three, each
+  // with three perspective planes. Stage 1 holds what was read from the primitive.
   typedef struct packed {
     logic                   first;      // first slot: header, geometry, depth, color
     logic                   last;
@@ -134,295 +133,87 @@ module mdr_line_setup
     return 8'(({1'b0, scaled} + (33'd1 << (shift - 8'd1))) >> shift);
   endfunction
 
-  // Half of a width or size, at least 1. The field holds 12 bits, so wider values saturate.
-  function automatic logic [11:0] half_size(input logic [15:0] size);
-    if (size < 16'd2) begin
-      return 12'd1;
-    end
-    if (size >= 16'h2000) begin
-      return 12'hfff;
-    end
-    return 12'(size >> 1);
-  endfunction
-
-  function automatic logic in_guard(input logic [31:0] coord);
-    return ($signed(coord) >= -GuardMax) && ($signed(coord) <= GuardMax);
-  endfunction
-
-  function automatic logic signed [SubW-1:0] snap(input logic [31:0] coord);
-    logic [31:0] sum;
-    sum = coord + 32'd8;
-    return SubW'($signed(sum) >>> 4);
-  endfunction
-
-  function automatic mdr_vertex_t vertex_of(input mdr_vertex_t [2:0] verts, input logic [1:0] index);
-    unique case (index)
-      2'd1:    return verts[1];
-      2'd2:    return verts[2];
-      default: return verts[0];
-    endcase
-  endfunction
-
-  // Plane 0 is rhw, plane p > 0 is attribute p - 1
-  function automatic logic [31:0] plane_value(input logic [MaxAttrs-1:0][31:0] attr,
-                                               input logic [3:0]               plane);
-    logic [31:0] value;
-    value = FpOne;
-    for (int unsigned a = 0; a < MaxAttrs; a++) begin
-      if (plane == 4'(a + 1)) begin
-        value = attr[a];
-      end
-    end
-    return value;
-  endfunction
-
-  // Out of reset only after the first clock, so that no ready is high in reset
-  logic live_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
-
-  // Stage registers, read by the front end for drop counts and triangle areas
+  // Stage registers, read by the front end for the drop counts and triangle areas
   logic    s1_valid_q;
   slot_t   s1_q;
   logic    s2_valid_q;
   stage2_t s2_q;
 
   // FRONT END
-  // The primitive stays at the port until its last slot has left, so that it
-  // is held once, by primitive assembly. The ready is a register, set in the
-  // cycle before the last slot. A primitive whose later slots carry planes, or
-  // a point of one slot, takes a cycle after its last slot instead, which
-  // leaves the record store a cycle without writes to read in.
-  typedef enum logic [2:0] {
-    FrIdle,
-    FrArea,
-    FrCull,
-    FrIssue,
-    FrAck
-  } front_e;
+  logic                   credit;
+  logic                   admit;
+  logic                   issue;
+  logic                   area_cycle;
+  logic signed [SubW:0]   d1x;
+  logic signed [SubW:0]   d1y;
+  logic signed [SubW:0]   d2x;
+  logic signed [SubW:0]   d2y;
+  logic                   tri_reject;
+  logic                   tri_cull;
+  logic                   front_idle;
+  logic                   back_cull;
+  slot_t                  slot_new;
 
-  front_e          front_q;
-  logic [1:0]      group_q;
-  logic            ack_q;          // the last slot leaves now, with the ready
-  logic            abort_q;        // taken during an abort, answered with an empty token
-  logic            none_job_q;     // one empty token only
-  logic            swap_q;
-  logic [2:0]      edge_todo_q;    // edges still to issue, in edge order
-  logic            edge_any_q;     // an edge was issued for this triangle
-  logic [TagW-1:0] tag_q;          // record of the line being issued
-  logic [TagW-1:0] next_tag_q;
-  logic [DqW-1:0]  dq_ptr_q;
-  logic [2:0]      cull_pending_q;
-  logic            credit;
-  logic            start;
-  logic            issue_state;
-  logic            issue;
-  logic            admit;
-  logic            tri_mode;
-  logic            cur_abort;
-  logic            back_cull;
-
-  assign prim_ready_o = live_q && ((front_q == FrAck) || ack_q);
-  assign start        = live_q && prim_valid_i && (front_q == FrIdle);
-  assign tri_mode     = (prim_i.kind == PrimTri);
-  assign cur_abort    = (front_q == FrIdle) ? abort_i : abort_q;
-  assign issue_state  = (front_q == FrIssue) || (start && !tri_mode);
-  assign issue        = issue_state && ((group_q != '0) || credit);
-  assign admit        = issue && (group_q == '0);
-
-  // Outline triangle: snapped differences, area products, then sign, cull and edges.
-  // The products are formed by the multipliers of stage 1, which no slot uses then.
-  logic signed [SubW-1:0]   tri_x [3];
-  logic signed [SubW-1:0]   tri_y [3];
-  logic [2:0]               tri_inside;
-  logic signed [SubW:0]     d1x_q;
-  logic signed [SubW:0]     d1y_q;
-  logic signed [SubW:0]     d2x_q;
-  logic signed [SubW:0]     d2y_q;
-  logic                     tri_inside_q;
-  logic signed [2*SubW+2:0] area2;
-  logic                     area_front;
-  logic                     area_culled;
-
-  always_comb begin
-    for (int unsigned v = 0; v < 3; v++) begin
-      tri_x[v]      = snap(prim_i.v[v].x);
-      tri_y[v]      = snap(prim_i.v[v].y);
-      tri_inside[v] = in_guard(prim_i.v[v].x) && in_guard(prim_i.v[v].y);
-    end
-  end
-
-  assign area2       = (2*SubW+3)'(s2_q.dx2) - (2*SubW+3)'(s2_q.dy2);
-  assign area_front  = prim_i.state.front_cw ? (area2 < 0) : (area2 > 0);
-  assign area_culled = ((prim_i.state.cull == CullBack) && !area_front) ||
-                       ((prim_i.state.cull == CullFront) && area_front);
-
-  always_ff @(posedge clk_i) begin
-    if (start && tri_mode) begin
-      d1x_q        <= (SubW+1)'(tri_x[1]) - (SubW+1)'(tri_x[0]);
-      d1y_q        <= (SubW+1)'(tri_y[1]) - (SubW+1)'(tri_y[0]);
-      d2x_q        <= (SubW+1)'(tri_x[2]) - (SubW+1)'(tri_x[0]);
-      d2y_q        <= (SubW+1)'(tri_y[2]) - (SubW+1)'(tri_y[0]);
-      tri_inside_q <= &tri_inside;
-    end
-  end
-
-  // Current edge, or the line itself
-  logic [1:0]  edge_sel;
-  logic [1:0]  vert_a;
-  logic [1:0]  vert_b;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Edge flags are read from the triangle directly
-  mdr_vertex_t va;
-  mdr_vertex_t vb;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        job_point;
-  logic        line_inside;
-  logic        line_zero;
-  logic        job_emit;
-
-  always_comb begin
-    edge_sel = edge_todo_q[0] ? 2'd0 : edge_todo_q[1] ? 2'd1 : 2'd2;
-    if (!tri_mode) begin
-      vert_a = 2'd0;
-      vert_b = (prim_i.kind == PrimPoint) ? 2'd0 : 2'd1;
-    end else begin
-      // After the swap the edges are (v0, v2), (v2, v1), (v1, v0)
-      unique case (edge_sel)
-        2'd0: begin
-          vert_a = 2'd0;
-          vert_b = swap_q ? 2'd2 : 2'd1;
-        end
-        2'd1: begin
-          vert_a = swap_q ? 2'd2 : 2'd1;
-          vert_b = swap_q ? 2'd1 : 2'd2;
-        end
-        default: begin
-          vert_a = swap_q ? 2'd1 : 2'd2;
-          vert_b = 2'd0;
-        end
-      endcase
-    end
-    va = vertex_of(prim_i.v, vert_a);
-    vb = vertex_of(prim_i.v, vert_b);
-  end
-
-  assign job_point   = (prim_i.kind == PrimPoint);
-  assign line_inside = in_guard(va.x) && in_guard(va.y) && in_guard(vb.x) && in_guard(vb.y);
-  assign line_zero   = !job_point && (snap(va.x) == snap(vb.x)) && (snap(va.y) == snap(vb.y));
-  assign job_emit    = !(tri_mode && none_job_q) && !cur_abort &&
-                       (tri_mode || (line_inside && !line_zero));
-
-  // Slots of the current line. A line takes at least two, for the x and y
-  // gradients, and a point needs none. The count does not depend on the drop
-  // tests, which are too late for the state update.
-  logic [1:0] groups;
-  logic [1:0] plane_groups;
-  logic       slot_last;
-  logic       job_last;
-  logic [3:0] planes;
-
-  assign planes       = 4'd1 + prim_i.state.attr_count;
-  assign plane_groups = !prim_i.state.shade_ext ? 2'd1 :
-                        (planes <= 4'd3) ? 2'd1 : (planes <= 4'd6) ? 2'd2 : 2'd3;
-  assign groups       = job_point ? plane_groups :
-                        (plane_groups == 2'd1) ? 2'd2 : plane_groups;
-  assign slot_last = (group_q == groups - 2'd1);
-  assign job_last  = !tri_mode || none_job_q || ((edge_todo_q & ~(3'b001 << edge_sel)) == '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      front_q     <= FrIdle;
-      group_q     <= '0;
-      ack_q       <= 1'b0;
-      abort_q     <= 1'b0;
-      none_job_q  <= 1'b0;
-      swap_q      <= 1'b0;
-      edge_todo_q <= '0;
-      edge_any_q  <= 1'b0;
-      tag_q       <= '0;
-      next_tag_q  <= '0;
-      dq_ptr_q    <= '0;
-    end else begin
-      if (admit) begin
-        tag_q      <= next_tag_q;
-        next_tag_q <= next_tag_q + 1'b1;
-      end
-      if (issue) begin
-        dq_ptr_q <= (dq_ptr_q == DqW'(DqSlots - 1)) ? '0 : dq_ptr_q + 1'b1;
-      end
-      ack_q <= issue && !slot_last && (group_q + 2'd1 == groups - 2'd1) && job_last &&
-               (plane_groups == 2'd1);
-
-      unique case (front_q)
-        FrIdle: begin
-          group_q <= '0;
-          if (start && tri_mode) begin
-            abort_q     <= abort_i;
-            none_job_q  <= abort_i;
-            edge_todo_q <= '0;
-            edge_any_q  <= 1'b0;
-            front_q     <= abort_i ? FrIssue : FrArea;
-          end else if (issue) begin
-            abort_q <= abort_i;
-            group_q <= slot_last ? 2'd0 : 2'd1;
-            front_q <= slot_last ? FrAck : FrIssue;
-          end
-        end
-        FrArea: begin
-          front_q <= FrCull;
-        end
-        FrCull: begin
-          swap_q      <= area2 < 0;
-          edge_todo_q <= {prim_i.v[area2 < 0 ? 1 : 2].edge_flag,
-                          prim_i.v[area2 < 0 ? 2 : 1].edge_flag,
-                          prim_i.v[0].edge_flag};
-          none_job_q  <= !tri_inside_q || (area2 == 0) || area_culled ||
-                         !(prim_i.v[0].edge_flag || prim_i.v[1].edge_flag || prim_i.v[2].edge_flag);
-          front_q     <= FrIssue;
-        end
-        FrIssue: begin
-          if (issue) begin
-            group_q <= slot_last ? 2'd0 : group_q + 1'b1;
-            if (slot_last && tri_mode) begin
-              edge_todo_q[edge_sel] <= 1'b0;
-              edge_any_q            <= 1'b1;
-            end
-            if (slot_last && job_last) begin
-              front_q <= ack_q ? FrIdle : FrAck;
-            end
-          end
-        end
-        FrAck: begin
-          front_q <= FrIdle;
-        end
-        default: begin
-          front_q <= FrIdle;
-        end
-      endcase
-    end
-  end
+  mdr_line_front #(
+    .Tags   (Tags),
+    .DqSlots(DqSlots)
+  ) u_front (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .abort_i     (abort_i),
+    .prim_valid_i(prim_valid_i),
+    .prim_ready_o(prim_ready_o),
+    .prim_i      (prim_i),
+    .credit_i    (credit),
+    .admit_o     (admit),
+    .area_cycle_o(area_cycle),
+    .d1x_o       (d1x),
+    .d1y_o       (d1y),
+    .d2x_o       (d2x),
+    .d2y_o       (d2y),
+    .area_p1_i   (s2_q.dx2),
+    .area_p2_i   (s2_q.dy2),
+    .issue_o     (issue),
+    .first_o     (slot_new.first),
+    .last_o      (slot_new.last),
+    .reject_o    (slot_new.reject),
+    .zero_o      (slot_new.zero),
+    .group_o     (slot_new.group),
+    .prim_last_o (slot_new.prim_last),
+    .emit_o      (slot_new.emit),
+    .cont_o      (slot_new.cont),
+    .point_o     (slot_new.point),
+    .smooth_o    (slot_new.smooth),
+    .shade_ext_o (slot_new.shade_ext),
+    .nplanes_o   (slot_new.nplanes),
+    .draw_idx_o  (slot_new.draw_idx),
+    .tag_o       (slot_new.tag),
+    .dq_idx_o    (slot_new.dq_idx),
+    .x0_o        (slot_new.x0),
+    .y0_o        (slot_new.y0),
+    .x1_o        (slot_new.x1),
+    .y1_o        (slot_new.y1),
+    .half_o      (slot_new.half),
+    .z0_o        (slot_new.z0),
+    .z1_o        (slot_new.z1),
+    .value0_o    (slot_new.value0),
+    .value1_o    (slot_new.value1),
+    .tri_reject_o(tri_reject),
+    .tri_cull_o  (tri_cull),
+    .idle_o      (front_idle)
+  );
 
   // DROP COUNTS
   // Drops of the front end and of an empty box can fall in one cycle, so they
   // are counted here and sent out one pulse a cycle. Lines are counted from
   // stage 1; a triangle in its cull cycle never meets a first slot there.
-  logic       tri_reject;
+  logic [2:0] cull_pending_q;
   logic       line_reject;
   logic       front_cull;
   logic [2:0] cull_total;
 
-  assign tri_reject  = !abort_i && !abort_q && (front_q == FrCull) && !tri_inside_q;
   assign line_reject = s1_valid_q && s1_q.first && s1_q.reject;
-  assign front_cull  = (!abort_i && !abort_q &&
-                        (front_q == FrCull) && tri_inside_q && ((area2 == 0) || area_culled)) ||
-                       (s1_valid_q && s1_q.first && s1_q.zero);
+  assign front_cull  = tri_cull || (s1_valid_q && s1_q.first && s1_q.zero);
   assign cull_total  = cull_pending_q + {2'b00, front_cull} + {2'b00, back_cull};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -434,54 +225,6 @@ module mdr_line_setup
       reject_o       <= tri_reject || line_reject;
       cull_o         <= (cull_total != '0);
       cull_pending_q <= (cull_total != '0) ? cull_total - 1'b1 : '0;
-    end
-  end
-
-  // Slot contents, read from the port
-  slot_t slot_new;
-
-  always_comb begin
-    slot_new           = '0;
-    slot_new.first     = (group_q == '0);
-    slot_new.last      = slot_last;
-    slot_new.reject    = !tri_mode && !abort_i && !cur_abort && !line_inside;
-    slot_new.zero      = !tri_mode && !abort_i && !cur_abort && line_inside && line_zero;
-    slot_new.group     = group_q;
-    slot_new.prim_last = job_last;
-    slot_new.emit      = job_emit;
-    slot_new.cont      = tri_mode ? edge_any_q : prim_i.strip_cont;
-    slot_new.point     = job_point;
-    slot_new.smooth    = !job_point && (prim_i.state.line_mode == LineSmooth);
-    slot_new.shade_ext = prim_i.state.shade_ext;
-    slot_new.nplanes   = prim_i.state.shade_ext ? planes : 4'd0;
-    slot_new.draw_idx  = prim_i.draw_idx;
-    slot_new.tag       = (group_q == '0) ? next_tag_q : tag_q;
-    slot_new.dq_idx    = dq_ptr_q;
-    slot_new.x0        = snap(va.x);
-    slot_new.y0        = snap(va.y);
-    slot_new.x1        = snap(vb.x);
-    slot_new.y1        = snap(vb.y);
-    slot_new.z0        = va.z;
-    slot_new.z1        = vb.z;
-    if (prim_i.state.shade_ext) begin
-      for (int unsigned j = 0; j < Lanes; j++) begin
-        slot_new.value0[j] = plane_value(va.attr, 4'(3 * group_q + 2'(j)));
-        slot_new.value1[j] = plane_value(vb.attr, 4'(3 * group_q + 2'(j)));
-      end
-      slot_new.value0[3] = va.rhw;
-      slot_new.value1[3] = vb.rhw;
-    end else begin
-      for (int unsigned c = 0; c < 4; c++) begin
-        slot_new.value0[c] = va.attr[c];
-        slot_new.value1[c] = vb.attr[c];
-      end
-    end
-    if (job_point) begin
-      slot_new.half = half_size(prim_i.state.point_size);
-    end else if (prim_i.state.line_mode == LineAliased) begin
-      slot_new.half = 12'd8;
-    end else begin
-      slot_new.half = half_size(prim_i.state.line_width);
     end
   end
 
@@ -515,18 +258,18 @@ module mdr_line_setup
   logic signed [SubW:0]    s1_mul_a [2];
   logic signed [SubW:0]    s1_mul_b [2];
 
-  assign s1_dx      = (SubW+1)'(s1_q.x1) - (SubW+1)'(s1_q.x0);
-  assign s1_dy      = (SubW+1)'(s1_q.y1) - (SubW+1)'(s1_q.y0);
-  assign s1_adx     = s1_dx[SubW] ? -s1_dx : s1_dx;
-  assign s1_ady     = s1_dy[SubW] ? -s1_dy : s1_dy;
-  assign s1_x_major = (s1_adx >= s1_ady);
-  assign s1_pix0    = s1_x_major ? (SubW-3)'(s1_q.x0 >>> 4) : (SubW-3)'(s1_q.y0 >>> 4);
-  assign s1_pix1    = s1_x_major ? (SubW-3)'(s1_q.x1 >>> 4) : (SubW-3)'(s1_q.y1 >>> 4);
-  assign s1_band    = {1'b0, s1_q.half} + (s1_q.smooth ? 13'd16 : 13'd0);
-  assign s1_mul_a[0] = (front_q == FrArea) ? d1x_q : s1_dx;
-  assign s1_mul_b[0] = (front_q == FrArea) ? d2y_q : s1_dx;
-  assign s1_mul_a[1] = (front_q == FrArea) ? d2x_q : s1_dy;
-  assign s1_mul_b[1] = (front_q == FrArea) ? d1y_q : s1_dy;
+  assign s1_dx       = (SubW+1)'(s1_q.x1) - (SubW+1)'(s1_q.x0);
+  assign s1_dy       = (SubW+1)'(s1_q.y1) - (SubW+1)'(s1_q.y0);
+  assign s1_adx      = s1_dx[SubW] ? -s1_dx : s1_dx;
+  assign s1_ady      = s1_dy[SubW] ? -s1_dy : s1_dy;
+  assign s1_x_major  = (s1_adx >= s1_ady);
+  assign s1_pix0     = s1_x_major ? (SubW-3)'(s1_q.x0 >>> 4) : (SubW-3)'(s1_q.y0 >>> 4);
+  assign s1_pix1     = s1_x_major ? (SubW-3)'(s1_q.x1 >>> 4) : (SubW-3)'(s1_q.y1 >>> 4);
+  assign s1_band     = {1'b0, s1_q.half} + (s1_q.smooth ? 13'd16 : 13'd0);
+  assign s1_mul_a[0] = area_cycle ? d1x : s1_dx;
+  assign s1_mul_b[0] = area_cycle ? d2y : s1_dx;
+  assign s1_mul_a[1] = area_cycle ? d2x : s1_dy;
+  assign s1_mul_b[1] = area_cycle ? d1y : s1_dy;
 
   always_comb begin
     logic signed [SubW-3:0] diff;
@@ -875,22 +618,16 @@ module mdr_line_setup
     .idle_o           (store_idle)
   );
 
-  assign idle_o = (front_q == FrIdle) && !s1_valid_q && !s2_valid_q && back_idle && store_idle;
+  assign idle_o = front_idle && !s1_valid_q && !s2_valid_q && back_idle && store_idle;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_prim_kind : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    prim_valid_i |-> !prim_i.eop);
-  a_prim_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (front_q != FrIdle) |-> prim_valid_i && $stable(prim_i));
-  a_admit_credit : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    admit |-> credit);
-  a_ack_last : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ack_q |-> issue && slot_last && job_last);
   a_cull_pending : assert property (@(posedge clk_i) disable iff (!rst_ni)
     cull_pending_q != 3'd7);
   a_area_free : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (front_q == FrArea) |-> !s1_valid_q);
+    area_cycle |-> !s1_valid_q);
+  a_one_reject : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(tri_reject && line_reject));
   a_slots_in_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
     s2_valid_q && !s2_q.first |-> $past(s2_valid_q) && ($past(s2_q.tag) == s2_q.tag));
 `endif

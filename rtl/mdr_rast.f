@@ -26,6 +26,7 @@ mdr_interp.sv
 mdr_interp_delay.sv
 mdr_interp_persp.sv
 mdr_line_back.sv
+mdr_line_front.sv
 mdr_line_rsqrt.sv
 mdr_line_setup.sv
 mdr_line_store.sv
