@@ -91,11 +91,7 @@ module mdr_line_front
   endfunction
 
   function automatic mdr_vertex_t vertex_of(input mdr_vertex_t [2:0] verts, input logic [1:0] index);
-    unique case (index)
-      2'd1:    return verts[1];
-      2'd2:    return verts[2];
-      default: return verts[0];
-    endcase
+    return (index == 2'd2) ? verts[2] : (index == 2'd1) ? verts[1] : verts[0];
   endfunction
 
   // Plane 0 is rhw, plane p > 0 is attribute p - 1
@@ -122,7 +118,7 @@ module mdr_line_front
     end
   end
 
-  // FRONT END
+  // STATE
   // The primitive stays at the port until its last slot has left, and is held
   // once, by primitive assembly. The ready comes from a register set a slot
   // ahead. A primitive whose later slots carry planes, and a point of one slot,

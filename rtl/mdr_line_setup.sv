@@ -133,7 +133,7 @@ module mdr_line_setup
     return 8'(({1'b0, scaled} + (33'd1 << (shift - 8'd1))) >> shift);
   endfunction
 
-  // Stage registers, read by the front end for the drop counts and triangle areas
+  // Stage registers, declared ahead of the front end, which takes its area products from stage 2
   logic    s1_valid_q;
   slot_t   s1_q;
   logic    s2_valid_q;
