@@ -267,16 +267,20 @@ module mdr_line_back
   endfunction
 
   // The x gradients and the first planes of a line wait a cycle for its
-  // second slot, so that the late half is written once for most lines.
-  logic signed [ZGradW-1:0] b2_zg;
-  logic [3:0][CGradW-1:0]   b2_color;
-  logic [Lanes-1:0][PairW-1:0] b2_lanes;        // gy, gx of the slot's planes, zero past the last
-  logic [Lanes-1:0][31:0]   b2_dq;
-  logic                     b2_hold;
-  logic signed [ZGradW-1:0] hold_zg_q;
-  logic [Lanes-1:0][PairW-1:0] hold_lanes_q;    // planes 0 to 2, or the x color gradients from bit 0
-  logic [3:0][CGradW-1:0]   hold_color;
-  logic [8*CGradW-1:0]      color_bits;      // gy, gx of each color channel
+  // second slot, so that the late half is written once for most lines. The
+  // planes are held before the plane count clears the unused ones, to keep the
+  // count off the path through the multipliers.
+  logic signed [ZGradW-1:0]    b2_zg;
+  logic [3:0][CGradW-1:0]      b2_color;
+  logic [Lanes-1:0][PairW-1:0] b2_product;     // gy, gx of the slot's planes
+  logic [Lanes-1:0][PairW-1:0] b2_lanes;       // the same, zero past the last plane
+  logic [Lanes-1:0]            b2_lane_en;
+  logic [Lanes-1:0][31:0]      b2_dq;
+  logic                        b2_hold;
+  logic signed [ZGradW-1:0]    hold_zg_q;
+  logic [Lanes-1:0][PairW-1:0] hold_lanes_q;   // planes 0 to 2, or the x color gradients from bit 0
+  logic [3:0][CGradW-1:0]      hold_color;
+  logic [8*CGradW-1:0]         color_bits;     // gy, gx of each color channel
 
   assign b2_dq      = (Lanes*32)'(b2_sum_q);
   assign b2_hold    = b2_ctrl_q.valid && b2_ctrl_q.first && !b2_ctrl_q.last;
@@ -288,18 +292,16 @@ module mdr_line_back
       b2_color[c] = clamp_c($signed(b2_sum_q[c]) >>> (15 + b2_e_q));
     end
     for (int unsigned j = 0; j < Lanes; j++) begin
-      if (4'(3 * b2_ctrl_q.group + 2'(j)) < b2_nplanes_q) begin
-        b2_lanes[j] = {fp_mul_fast(b2_dq[j], b2_dyl_q), fp_mul_fast(b2_dq[j], b2_dxl_q)};
-      end else begin
-        b2_lanes[j] = '0;
-      end
+      b2_product[j] = {fp_mul_fast(b2_dq[j], b2_dyl_q), fp_mul_fast(b2_dq[j], b2_dxl_q)};
+      b2_lane_en[j] = 4'(3 * b2_ctrl_q.group + 2'(j)) < b2_nplanes_q;
+      b2_lanes[j]   = b2_lane_en[j] ? b2_product[j] : '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (b2_hold) begin
       hold_zg_q    <= b2_zg;
-      hold_lanes_q <= b2_shade_q ? b2_lanes : (Lanes*PairW)'(b2_color);
+      hold_lanes_q <= b2_shade_q ? b2_product : (Lanes*PairW)'(b2_color);
     end
   end
 
@@ -313,7 +315,8 @@ module mdr_line_back
     color_bits    = '0;
     if (b2_shade_q) begin
       for (int unsigned j = 0; j < Lanes; j++) begin
-        out_grad_o[j] = b2_ctrl_q.first ? b2_lanes[j] : hold_lanes_q[j];
+        out_grad_o[j] = b2_ctrl_q.first ? b2_lanes[j] :
+                        (4'(j) < b2_nplanes_q) ? hold_lanes_q[j] : '0;
         for (int unsigned g = 1; g < 3; g++) begin
           if (b2_ctrl_q.group == 2'(g)) begin
             out_grad_o[3*g+j]    = b2_lanes[j];

@@ -424,14 +424,15 @@ module mdr_line_setup
 
   // Edges: two sides and two caps, or the four sides of a point
   mdr_edge_t [3:0] s2_edges;
+  logic            neg;             // the major-axis difference is negative
+
+  assign neg = s2_q.x_major ? s2_q.dx[SubW] : s2_q.dy[SubW];
 
   always_comb begin
-    logic               neg;      // major-axis difference is negative
     logic signed [47:0] k_pos;
     logic signed [47:0] ha;
     logic signed [21:0] sg;
     logic signed [47:0] cap;
-    neg   = s2_q.x_major ? s2_q.dx[SubW] : s2_q.dy[SubW];
     k_pos = neg ? -(48'(s2_q.px) - 48'(s2_q.py)) : (48'(s2_q.px) - 48'(s2_q.py));
     ha    = 48'(s2_q.ha);
     sg    = neg ? -22'sd1 : 22'sd1;
@@ -523,12 +524,9 @@ module mdr_line_setup
     s2_geom.x_major    = s2_q.x_major;
     s2_geom.color      = s2_hdr.color_flat ? s2_c0 : '0;
 
-    // Varying colors are kept in lane 0 in bypass
+    // The colors of Gouraud bypass are kept in lane 0
     for (int unsigned j = 0; j < Lanes; j++) begin
       s2_value[j] = s2_lane_en[j] ? s2_q.q0[j] : '0;
-    end
-    if (!s2_q.shade_ext && s2_flat) begin
-      s2_value[0] = '0;
     end
   end
 
@@ -600,6 +598,7 @@ module mdr_line_setup
     .early_z0_i       (s2_q.z0),
     .early_value_i    (s2_value),
     .early_edges_i    (s2_edges),
+    .early_neg_i      (neg),
     .early_present_i  (s2_q.emit && !s2_empty),
     .early_prim_last_i(s2_q.prim_last),
     .early_shade_ext_i(s2_q.shade_ext),

@@ -34,6 +34,7 @@ module mdr_line_store
   input  logic [ZW-1:0]            early_z0_i,
   input  logic [Lanes-1:0][31:0]   early_value_i,
   input  mdr_edge_t [3:0]          early_edges_i,
+  input  logic                     early_neg_i,       // the major-axis difference is negative
   input  logic                     early_present_i,
   input  logic                     early_prim_last_i,
   input  logic                     early_shade_ext_i,
@@ -64,36 +65,39 @@ module mdr_line_store
     logic signed [21:0] a;
   } edge_store_t;
 
-  // Fields that the merge and the binner read for their handshakes, kept in flops
+  // Fields kept in flops: those that the merge and the binner read for their
+  // handshakes, and the flags that select the layout of the record
   typedef struct packed {
     logic                    present;
     logic                    prim_last;
-    logic                    shade_ext;   // layout of beats 3 on
     logic [RecLenW-1:0]      len;
+    logic                    shade_ext;   // layout of beats 3 on
+    logic                    color_flat;
+    logic                    point;
+    logic                    x_major;
+    logic                    neg;
   } control_t;
 
-  // Fields known at stage 2. Values hold q0 of each plane, or the varying RGBA8 in word 0.
+  // Fields known at stage 2. Values hold q0 of each plane, or the RGBA8 of
+  // Gouraud bypass in word 0. The caps take their a and b from the flags.
   typedef struct packed {
-    logic [1:0]              kind;
-    logic                    color_flat;
-    logic [3:0]              nplanes;
-    logic [DrawIdxW-1:0]     draw_idx;
-    logic [CoordW-2:0]       xmin;
-    logic [CoordW-2:0]       xmax;
-    logic [CoordW-2:0]       ymin;
-    logic [CoordW-2:0]       ymax;
-    logic [15:0]             s0;
-    logic [31:0]             color;
-    logic                    x_major;
-    logic                    point;
-    logic [11:0]             half;
-    logic signed [SubW-1:0]  y1;
-    logic signed [SubW-1:0]  x1;
-    logic signed [SubW-1:0]  y0;
-    logic signed [SubW-1:0]  x0;
-    logic [ZW-1:0]           z0;
-    logic [Planes-1:0][31:0] value;
-    edge_store_t [3:0]       edges;
+    logic [1:0]               kind;
+    logic [3:0]               nplanes;
+    logic [DrawIdxW-1:0]      draw_idx;
+    logic [CoordW-2:0]        xmin;
+    logic [CoordW-2:0]        xmax;
+    logic [CoordW-2:0]        ymin;
+    logic [CoordW-2:0]        ymax;
+    logic [15:0]              s0;
+    logic [11:0]              half;
+    logic signed [SubW-1:0]   y1;
+    logic signed [SubW-1:0]   x1;
+    logic signed [SubW-1:0]   y0;
+    logic signed [SubW-1:0]   x0;
+    logic [ZW-1:0]            z0;
+    logic [Planes-1:0][31:0]  value;
+    edge_store_t [1:0]        sides;
+    logic signed [1:0][47:0]  cap_c;
   } early_t;
 
   // Fields known behind the reciprocal. Gradients hold gy, gx of each plane,
@@ -116,7 +120,6 @@ module mdr_line_store
   always_comb begin
     early_wdata            = '0;
     early_wdata.kind       = early_hdr_i.kind;
-    early_wdata.color_flat = early_hdr_i.color_flat;
     early_wdata.nplanes    = early_hdr_i.nplanes;
     early_wdata.draw_idx   = early_hdr_i.draw_idx;
     early_wdata.xmin       = early_hdr_i.xmin;
@@ -124,19 +127,17 @@ module mdr_line_store
     early_wdata.ymin       = early_hdr_i.ymin;
     early_wdata.ymax       = early_hdr_i.ymax;
     early_wdata.s0         = early_hdr_i.aux[15:0];
-    early_wdata.color      = early_geom_i.color;
-    early_wdata.x_major    = early_geom_i.x_major;
-    early_wdata.point      = early_geom_i.point;
     early_wdata.half       = early_geom_i.half_width;
     early_wdata.x0         = early_geom_i.x0;
     early_wdata.y0         = early_geom_i.y0;
     early_wdata.x1         = early_geom_i.x1;
     early_wdata.y1         = early_geom_i.y1;
     early_wdata.z0         = early_z0_i;
-    for (int unsigned k = 0; k < 4; k++) begin
-      early_wdata.edges[k].a = early_edges_i[k].a;
-      early_wdata.edges[k].b = early_edges_i[k].b;
-      early_wdata.edges[k].c = early_edges_i[k].c;
+    for (int unsigned k = 0; k < 2; k++) begin
+      early_wdata.sides[k].a = early_edges_i[k].a;
+      early_wdata.sides[k].b = early_edges_i[k].b;
+      early_wdata.sides[k].c = early_edges_i[k].c;
+      early_wdata.cap_c[k]   = early_edges_i[k+2].c;
     end
 
     early_wmask = early_first_i ? '1 : '0;
@@ -209,10 +210,14 @@ module mdr_line_store
 
   always_ff @(posedge clk_i) begin
     if (early_valid_i && early_first_i) begin
-      control_q[early_tag_i].present   <= early_present_i;
-      control_q[early_tag_i].prim_last <= early_prim_last_i;
-      control_q[early_tag_i].shade_ext <= early_shade_ext_i;
-      control_q[early_tag_i].len       <= early_hdr_i.len;
+      control_q[early_tag_i].present    <= early_present_i;
+      control_q[early_tag_i].prim_last  <= early_prim_last_i;
+      control_q[early_tag_i].len        <= early_hdr_i.len;
+      control_q[early_tag_i].shade_ext  <= early_shade_ext_i;
+      control_q[early_tag_i].color_flat <= early_hdr_i.color_flat;
+      control_q[early_tag_i].point      <= early_geom_i.point;
+      control_q[early_tag_i].x_major    <= early_geom_i.x_major;
+      control_q[early_tag_i].neg        <= early_neg_i;
     end
     if (early_read) begin
       out_control_q <= control_q[rd_tag_q];
@@ -257,7 +262,9 @@ module mdr_line_store
   mdr_z_plane_t      zplane;
   mdr_color_planes_t cplanes;
   mdr_persp_plane_t [Planes-1:0] pplanes;
-  logic [GradW-1:0] grad_bits;
+  mdr_edge_t [3:0]   edges;
+  logic signed [21:0] cap_sign;
+  logic [GradW-1:0]  grad_bits;
 
   assign early     = early_t'(early_rdata);
   assign late      = late_t'(late_rdata);
@@ -267,7 +274,7 @@ module mdr_line_store
     hdr            = '0;
     hdr.kind       = early.kind;
     hdr.front      = 1'b1;
-    hdr.color_flat = early.color_flat;
+    hdr.color_flat = out_control_q.color_flat;
     hdr.nplanes    = early.nplanes;
     hdr.len        = out_control_q.len;
     hdr.draw_idx   = early.draw_idx;
@@ -283,9 +290,9 @@ module mdr_line_store
     geom.x1         = early.x1;
     geom.y1         = early.y1;
     geom.half_width = early.half;
-    geom.point      = early.point;
-    geom.x_major    = early.x_major;
-    geom.color      = early.color;
+    geom.point      = out_control_q.point;
+    geom.x_major    = out_control_q.x_major;
+    geom.color      = out_control_q.color_flat ? early.value[0] : '0;
 
     zplane    = '0;
     zplane.z0 = early.z0;
@@ -296,6 +303,26 @@ module mdr_line_store
       cplanes[c].c0 = early.value[0][8*c+:8];
       {cplanes[c].gy, cplanes[c].gx} = grad_bits[CPlaneW*c+:CPlaneW];
     end
+
+    // Sides as stored, the caps along the major axis, or the four sides of a point
+    for (int unsigned k = 0; k < 2; k++) begin
+      edges[k].a         = early.sides[k].a;
+      edges[k].b         = early.sides[k].b;
+      edges[k].c         = early.sides[k].c;
+      edges[k].incl_zero = (k == 0);
+      edges[k+2].c       = early.cap_c[k];
+      edges[k+2].incl_zero = (k == 0);
+    end
+    cap_sign = (out_control_q.neg && !out_control_q.point) ? -22'sd1 : 22'sd1;
+    if (out_control_q.point || !out_control_q.x_major) begin
+      edges[2].a = '0;
+      edges[2].b = cap_sign;
+    end else begin
+      edges[2].a = cap_sign;
+      edges[2].b = '0;
+    end
+    edges[3].a = -edges[2].a;
+    edges[3].b = -edges[2].b;
     for (int unsigned p = 0; p < Planes; p++) begin
       pplanes[p].v0 = early.value[p];
       pplanes[p].gx = late.grad[p][31:0];
@@ -310,16 +337,11 @@ module mdr_line_store
     rec_o.beat[2] = zplane;
     if (out_control_q.shade_ext) begin
       rec_o.beat[MaxRecBeats-1:3] = (DataW*(MaxRecBeats-3))'(pplanes);
-    end else begin
+    end else if (!out_control_q.color_flat) begin
       rec_o.beat[4:3] = cplanes;
     end
-    for (int unsigned k = 0; k < 4; k++) begin
-      rec_o.edges[k].a         = early.edges[k].a;
-      rec_o.edges[k].b         = early.edges[k].b;
-      rec_o.edges[k].c         = early.edges[k].c;
-      rec_o.edges[k].incl_zero = (k == 0) || (k == 2);
-    end
-    rec_o.edge_en   = early.point ? 4'b0000 : 4'b1111;
+    rec_o.edges     = edges;
+    rec_o.edge_en   = out_control_q.point ? 4'b0000 : 4'b1111;
     rec_o.present   = out_control_q.present && !abort_i;
     rec_o.prim_last = out_control_q.prim_last;
   end
