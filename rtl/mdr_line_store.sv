@@ -27,7 +27,7 @@ module mdr_line_store
   input  logic [TagW-1:0]          early_tag_i,
   input  logic [Lanes-1:0]         early_lane_en_i,
   /* verilator lint_off UNUSEDSIGNAL */
-  // Constant and late header fields are not stored
+  // Constant fields and those known later are not stored from here
   input  mdr_rec_hdr_t             early_hdr_i,
   input  mdr_line_geom_t           early_geom_i,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -168,8 +168,8 @@ module mdr_line_store
   end
 
   // READ CONTROL
-  // The record at the output is the read data of both RAMs, which hold it
-  // until their next read. Writes of later records do not disturb it.
+  // The data of the record at the output is the read data of both RAMs, which
+  // hold it until their next read. Writes of later records do not disturb it.
   logic [TagW:0]   alloc_q;      // records admitted and not yet taken
   logic [TagW:0]   complete_q;   // records with both halves written and not yet taken
   logic [TagW-1:0] rd_tag_q;
