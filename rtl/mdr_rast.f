@@ -29,8 +29,10 @@ mdr_interp_fixed.sv
 mdr_interp_persp.sv
 mdr_interp_persp_plane.sv
 mdr_line_back.sv
+mdr_line_front.sv
 mdr_line_rsqrt.sv
 mdr_line_setup.sv
+mdr_line_store.sv
 mdr_mem_arb.sv
 mdr_mem_arb_rd.sv
 mdr_mem_arb_track.sv
