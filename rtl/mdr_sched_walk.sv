@@ -42,6 +42,12 @@ module mdr_sched_walk
   logic                  s1_valid_q;
   mdr_tile_info_t        s1_tile_q;
 
+  // The state lands in a register before any decision on it, because it comes
+  // straight from the table's macros late in the cycle
+  logic                  s2_valid_q;
+  mdr_tile_info_t        s2_tile_q;
+  mdr_tile_state_t       s2_state_q;
+
   // Kept back until the next tile shows that it is not the last one
   logic                  held_valid_q;
   mdr_tile_info_t        held_tile_q;
@@ -55,14 +61,14 @@ module mdr_sched_walk
   logic flush_held;
 
   assign issue      = active_q && !abort_i &&
-                      ((CountW + 1)'(tile_count_i) + (CountW + 1)'(s1_valid_q) <
+                      ((CountW + 1)'(tile_count_i) + (CountW + 1)'(s1_valid_q) + (CountW + 1)'(s2_valid_q) <
                        (CountW + 1)'(Depth));
   assign last_issue = ({1'b0, tx_q} == tiles_x_q - 1'b1) && ({1'b0, ty_q} == tiles_y_q - 1'b1);
 
   // An empty tile of a color-load pass is neither loaded nor stored
-  assign skip       = !ts_rdata_i.nonempty && pass_i.color_load;
-  assign take       = s1_valid_q && !skip && !abort_i;
-  assign flush_held = !active_q && !s1_valid_q && held_valid_q && !abort_i &&
+  assign skip       = !s2_state_q.nonempty && pass_i.color_load;
+  assign take       = s2_valid_q && !skip && !abort_i;
+  assign flush_held = !active_q && !s1_valid_q && !s2_valid_q && held_valid_q && !abort_i &&
                       (tile_count_i < CountW'(Depth));
 
   // WALK
@@ -73,6 +79,7 @@ module mdr_sched_walk
       ty_q         <= '0;
       index_q      <= '0;
       s1_valid_q   <= 1'b0;
+      s2_valid_q   <= 1'b0;
       held_valid_q <= 1'b0;
       half_q       <= 1'b0;
       any_q        <= 1'b0;
@@ -104,6 +111,7 @@ module mdr_sched_walk
       end
 
       s1_valid_q <= issue;
+      s2_valid_q <= s1_valid_q && !abort_i;
 
       if (take) begin
         held_valid_q <= 1'b1;
@@ -113,7 +121,8 @@ module mdr_sched_walk
         held_valid_q <= 1'b0;
       end
 
-      if (!start_i && !abort_i && !active_q && !s1_valid_q && !held_valid_q && !any_q &&
+      if (!start_i && !abort_i && !active_q && !s1_valid_q && !s2_valid_q && !held_valid_q &&
+          !any_q &&
           tiles_x_q != '0) begin
         none_o <= 1'b1;
         any_q  <= 1'b1;
@@ -139,11 +148,15 @@ module mdr_sched_walk
       s1_tile_q.half  <= 1'b0;
       s1_tile_q.last  <= last_issue;
     end
+    if (s1_valid_q) begin
+      s2_tile_q  <= s1_tile_q;
+      s2_state_q <= ts_rdata_i;
+    end
     if (take) begin
-      held_tile_q      <= s1_tile_q;
+      held_tile_q      <= s2_tile_q;
       held_tile_q.half <= half_q;
       held_tile_q.last <= 1'b0;
-      held_state_q     <= ts_rdata_i;
+      held_state_q     <= s2_state_q;
     end
   end
 
@@ -160,14 +173,14 @@ module mdr_sched_walk
     tile_state_o = held_state_q;
   end
 
-  assign idle_o = !active_q && !s1_valid_q && !held_valid_q;
+  assign idle_o = !active_q && !s1_valid_q && !s2_valid_q && !held_valid_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_queue_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
     tile_valid_o |-> (tile_count_i < CountW'(Depth)));
   a_start_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    start_i |-> !active_q && !s1_valid_q);
+    start_i |-> !active_q && !s1_valid_q && !s2_valid_q);
 `endif
 
 endmodule
