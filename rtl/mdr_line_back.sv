@@ -176,6 +176,7 @@ module mdr_line_back
   logic signed [TW-1:0] b1_t_q;
   logic signed [TW-1:0] b1_ty_q;
   logic [5:0]           b1_e_q;
+  logic signed [SumW-1:0] b1_round_q;   // half of the last kept bit, ahead of the sums
   logic signed [ZW:0]   b1_dz_q;
   logic [3:0][DcW-1:0] b1_dc_q;
 
@@ -184,6 +185,7 @@ module mdr_line_back
       b1_t_q  <= TW'(line_dx_q[r_ctrl.tag]) * TW'($signed({1'b0, recip_r}));
       b1_ty_q <= TW'(line_dy_q[r_ctrl.tag]) * TW'($signed({1'b0, recip_r}));
       b1_e_q  <= recip_e;
+      b1_round_q <= SumW'(1) <<< (14 + recip_e);
       b1_dz_q <= line_dz_q[r_ctrl.tag];
       b1_dc_q <= line_dc_q[r_ctrl.tag];
     end else if (r_ctrl.valid && (r_ctrl.group == 2'd1)) begin
@@ -205,11 +207,12 @@ module mdr_line_back
   logic [3:0]                 b2_nplanes_q;
   logic [InvW-1:0]            b2_inv_q;
   logic signed [SumW-1:0]     b1_round;
+  logic signed [DcW+TW-1:0]   b1_cprod [4];
   logic [3:0][CSumW-1:0]      b1_sum;
   logic [Lanes-1:0][31:0]     b1_dq;
   logic                       b1_shade;
 
-  assign b1_round = SumW'(1) <<< (14 + b1_e_q);
+  assign b1_round = b1_round_q;
   assign b1_shade = line_shade_q[b1_ctrl_q.tag];
 
   always_comb begin
@@ -219,11 +222,14 @@ module mdr_line_back
         b1_dq = slot_dq_q[s];
       end
     end
+    for (int unsigned c = 0; c < 4; c++) begin
+      b1_cprod[c] = $signed(b1_dc_q[c]) * b1_t_q;
+    end
     if (b1_shade) begin
       b1_sum = (4*CSumW)'(b1_dq);
     end else begin
       for (int unsigned c = 0; c < 4; c++) begin
-        b1_sum[c] = CSumW'($signed(b1_dc_q[c])) * CSumW'(b1_t_q) + CSumW'(b1_round);
+        b1_sum[c] = CSumW'(b1_cprod[c]) + CSumW'(b1_round);
       end
     end
   end
