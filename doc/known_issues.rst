@@ -10,16 +10,18 @@ Each row is a failing test, a missed target or a feature not yet built, with its
    * - item
      - reason
    * - ``test_rast_sys.test_sys_setup_rate_scattered``
-     - 6.26 cycles a record against 4 for indexed strips of three constant-color triangles, each strip on a tile that the 15 strips before it did not touch. Index and vertex reads take 3.58 beats a record and do not bind. The first record of each strip evicts an open block, and the eviction writes the whole 4-beat block.
+     - 6.26 cycles a record against 4 for indexed strips of three constant-color triangles, each strip on a tile that the 15 strips before it did not touch. The binner keeps 3.96 cycles a record when every record misses its cache (``test_binner.test_rate_scattered_misses``), so the miss lies before it. Index and vertex reads take 3.58 beats a record on the 16-byte read port, and at each strip's restart setup waits for the first triangle's three vertices.
    * - setup rate on scattered triangle lists
      - ``test_rast_flow.test_setup_rate`` reports 5.95 cycles per record for a triangle list spread over 16 tiles with separate 32-byte vertices. The binner keeps 4 cycles a record on such tiles (``test_binner.test_rate_scattered_tiles``), so the 16-byte read port sets the pace, at 6 cycles for the vertices of a triangle. The measured case of the requirement, a strip inside one tile, takes 3.99 cycles (``test_rast_sys.test_sys_setup_rate_strip``).
    * - early access after a late access on the same quad
      - An early depth access to a quad with a late access outstanding waits for it instead of being demoted (design review R2-5). The wait is up to one shading round trip where late and early draws meet on a quad.
    * - eight-attribute small triangles
      - A triangle with eight external attributes has a 10-beat record. A tile of such small triangles can exceed 6 cycles a primitive, because the 16-byte read port needs 10 cycles for the record (``test_rast_flow.test_attr_eight_small`` allows this case by name).
-   * - timing at 80 MHz
-     - ``make synth`` estimates the clock missed by 12.7 ns at the slow corner (2.0 million cells, 214,000 registers). The worst paths are stall signals that fan out to thousands of register enables: the interpolator's output stall to about 2,000 plane and token registers, and ``m_axi_awready`` to the write-buffer enables of the tile buffer's color plane through about 30 gates. Two rounds of fixes, register slices between the render units with entry enables of their own and a registered ``sh_ret_ready``, brought the estimate from 22.6 ns to 12.7 ns short. The next step is a registered copy of each stall per register group, computed a cycle ahead from the next unit's ready.
+   * - timing at 80 MHz with 1 ns left for layout
+     - ``make synth`` holds 1.0 ns of the 12.5 ns clock back for placement and routing (clock uncertainty 1.25 ns in ``syn/mdr_rast.sdc``) and misses that by 0.39 ns, so the clock is met with 0.61 ns left for layout. Three rounds of fixes on the rebuilt design (the fine stage's block test, the depth test's byte selects, the tile walk's read of the tile-state macros, the line setup's color products) took the figure from 1.04 ns to 0.39 ns short. The four worst paths now sit in different units at the same slack, which is how synthesis spreads a missed aim: the interpolator's attribute product (``u_persp`` reference magnitude to ``prod_q``), the color write's forwarded data through the blend, the binner's tile-walk products, and the interpolator's plane exponent.
+   * - registers
+     - The block holds 113,489 registers against an expectation of well under 60,000 (``make synth``). The rebuild took it from 214,460. The units above their share say why in the README's table: the binner's open tail blocks (17,105), the interpolator's nine perspective planes at one quad a clock (16,861), the color unit's send and order queues (11,110), the depth unit's late counts and two lanes (10,315) and the tile buffer's plane write buffers (9,600).
    * - binner layout at the product size
-     - ``make pnr-binner PNR_PARAMS_binner=`` misses the clock by 2.33 ns at the slow corner on the 31 bits of ``ts_rdata_o`` (every net routed, no DRC violation, hold met, routed netlist proved equal to its RTL). The tile-state table of 16384 entries sits in eight 2048x64 macros, whose read data leaves the binner through the row multiplexer without a register. At the slow corner the macro gives its data 8.9 ns after a clock edge that reaches it 0.9 ns late, which leaves 2.4 ns of the period against the port's budget of 3.75 ns. A register behind the multiplexer in ``mdr_tile_state``, with one more cycle of read latency in the scheduler, would remove the path. ``make pnr`` lays the binner out at ``MdrLayoutCfg`` (one 1024x64 macro), where it meets timing.
+     - ``make pnr-binner PNR_PARAMS_binner=`` misses the clock by 2.33 ns at the slow corner on the 31 bits of ``ts_rdata_o`` (every net routed, no DRC violation, hold met, routed netlist proved equal to its RTL). The tile-state table of 16384 entries sits in eight 2048x64 macros, whose read data leaves the binner through the row multiplexer without a register. At the slow corner the macro gives its data 8.9 ns after a clock edge that reaches it 0.9 ns late, which leaves 2.4 ns of the period against the port's budget of 3.75 ns. In the block the scheduler's tile walk now registers the read data before any logic, and ``make synth`` no longer lists the path, but laid out alone the binner still drives the macro's data to its port against the constraints' output budget of 3.75 ns. ``make pnr`` lays the binner out at ``MdrLayoutCfg`` (one 1024x64 macro), where it meets timing.
    * - layout of the remaining units and of the block
      - ``make pnr`` lays out the command processor, the memory arbiter and the binner. The render path (tile scheduler, rasterizer, interpolator, depth, color and tile buffer), primitive assembly, the setup units, the draw table and the register slices are not laid out yet, because the RTL of the render path is still changing. The block as a whole (2.0 million cells) is only synthesized.

@@ -81,21 +81,39 @@ Targets are the customer's. Each figure names the make target that measured it, 
 | target | measured | make target (test) |
 |---|---|---|
 | coverage, depth and Gouraud color bit for bit against the model | every memory image of every test matches | `make test` |
-| every tile within 64 + 6 per primitive + 1 per covered quad | met on every tile except one tile in each of two tests with late depth and external shading, listed in the known issues (at worst 290 cycles against 275) | `make test` |
-| a frame time that can be computed: the gap before every window and every render phase within the specification's bound | met before every window of every top-level test (worst margin 17 cycles, 133 of 150 before the first window of a pass) and on every complete pass (worst margin 56 cycles, 1379 of 1435) | `make test` |
-| 0.9 quads per clock, 4x, depth test and blending, from the first window open to the last color write | 0.986 at depth complexity 3 with Gouraud bypass | `make test` (`test_rast_sys.test_sys_quads_per_clock`) |
-| the same with external shading at 16 cycles | 0.985 at depth complexity 3 | `make test` (`test_rast_sys.test_sys_quads_per_clock_shaded`) |
-| the same at depth complexity 1 | missed, 0.862 with Gouraud bypass and 0.856 with external shading (listed in the known issues) | `make test` (`test_rast_sys.test_sys_quads_per_clock_depth1`, `test_sys_quads_per_clock_shaded_depth1`) |
-| the same on 120 random 4x triangles with external shading, which do not cover their tiles | 0.847 | `make test` (`test_rast_flow.test_dense_msaa_blend`) |
+| every tile within 64 + 6 per primitive + 1 per covered quad | met on every tile of every test (worst margin 6 cycles, 149 of 155) | `make test` |
+| a frame time that can be computed: the gap before every window and every render phase within the specification's bound | met before every window of every top-level test (worst margin 15 cycles, 135 of 150) and on every complete pass (worst margin 211 cycles, 1224 of 1435) | `make test` |
+| 0.9 quads per clock, 4x, depth test and blending, from the first window open to the last color write | 0.984 at depth complexity 3 and 0.973 at depth complexity 1 with Gouraud bypass | `make test` (`test_rast_sys.test_sys_quads_per_clock`, `test_sys_quads_per_clock_depth1`) |
+| the same with external shading at 16 cycles | 0.971 at depth complexity 3 and 0.958 at depth complexity 1 | `make test` (`test_rast_sys.test_sys_quads_per_clock_shaded`, `test_sys_quads_per_clock_shaded_depth1`) |
+| the same on 120 random 4x triangles with external shading, which do not cover their tiles | 0.842 (no target: the triangles leave most quads of a tile empty) | `make test` (`test_rast_flow.test_dense_msaa_blend`) |
+| a tile store that keeps pace with the render | 16 full tiles stored in 4361 cycles against 16 x 256 beats and a stated drain of 288 | `make test` (`test_tile_buf.test_store_keeps_pace`) |
 | a triangle every 4 cycles into the binner | 3.99 cycles on a strip inside one tile | `make test` (`test_rast_sys.test_sys_setup_rate_strip`) |
-| the same on scattered tiles | missed, 6.26 cycles on indexed strips of three triangles on scattered tiles, and 8.50 cycles in the binner's own testbench when every record misses its cache (listed in the known issues) | `make test` (`test_rast_sys.test_sys_setup_rate_scattered`, `test_binner.test_rate_scattered_misses`) |
+| the same on scattered tiles | 3.96 cycles in the binner's own testbench when every record misses its cache; missed at the top, 6.26 cycles on indexed strips of three triangles on scattered tiles (listed in the known issues) | `make test` (`test_binner.test_rate_scattered_misses`, `test_rast_sys.test_sys_setup_rate_scattered`) |
 | anti-aliased line coverage within 1/16 of the exact area | largest error 0.0118 | `make test` (`test_raster.test_smooth_lines`) |
-| 90 % of lines and branches, every cover point of the test plan | 90.4 % of lines, 94.0 % of branches, all 12 cover points hit | `make coverage` |
+| 90 % of lines and branches, every cover point of the test plan | COVERAGE_FIGURE | `make coverage` |
 | proofs of ordering and bin-chain integrity | 8 of 8 pass: two unbounded proofs, four bounded (depths in `formal/README.rst`) and two cover checks | `make formal` |
-| 30 mutants caught | 28 killed, 2 equivalent and waived with their reasons | `make mutants` |
-| 80 MHz at the slow corner | missed by 12.7 ns by the layout estimate, 2.0 million cells (listed in the known issues) | `make synth` |
-| 80 MHz after layout, slow and fast corners, every net routed, no router DRC violation | met by the three units laid out (table above); the binner at the product size misses by 2.33 ns | `make pnr` |
-| routed netlists equal to their RTL | 3 of 3 proved | `make pnr` |
-| netlist from unknown start values: control outputs known, one frame | every control output known, the frame matches the model | `make gate` |
+| 30 mutants caught | MUTANT_FIGURE | `make mutants` |
+| 80 MHz at the slow corner, with 1 ns left for layout | the clock is met, with 0.61 ns of the 1 ns held back for layout left (1,326,516 cells, 113,489 registers); the full 1 ns is missed by 0.39 ns (listed in the known issues) | `make synth` |
+| 80 MHz after layout, slow and fast corners, every net routed, no router DRC violation | PNR_FIGURE | `make pnr` |
+| routed netlists equal to their RTL | PNR_EQ_FIGURE | `make pnr` |
+| netlist from unknown start values: control outputs known, one frame | every control output known, the frame matches the model (run before the render path was rebuilt; not run again on this version) | `make gate` |
 
-`make synth` ends its log with the cells, registers and area of each unit, counting each logic cell to the unit whose registers, macros or ports it feeds. The interpolator takes 23 % of the area (709,000 cells), the tile buffer 19 % with 128 of the 238 macros, and the binner 12 %.
+`make synth` ends its log with the cells, registers and area of each unit, counting each logic cell to the unit whose registers, macros or ports it feeds. The figures below are from that table. The register slices between units and at the ports hold another 8,600 registers.
+
+| unit | cells | registers | SRAM macros | share of area | where the registers are |
+|---|---|---|---|---|---|
+| `u_tile_buf` | 106,718 | 9,600 | 136 | 24.5 % | the write buffers of the color and depth planes and the store's staging and prefetch registers |
+| `u_binner` | 93,417 | 17,105 | 8 | 16.2 % | the open tail blocks of the bin cache and the tile walk of each record |
+| `u_interp` | 327,204 | 16,861 | 32 | 15.9 % | nine perspective planes for one quad a clock with eight attributes, and the depth and Gouraud stages |
+| `u_tri_setup` | 180,050 | 7,083 | 23 | 9.2 % | the difference ring and plane inputs of the perspective engine |
+| `u_line_setup` | 127,713 | 5,318 | 23 | 7.6 % | per-line and per-slot files waiting for the reciprocal |
+| `u_raster` | 179,821 | 9,400 | 0 | 6.2 % | the payload table, the edge and block queues and the anti-aliasing stages |
+| `u_color` | 114,062 | 11,110 | 6 | 5.3 % | the send queue of attributes for `sh_out`, the order queue and the blend and write stages |
+| `u_depth` | 50,662 | 10,315 | 16 | 5.0 % | the per-quad late counts (512 x 4 bits) and two lanes of read-modify-write stages |
+| `u_prim_asm` | 37,743 | 7,835 | 4 | 2.5 % | the vertex slot store |
+| `u_tile_sched` | 13,198 | 2,856 | 8 | 1.9 % | |
+| `u_cmd_proc` | 20,479 | 4,583 | 0 | 1.1 % | |
+| `u_mem_arb` | 13,705 | 2,301 | 0 | 0.7 % | |
+| whole block | 1,326,516 | 113,489 | 260 | 100 % | |
+
+We expected well under 60,000 registers in all. The block holds 113,489, listed in the known issues with the units above their share.
