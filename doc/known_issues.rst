@@ -21,5 +21,7 @@ Each row is a failing test, a missed target or a feature not yet built, with its
      - ``make synth`` estimates the clock missed by 12.7 ns at the slow corner (2.0 million cells, 214,000 registers). The worst paths are stall signals that fan out to thousands of register enables: the interpolator's output stall to about 2,000 plane and token registers, and ``m_axi_awready`` to the write-buffer enables of the tile buffer's color plane through about 30 gates. Two rounds of fixes, register slices between the render units with entry enables of their own and a registered ``sh_ret_ready``, brought the estimate from 22.6 ns to 12.7 ns short. The next step is a registered copy of each stall per register group, computed a cycle ahead from the next unit's ready.
    * - binner layout at the product size
      - ``make pnr-binner PNR_PARAMS_binner=`` misses the clock by 2.33 ns at the slow corner on the 31 bits of ``ts_rdata_o`` (every net routed, no DRC violation, hold met, routed netlist proved equal to its RTL). The tile-state table of 16384 entries sits in eight 2048x64 macros, whose read data leaves the binner through the row multiplexer without a register. At the slow corner the macro gives its data 8.9 ns after a clock edge that reaches it 0.9 ns late, which leaves 2.4 ns of the period against the port's budget of 3.75 ns. A register behind the multiplexer in ``mdr_tile_state``, with one more cycle of read latency in the scheduler, would remove the path. ``make pnr`` lays the binner out at ``MdrLayoutCfg`` (one 1024x64 macro), where it meets timing.
+   * - three equivalent mutants
+     - Three drawn rows of ``make mutants`` are equivalent and waived, against a limit of two: 14 (``mdr_raster_fine``), 15 (``mdr_bin_cache``) and 31 (``mdr_line_back``). Each changes no output, and eqy proved each mutated module equal to the original (``dv/mutants/equiv/run.sh``). A row leaves the table only if it does not build or its line is gone, so all three stay.
    * - layout of the remaining units and of the block
      - ``make pnr`` lays out the command processor, the memory arbiter and the binner. The render path (tile scheduler, rasterizer, interpolator, depth, color and tile buffer), primitive assembly, the setup units, the draw table and the register slices are not laid out yet, because the RTL of the render path is still changing. The block as a whole (2.0 million cells) is only synthesized.
