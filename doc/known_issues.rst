@@ -23,5 +23,7 @@ Each row is a failing test, a missed target or a feature not yet built, with its
      - ``make pnr-binner PNR_PARAMS_binner=`` misses the clock by 2.33 ns at the slow corner on the 31 bits of ``ts_rdata_o`` (every net routed, no DRC violation, hold met, routed netlist proved equal to its RTL). The tile-state table of 16384 entries sits in eight 2048x64 macros, whose read data leaves the binner through the row multiplexer without a register. At the slow corner the macro gives its data 8.9 ns after a clock edge that reaches it 0.9 ns late, which leaves 2.4 ns of the period against the port's budget of 3.75 ns. A register behind the multiplexer in ``mdr_tile_state``, with one more cycle of read latency in the scheduler, would remove the path. ``make pnr`` lays the binner out at ``MdrLayoutCfg`` (one 1024x64 macro), where it meets timing.
    * - three equivalent mutants
      - Three drawn rows of ``make mutants`` are equivalent and waived, against a limit of two: 14 (``mdr_raster_fine``), 15 (``mdr_bin_cache``) and 31 (``mdr_line_back``). Each changes no output, and eqy proved each mutated module equal to the original (``dv/mutants/equiv/run.sh``). A row leaves the table only if it does not build or its line is gone, so all three stay.
+   * - mutant 32 survives
+     - ``make mutants`` fails on row 32 (``mdr_line_back``, the per-line registers written on ``in_valid_i || in_first_i``), which survives every line setup test, ``test_tag_reuse`` and ``test_tag_reuse_backpressure`` included. A first slot that is not valid writes the registers of the next tag to be admitted. That tag comes back only after seven more admissions at least two cycles apart, so such a write is seen 18 cycles after the earlier admission of the tag at the soonest, and its last read is 14 cycles after it. A second slot writes the same geometry, depth and flags as the first, and its color differences, which differ only with external shading, are then not used. The row is not waived because it has no proof. The registers inside ``mdr_line_back`` differ between the two versions, so a proof must take in the whole line setup with its front end, and none was run.
    * - layout of the remaining units and of the block
      - ``make pnr`` lays out the command processor, the memory arbiter and the binner. The render path (tile scheduler, rasterizer, interpolator, depth, color and tile buffer), primitive assembly, the setup units, the draw table and the register slices are not laid out yet, because the RTL of the render path is still changing. The block as a whole (2.0 million cells) is only synthesized.

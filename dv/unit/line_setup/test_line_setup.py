@@ -307,3 +307,28 @@ async def test_line_rate_planes(dut):
     rate = span / (len(bench.accept_cycles) - 11)
     dut._log.info("lines with nine planes: %.2f cycles per line", rate)
     assert rate <= 4.0, f"{rate:.2f} cycles per line"
+
+
+def tag_reuse_stream(rng):
+    # Points of one slot and lines of two turn the eight tags over fastest
+    prims = make_stream(rng, 160, kinds=(0, 0, 1, 2), far_pct=0, strip_pct=20)
+    for prim in prims:
+        if prim["kind"] == 0 and rng.randrange(2):
+            prim["state"]["shade_ext"] = 0
+        for v in prim["verts"]:
+            v["edge_flag"] = 1
+    return prims
+
+
+@cocotb.test()
+async def test_tag_reuse(dut):
+    # Idle cycles between primitives present first slots that are not valid
+    rng = random.Random(17)
+    await run_stream(dut, 17, tag_reuse_stream(rng), ready_pct=100, valid_pct=85)
+
+
+@cocotb.test()
+async def test_tag_reuse_backpressure(dut):
+    # A slow binner side holds the front end on a tag whose record has not left
+    rng = random.Random(18)
+    await run_stream(dut, 18, tag_reuse_stream(rng), ready_pct=30, valid_pct=100)
