@@ -90,13 +90,13 @@ Targets are the customer's. Each figure names the make target that measured it, 
 | a triangle every 4 cycles into the binner | 3.99 cycles on a strip inside one tile | `make test` (`test_rast_sys.test_sys_setup_rate_strip`) |
 | the same on scattered tiles | 3.96 cycles in the binner's own testbench when every record misses its cache; missed at the top, 6.26 cycles on indexed strips of three triangles on scattered tiles (listed in the known issues) | `make test` (`test_binner.test_rate_scattered_misses`, `test_rast_sys.test_sys_setup_rate_scattered`) |
 | anti-aliased line coverage within 1/16 of the exact area | largest error 0.0118 | `make test` (`test_raster.test_smooth_lines`) |
-| 90 % of lines and branches, every cover point of the test plan | COVERAGE_FIGURE | `make coverage` |
+| 90 % of lines and branches, every cover point of the test plan | 91.9 % of lines, 94.5 % of branches, all 12 cover points hit | `make coverage` |
 | proofs of ordering and bin-chain integrity | 8 of 8 pass: two unbounded proofs, four bounded (depths in `formal/README.rst`) and two cover checks | `make formal` |
-| 30 mutants caught | MUTANT_FIGURE | `make mutants` |
+| 30 mutants caught | 26 of 30 killed; 4 survivors waived against a limit of two, three proved equivalent by eqy and one argued equivalent without a proof (listed in the known issues) | `make mutants` |
 | 80 MHz at the slow corner, with 1 ns left for layout | the clock is met, with 0.61 ns of the 1 ns held back for layout left (1,326,516 cells, 113,489 registers); the full 1 ns is missed by 0.39 ns (listed in the known issues) | `make synth` |
 | 80 MHz after layout, slow and fast corners, every net routed, no router DRC violation | PNR_FIGURE | `make pnr` |
 | routed netlists equal to their RTL | PNR_EQ_FIGURE | `make pnr` |
-| netlist from unknown start values: control outputs known, one frame | every control output known, the frame matches the model (run before the render path was rebuilt; not run again on this version) | `make gate` |
+| netlist from unknown start values: control outputs known, one frame | every control output known, the frame matches the model (fence at cycle 1706, 0 mismatching words) | `make gate` |
 
 `make synth` ends its log with the cells, registers and area of each unit, counting each logic cell to the unit whose registers, macros or ports it feeds. The figures below are from that table. The register slices between units and at the ports hold another 8,600 registers.
 
