@@ -27,5 +27,7 @@ Each row is a failing test, a missed target or a feature not yet built, with its
      - Four drawn rows of ``make mutants`` survive and are waived in ``dv/mutants/waivers.tsv``, against a limit of two. Three are equivalent and eqy proved each mutated module equal to the original (``dv/mutants/equiv/run.sh``): 14 (``mdr_raster_fine``), 15 (``mdr_bin_cache``) and 31 (``mdr_line_back``). Row 32 is argued equivalent but not proved (next row). A row leaves the table only if it does not build or its line is gone, so all four stay.
    * - mutant 32 survives
      - ``make mutants`` fails on row 32 (``mdr_line_back``, the per-line registers written on ``in_valid_i || in_first_i``), which survives every line setup test, ``test_tag_reuse`` and ``test_tag_reuse_backpressure`` included. A first slot that is not valid writes the registers of the next tag to be admitted. That tag comes back only after seven more admissions at least two cycles apart, so such a write is seen 18 cycles after the earlier admission of the tag at the soonest, and its last read is 14 cycles after it. A second slot writes the same geometry, depth and flags as the first, and its color differences, which differ only with external shading, are then not used. The row is waived with that argument only, because it has no proof. The registers inside ``mdr_line_back`` differ between the two versions, so a proof must take in the whole line setup with its front end, and none was run.
+   * - depth unit layout, hold at the fast corner
+     - ``make pnr-depth`` leaves three hold violations at the fast corner after hold repair, at worst -0.02 ns (total -0.03 ns), so ``make pnr`` fails its report check. Setup holds at both corners (0.31 ns slow, 2.91 ns fast), every net is routed, the router reports no DRC violation and the routed netlist is proved equal to its RTL. The depth unit of the version before the last timing fixes of its test stage met hold with 0.04 ns at the same corner.
    * - layout of the remaining units and of the block
-     - ``make pnr`` lays out the command processor, the memory arbiter and the binner. The render path (tile scheduler, rasterizer, interpolator, depth, color and tile buffer), primitive assembly, the setup units, the draw table and the register slices are not laid out yet, because the RTL of the render path is still changing. The block as a whole (2.0 million cells) is only synthesized.
+     - ``make pnr`` lays out the command processor, the memory arbiter, the binner at ``MdrLayoutCfg``, and the depth, color and rasterizer units. The tile buffer, the interpolator, the tile scheduler, primitive assembly, the setup units, the draw table and the register slices are not laid out. A layout of the tile buffer with its 136 macros ran out of global routing tracks at the shared utilization and was not finished. The block as a whole (1.3 million cells) is only synthesized.

@@ -57,20 +57,23 @@ CI runs `bash .ci/run`, which installs the Python packages of `dv/requirements.t
 
 The block is far past 40,000 cells, so `make pnr` lays it out unit by unit. Each unit is synthesized on its own and then placed and routed by the stock OpenROAD flow for IHP SG13G2 with its SRAM macros, at the slow (1.08 V, 125 °C) and fast (1.32 V, -40 °C) corners. Every unit uses the same flow settings (`pnr/config.mk`) and constraints (`pnr/mdr_unit.sdc`): the 12.5 ns clock, and a maximum delay of 3.75 ns and a minimum delay of 0.5 ns on every other input and output, as if a register of the neighbouring unit sat behind each port. Hold repair keeps a margin of 0.2 ns, macros have a halo of 20 um, and a macro grid joins `VDD!`, `VDDARRAY!` and `VSS!` of each SRAM from its Metal4 pins by Metal5 stripes. `pnr/check_reports.py` reads the reports of every unit and fails on a missing report or section, an unparsed line, an unrouted net, a DRC violation of the router, negative setup or hold slack at either corner, or a routed netlist that was not proved equal to its RTL.
 
-We lay out three units:
+We lay out six units:
 
-- the command processor and the memory arbiter at the product configuration,
+- the command processor, the memory arbiter, and the depth, color and rasterizer units of the render path at the product configuration,
 - the binner at `MdrLayoutCfg`, which keeps the product sizes but for a tile-state table of 1024 entries in one 1024x64 macro. The product table of 16384 entries takes eight 2048x64 macros, and at that size the binner misses the clock by 2.33 ns at the slow corner on the read of the table (`make pnr-binner PNR_PARAMS_binner=`, listed in the known issues).
 
-The render path (tile scheduler, rasterizer, interpolator, depth, color and tile buffer), primitive assembly, the setup units, the draw table, the register slices between units and the block as a whole are not laid out.
+The tile buffer (136 macros), the interpolator (about 330,000 cells), the tile scheduler, primitive assembly, the setup units, the draw table, the register slices between units and the block as a whole are not laid out, and are listed in the known issues.
 
 | unit | configuration | cells after synthesis | cells after layout | die (mm2) | setup slack slow / fast (ns) | hold slack slow / fast (ns) | router DRC violations | routed netlist equal to RTL |
 |---|---|---|---|---|---|---|---|---|
 | `mdr_cmd_proc` | product | 20,647 | 29,439 | 0.88 | 3.46 / 6.42 | 0.25 / 0.20 | 0 | yes |
-| `mdr_mem_arb` | product | 12,280 | 17,216 | 0.49 | 3.05 / 4.04 | 0.29 / 0.18 | 0 | yes |
-| `mdr_binner` | `MdrLayoutCfg`, one macro | 76,664 | 107,390 | 3.66 | 0.43 / 3.00 | 0.31 / 0.15 | 0 | yes |
+| `mdr_mem_arb` | product | 11,158 | 16,088 | 0.47 | 3.04 / 4.03 | 0.31 / 0.19 | 0 | yes |
+| `mdr_binner` | `MdrLayoutCfg`, one macro | 96,886 | 129,991 | 4.23 | 0.36 / 2.93 | 0.28 / 0.15 | 0 | yes |
+| `mdr_depth` | product, 16 macros | 56,934 | 93,050 | 4.02 | 0.31 / 2.91 | 0.16 / -0.02 | 0 | yes |
+| `mdr_color` | product, 6 macros | 116,383 | 141,637 | 4.18 | 0.64 / 3.05 | 0.24 / 0.15 | 0 | yes |
+| `mdr_raster` | product | 185,275 | 211,140 | 5.02 | 0.59 / 3.80 | 0.27 / 0.17 | 0 | yes |
 
-All figures are from `make pnr`, which took 7 minutes on 3 cores. Every net is routed in all three. Cells after layout count the buffers of timing repair, most of them hold buffers (about 20,000 in the binner). The routed netlist is proved equal to the synthesized netlist, and that one to the RTL, from a reset.
+All figures are from `make pnr`, which took 30 minutes on 3 cores for the six units, and whose report check fails on the depth unit: three hold violations at the fast corner, at worst -0.02 ns, remain after hold repair (listed in the known issues). Every net is routed in all six. Cells after layout count the buffers of timing repair, most of them hold buffers. The routed netlist is proved equal to the synthesized netlist, and that one to the RTL, from a reset.
 
 `make gate` runs the full-size netlist of `make synth` in the simulator, with the kit's cell and SRAM models, from unknown start values. Every valid and ready output and `irq_o` is low in reset and known for the 64 cycles after it, and one frame of two triangles on a 64x64 target renders to the reference model's memory image.
 
@@ -94,8 +97,8 @@ Targets are the customer's. Each figure names the make target that measured it, 
 | proofs of ordering and bin-chain integrity | 8 of 8 pass: two unbounded proofs, four bounded (depths in `formal/README.rst`) and two cover checks | `make formal` |
 | 30 mutants caught | 26 of 30 killed; 4 survivors waived against a limit of two, three proved equivalent by eqy and one argued equivalent without a proof (listed in the known issues) | `make mutants` |
 | 80 MHz at the slow corner, with 1 ns left for layout | the clock is met, with 0.61 ns of the 1 ns held back for layout left (1,326,516 cells, 113,489 registers); the full 1 ns is missed by 0.39 ns (listed in the known issues) | `make synth` |
-| 80 MHz after layout, slow and fast corners, every net routed, no router DRC violation | PNR_FIGURE | `make pnr` |
-| routed netlists equal to their RTL | PNR_EQ_FIGURE | `make pnr` |
+| 80 MHz after layout, slow and fast corners, every net routed, no router DRC violation | met by five of the six units laid out; the depth unit keeps three hold violations at the fast corner (worst -0.02 ns), and the binner at the product size misses setup by 2.33 ns (both listed) | `make pnr` |
+| routed netlists equal to their RTL | 6 of 6 proved | `make pnr` |
 | netlist from unknown start values: control outputs known, one frame | every control output known, the frame matches the model (fence at cycle 1706, 0 mismatching words) | `make gate` |
 
 `make synth` ends its log with the cells, registers and area of each unit, counting each logic cell to the unit whose registers, macros or ports it feeds. The figures below are from that table. The register slices between units and at the ports hold another 8,600 registers.
