@@ -76,7 +76,7 @@ synth:
 # Units are laid out one by one from pnr/config.mk and pnr/mdr_unit.sdc, each at the
 # configuration named by its PNR_PARAMS entry (the product configuration without one).
 # A unit whose flow stops leaves reports missing, which the report reader fails on.
-PNR_UNITS := cmd_proc mem_arb binner depth color raster
+PNR_UNITS := cmd_proc mem_arb binner depth color raster tile_buf interp
 PNR_PARAMS_binner ?= Cfg=mdr_pkg::MdrLayoutCfg
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))

@@ -30,4 +30,4 @@ Each row is a failing test, a missed target or a feature not yet built, with its
    * - depth unit layout, hold at the fast corner
      - ``make pnr-depth`` leaves three hold violations at the fast corner after hold repair, at worst -0.02 ns (total -0.03 ns), so ``make pnr`` fails its report check. Setup holds at both corners (0.31 ns slow, 2.91 ns fast), every net is routed, the router reports no DRC violation and the routed netlist is proved equal to its RTL. The depth unit of the version before the last timing fixes of its test stage met hold with 0.04 ns at the same corner.
    * - layout of the remaining units and of the block
-     - ``make pnr`` lays out the command processor, the memory arbiter, the binner at ``MdrLayoutCfg``, and the depth, color and rasterizer units. The tile buffer, the interpolator, the tile scheduler, primitive assembly, the setup units, the draw table and the register slices are not laid out. A layout of the tile buffer with its 136 macros ran out of global routing tracks at the shared utilization and was not finished. The block as a whole (1.3 million cells) is only synthesized.
+     - ``make pnr`` lays out the command processor, the memory arbiter, the binner at ``MdrLayoutCfg``, and the depth, color and rasterizer units. The tile scheduler, primitive assembly, the setup units, the draw table and the register slices are not laid out. The tile buffer and the interpolator were laid out only on an earlier version of the rebuilt render path. There the tile buffer, with its macros placed in rows on a die at 25 % utilization, routed with no DRC violation and was proved equal to its RTL, but missed setup by 2.82 ns at the slow corner (6,630 endpoints, mostly macro data pins): the clock reaches its registers late on the large die, so hold repair pads every path from a write port to a macro pin, and a register on the plane's write ports would remove that. The interpolator met every check on that version. The block as a whole (1.3 million cells) is only synthesized.

@@ -29,6 +29,16 @@ export PLACE_DENSITY     = 0.60
 export MACRO_PLACE_HALO  = 20 20
 export PDN_TCL           = $(PNR_DIR)/pdn.tcl
 
+# MACRO FLOORPLANS
+# A unit with a script of its own (pnr/UNIT_macros.tcl) places its macros by it.
+export MACRO_PLACEMENT_TCL = $(wildcard $(PNR_DIR)/$(PNR_TOP)_macros.tcl)
+
+# Placed freely at 45 %, the tile buffer's macros left a quarter of its die short of vertical
+# tracks in global routing. Placed in rows, they still left 1,789 tracks short at 30 %.
+ifeq ($(PNR_TOP),mdr_tile_buf)
+export CORE_UTILIZATION = 25
+endif
+
 # Fill cells alone, because the decap cells break rule M1.b of the kit's DRC deck
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
 

@@ -62,7 +62,7 @@ We lay out six units:
 - the command processor, the memory arbiter, and the depth, color and rasterizer units of the render path at the product configuration,
 - the binner at `MdrLayoutCfg`, which keeps the product sizes but for a tile-state table of 1024 entries in one 1024x64 macro. The product table of 16384 entries takes eight 2048x64 macros, and at that size the binner misses the clock by 2.33 ns at the slow corner on the read of the table (`make pnr-binner PNR_PARAMS_binner=`, listed in the known issues).
 
-The tile buffer (136 macros), the interpolator (about 330,000 cells), the tile scheduler, primitive assembly, the setup units, the draw table, the register slices between units and the block as a whole are not laid out, and are listed in the known issues.
+The tile buffer and the interpolator are in the layout list too, but their figures come from a run on the render path of an earlier version of this rebuild, before the interpolator's perspective stage was rebuilt again: the tile buffer (136 macros placed in rows by `pnr/mdr_tile_buf_macros.tcl` on a die at 25 % utilization) routed with no DRC violation and proved equal to its RTL but missed setup by 2.82 ns at the slow corner, because hold repair on its large die pads the paths from its write ports to the macro pins; the interpolator met every check (setup 0.66 / 3.83 ns, hold 0.40 / 0.09 ns). Neither was laid out again on this version. The tile scheduler, primitive assembly, the setup units, the draw table, the register slices between units and the block as a whole are not laid out, and are listed in the known issues.
 
 | unit | configuration | cells after synthesis | cells after layout | die (mm2) | setup slack slow / fast (ns) | hold slack slow / fast (ns) | router DRC violations | routed netlist equal to RTL |
 |---|---|---|---|---|---|---|---|---|
