@@ -7,7 +7,7 @@ timeout 900
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D COVER --top bin_check mdr_pkg.sv mdr_fifo.sv mdr_ram_sp.sv mdr_bin_alloc.sv mdr_tile_state.sv mdr_bin_cache.sv bin_check.sv
+read_slang -D FORMAL -D COVER --top bin_check mdr_pkg.sv mdr_ring_ptr.sv mdr_fifo.sv mdr_ram_sp.sv mdr_bin_alloc.sv mdr_tile_state.sv mdr_bin_cache.sv bin_check.sv
 prep -top bin_check
 memory_map
 setundef -zero -init
@@ -15,6 +15,7 @@ opt -full
 
 [files]
 ../rtl/mdr_pkg.sv
+../rtl/mdr_ring_ptr.sv
 ../rtl/mdr_fifo.sv
 ../rtl/mdr_ram_sp.sv
 ../rtl/mdr_bin_alloc.sv

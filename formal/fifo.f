@@ -1,2 +1,3 @@
+../rtl/mdr_ring_ptr.sv
 ../rtl/mdr_fifo.sv
 fifo_check.sv

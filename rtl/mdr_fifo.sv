@@ -22,59 +22,48 @@ module mdr_fifo #(
   localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
 
   data_t             mem_q [Depth];
-  logic [PtrW-1:0]   rd_ptr_q;
-  logic [PtrW-1:0]   wr_ptr_q;
-  logic [CountW-1:0] count_q;
+  logic [PtrW-1:0]   rd_ptr;
+  logic [PtrW-1:0]   wr_ptr;
+  logic              full;
+  logic              empty;
   logic              push;
   logic              pop;
   logic              live_q;
 
   // Input ready stays low in reset and in the first cycle after it
-  assign in_ready_o  = live_q && (count_q != CountW'(Depth));
-  assign out_valid_o = (count_q != '0);
-  assign count_o     = count_q;
+  assign in_ready_o  = live_q && !full;
+  assign out_valid_o = !empty;
   assign push        = in_valid_i && in_ready_o;
   assign pop         = out_valid_o && out_ready_i;
 
-  function automatic logic [PtrW-1:0] next_ptr(input logic [PtrW-1:0] ptr);
-    if (ptr == PtrW'(Depth - 1)) begin
-      return '0;
-    end
-    return ptr + 1'b1;
-  endfunction
-
   // POINTERS
+  mdr_ring_ptr #(
+    .Depth(Depth)
+  ) u_ptr (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .flush_i (flush_i),
+    .push_i  (push),
+    .pop_i   (pop),
+    .wr_idx_o(wr_ptr),
+    .rd_idx_o(rd_ptr),
+    .count_o (count_o),
+    .full_o  (full),
+    .empty_o (empty)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_ptr_q <= '0;
-      wr_ptr_q <= '0;
-      count_q  <= '0;
-      live_q   <= 1'b0;
-    end else if (flush_i) begin
-      live_q   <= 1'b1;
-      rd_ptr_q <= '0;
-      wr_ptr_q <= '0;
-      count_q  <= '0;
+      live_q <= 1'b0;
     end else begin
       live_q <= 1'b1;
-      if (push) begin
-        wr_ptr_q <= next_ptr(wr_ptr_q);
-      end
-      if (pop) begin
-        rd_ptr_q <= next_ptr(rd_ptr_q);
-      end
-      if (push && !pop) begin
-        count_q <= count_q + 1'b1;
-      end else if (pop && !push) begin
-        count_q <= count_q - 1'b1;
-      end
     end
   end
 
   // STORAGE
   always_ff @(posedge clk_i) begin
     if (push) begin
-      mem_q[wr_ptr_q] <= in_data_i;
+      mem_q[wr_ptr] <= in_data_i;
     end
   end
 
@@ -91,18 +80,14 @@ module mdr_fifo #(
     end
   end
 
-  assign out_data_o = mem_view[rd_ptr_q];
+  assign out_data_o = mem_view[rd_ptr];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_no_overflow : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (CountW + 1)'(count_q) <= (CountW + 1)'(Depth));
   a_in_stable : assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
     in_valid_i && !in_ready_o |=> in_valid_i);
   a_out_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    out_valid_o |-> !$isunknown(rd_ptr_q));
-  a_ptr_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ((PtrW + 1)'(rd_ptr_q) < (PtrW + 1)'(Depth)) && ((PtrW + 1)'(wr_ptr_q) < (PtrW + 1)'(Depth)));
+    out_valid_o |-> !$isunknown(rd_ptr));
 `endif
 
 endmodule

@@ -49,6 +49,7 @@ mdr_raster_smooth.sv
 mdr_raster_stipple.sv
 mdr_recip.sv
 mdr_reset_sync.sv
+mdr_ring_ptr.sv
 mdr_sched_buf.sv
 mdr_sched_emit.sv
 mdr_sched_list.sv

@@ -60,13 +60,13 @@ module mdr_raster
   logic                admit;
   logic [2:0]          admit_kind;
   logic                front_credit;
-  logic [TokCountW-1:0] tok_count_q;
+  logic                tok_full;
 
   assign in_hdr     = mdr_rec_hdr_t'(tok_i.hdr);
   assign in_drop    = (tok_i.kind == TokDraw);
   assign need_draw  = (tok_i.kind == TokPrim) &&
                       (!draw_known_q || (in_hdr.draw_idx != draw_slot_q));
-  assign room       = front_credit && (tok_count_q != TokCountW'(TokDepth));
+  assign room       = front_credit && !tok_full;
   assign admit      = alive_q && tok_valid_i && !in_drop && room;
   assign admit_kind = need_draw ? 3'(TokDraw) : tok_i.kind;
   assign tok_ready_o = alive_q && (in_drop || (room && !need_draw));
@@ -92,9 +92,11 @@ module mdr_raster
   // smooth stage reads each one as its token passes, the output as it leaves.
   logic [RastPayloadW-1:0] tok_q [TokDepth];
   logic [RastPayloadW-1:0] tok_next;
-  logic [TokPtrW-1:0]      tok_wr_q;
-  logic [TokPtrW-1:0]      tok_rd_q;
+  logic [TokPtrW-1:0]      tok_wr;
+  logic [TokPtrW-1:0]      tok_rd;
   logic [TokPtrW-1:0]      tok_smooth_addr;
+  logic [TokCountW-1:0]    tok_count;
+  logic                    tok_empty;
   logic                    tok_pop;
 
   always_comb begin
@@ -108,36 +110,24 @@ module mdr_raster
     end
   end
 
-  function automatic logic [TokPtrW-1:0] next_tok(input logic [TokPtrW-1:0] ptr);
-    if (ptr == TokPtrW'(TokDepth - 1)) begin
-      return '0;
-    end
-    return ptr + 1'b1;
-  endfunction
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tok_wr_q    <= '0;
-      tok_rd_q    <= '0;
-      tok_count_q <= '0;
-    end else begin
-      if (admit) begin
-        tok_wr_q <= next_tok(tok_wr_q);
-      end
-      if (tok_pop) begin
-        tok_rd_q <= next_tok(tok_rd_q);
-      end
-      if (admit && !tok_pop) begin
-        tok_count_q <= tok_count_q + 1'b1;
-      end else if (tok_pop && !admit) begin
-        tok_count_q <= tok_count_q - 1'b1;
-      end
-    end
-  end
+  mdr_ring_ptr #(
+    .Depth(TokDepth)
+  ) u_tok_ptr (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .flush_i (1'b0),
+    .push_i  (admit),
+    .pop_i   (tok_pop),
+    .wr_idx_o(tok_wr),
+    .rd_idx_o(tok_rd),
+    .count_o (tok_count),
+    .full_o  (tok_full),
+    .empty_o (tok_empty)
+  );
 
   always_ff @(posedge clk_i) begin
     if (admit) begin
-      tok_q[tok_wr_q] <= tok_next;
+      tok_q[tok_wr] <= tok_next;
     end
   end
 
@@ -388,13 +378,13 @@ module mdr_raster
   assign out_valid_o = head_valid && !head_drop && !head_wait;
   assign head_pop    = (out_valid_o && out_ready_i) || head_drop;
   assign tok_pop     = out_valid_o && out_ready_i && head_token;
-  assign head_tile   = mdr_tile_info_t'(tok_q[tok_rd_q][$bits(mdr_tile_info_t)-1:0]);
+  assign head_tile   = mdr_tile_info_t'(tok_q[tok_rd][$bits(mdr_tile_info_t)-1:0]);
 
   always_comb begin
     out_o.kind = head_kind;
     out_o.data = '0;
     if (head_token) begin
-      out_o.data = tok_q[tok_rd_q];
+      out_o.data = tok_q[tok_rd];
     end else begin
       out_o.data[$bits(mdr_quad_t)-1:0] = head_quad;
     end
@@ -412,8 +402,7 @@ module mdr_raster
   assign tile_begin_o     = out_valid_o && out_ready_i && (head_kind == TokTileBegin);
   assign tile_begin_idx_o = head_tile.index;
 
-  assign idle_o = front_idle && coarse_idle && fine_idle && emit_idle && smooth_idle &&
-                  (tok_count_q == '0);
+  assign idle_o = front_idle && coarse_idle && fine_idle && emit_idle && smooth_idle && tok_empty;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -432,9 +421,9 @@ module mdr_raster
   a_quad_covered : assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_valid_o && !head_token |-> (head_quad.cov != '0));
   a_token_count : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tok_count_q <= TokCountW'(TokDepth));
+    tok_count <= TokCountW'(TokDepth));
   a_token_present : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    head_valid && head_token |-> (tok_count_q != '0));
+    head_valid && head_token |-> !tok_empty);
   a_draw_before_prim : assert property (@(posedge clk_i) disable iff (!rst_ni)
     admit && (admit_kind == TokPrim) |-> draw_known_q && (in_hdr.draw_idx == draw_slot_q));
   a_admit_in_order : assert property (@(posedge clk_i) disable iff (!rst_ni)

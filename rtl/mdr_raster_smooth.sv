@@ -484,9 +484,14 @@ module mdr_raster_smooth
   // quad during abort is not counted.
   entry_t            entry_q [Depth];
   entry_t            entry_next;
-  logic [PtrW-1:0]   wr_ptr_q;
-  logic [PtrW-1:0]   rd_ptr_q;
-  logic [CountW-1:0] count_q;
+  logic [PtrW-1:0]   wr_ptr;
+  logic [PtrW-1:0]   rd_ptr;
+  logic [CountW-1:0] count;
+  // verilator lint_off UNUSEDSIGNAL
+  // The credits keep the queue from filling, so full is not read
+  logic              full;
+  // verilator lint_on UNUSEDSIGNAL
+  logic              empty;
   logic              push;
   logic              pop;
   logic [CountW:0]   reserved;
@@ -504,46 +509,34 @@ module mdr_raster_smooth
 
   assign push        = valid_q[5] && !(abort_i && (s5.kind == TokQuad));
   assign pop         = out_pop_i && out_valid_o;
-  assign reserved    = (CountW + 1)'(count_q) + (CountW + 1)'(in_valid_i) +
+  assign reserved    = (CountW + 1)'(count) + (CountW + 1)'(in_valid_i) +
                        (CountW + 1)'(valid_q[2]) + (CountW + 1)'(valid_q[3]) +
                        (CountW + 1)'(valid_q[4]) + (CountW + 1)'(valid_q[5]);
   assign credit_o    = reserved < (CountW + 1)'(Depth);
-  assign out_valid_o = (count_q != '0);
-  assign out_more_o  = (count_q > CountW'(1));
-  assign out_kind_o  = entry_q[rd_ptr_q].kind;
-  assign out_quad_o  = entry_q[rd_ptr_q].quad;
-  assign idle_o      = (valid_q == '0) && (count_q == '0);
+  assign out_valid_o = !empty;
+  assign out_more_o  = (count > CountW'(1));
+  assign out_kind_o  = entry_q[rd_ptr].kind;
+  assign out_quad_o  = entry_q[rd_ptr].quad;
+  assign idle_o      = (valid_q == '0) && empty;
 
-  function automatic logic [PtrW-1:0] next_ptr(input logic [PtrW-1:0] ptr);
-    if (ptr == PtrW'(Depth - 1)) begin
-      return '0;
-    end
-    return ptr + 1'b1;
-  endfunction
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
-      count_q  <= '0;
-    end else begin
-      if (push) begin
-        wr_ptr_q <= next_ptr(wr_ptr_q);
-      end
-      if (pop) begin
-        rd_ptr_q <= next_ptr(rd_ptr_q);
-      end
-      if (push && !pop) begin
-        count_q <= count_q + 1'b1;
-      end else if (pop && !push) begin
-        count_q <= count_q - 1'b1;
-      end
-    end
-  end
+  mdr_ring_ptr #(
+    .Depth(Depth)
+  ) u_ptr (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .flush_i (1'b0),
+    .push_i  (push),
+    .pop_i   (pop),
+    .wr_idx_o(wr_ptr),
+    .rd_idx_o(rd_ptr),
+    .count_o (count),
+    .full_o  (full),
+    .empty_o (empty)
+  );
 
   always_ff @(posedge clk_i) begin
     if (valid_q[5]) begin
-      entry_q[wr_ptr_q] <= entry_next;
+      entry_q[wr_ptr] <= entry_next;
     end
   end
 

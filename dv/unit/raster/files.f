@@ -1,4 +1,5 @@
 ../../../rtl/mdr_pkg.sv
+../../../rtl/mdr_ring_ptr.sv
 ../../../rtl/mdr_raster_stipple.sv
 ../../../rtl/mdr_raster_front.sv
 ../../../rtl/mdr_raster_coarse.sv
