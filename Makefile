@@ -17,7 +17,8 @@ TOP_TESTS := \
   test_rast_prim \
   test_rast_flow \
   test_rast_sys \
-  test_rast_order
+  test_rast_order \
+  test_rast_feat
 
 .PHONY: all lint elab test test-model test-units test-top coverage formal mutants synth pnr gate clean
 

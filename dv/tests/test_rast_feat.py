@@ -1,0 +1,530 @@
+import math
+import os
+import random
+import sys
+
+import pyuvm
+from cocotb.triggers import ClockCycles
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+
+from axi_mem import sig_int  # noqa: E402
+from env import RastTest  # noqa: E402
+from regs import REG_CNT_CULL, REG_CNT_REJECT, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_TIME_LIMIT  # noqa: E402
+from ring import (TARGET_BASE, TOPO_LINE_STRIP, TOPO_LINES, TOPO_POINTS, TOPO_TRI_FAN,  # noqa: E402
+                  TOPO_TRI_STRIP, TOPO_TRIS, DrawState, PassLayout, Scene, Vtx)
+from stimulus import jittered_grid, raw_vertex  # noqa: E402
+from sys_env import IRQ_FENCE, IRQ_PASS, IRQ_TIME, PASS_TIME_LIMIT, ST_PASS_ACTIVE, SysTest  # noqa: E402
+
+POS4 = ((8, 8), (3, 5), (13, 6), (6, 13))
+CORNERS = ((0, 0), (15, 15), (15, 0), (0, 15))
+SAMPLE_SETS = (
+    CORNERS,
+    ((15, 15), (0, 0), (0, 15), (15, 0)),
+    ((8, 8), (0, 0), (15, 15), (3, 12)),
+    ((0, 8), (15, 8), (8, 0), (8, 15)),
+    ((15, 0), (15, 15), (0, 15), (0, 0)),
+)
+SRC_ALPHA_OVER = dict(blend_en=1, blend_src_rgb=6, blend_dst_rgb=7, blend_src_a=1, blend_dst_a=7)
+ADD = dict(blend_en=1, blend_src_rgb=1, blend_dst_rgb=1, blend_src_a=1, blend_dst_a=1)
+
+
+# STIMULUS
+
+def rgba(rng, alpha=None):
+    """A color whose channels are exact in 8 bits."""
+    a = rng.randrange(256) / 255 if alpha is None else alpha
+    return tuple(rng.randrange(256) / 255 for _ in range(3)) + (a,)
+
+
+def extreme_rgba(rng):
+    return tuple(float(rng.randrange(2)) for _ in range(4))
+
+
+def background(sc, rng, width, height, cols=6, rows=4):
+    """A mesh of Gouraud triangles over the whole target, so that every destination differs."""
+    pts, tris = jittered_grid(rng, cols, rows, -1.3, -1.7, width + 1.1, height + 1.9)
+    colors = [rgba(rng) for _ in pts]
+    sc.set_state(DrawState())
+    sc.draw(TOPO_TRIS, [Vtx(pts[i][0], pts[i][1], attrs=colors[i]) for t in tris for i in t])
+
+
+def triangles(rng, count, width, height, lo=6.0, hi=30.0, z=False, palette=rgba):
+    verts = []
+    for _ in range(count):
+        cx, cy = rng.uniform(0, width), rng.uniform(0, height)
+        size = rng.uniform(lo, hi)
+        verts += [Vtx(cx + rng.uniform(-size, size), cy + rng.uniform(-size, size),
+                      z=rng.randrange(1 << 24) if z else 0, attrs=palette(rng)) for _ in range(3)]
+    return verts
+
+
+def inside_triangles(rng, count, width, height, size=10.0):
+    """Triangles well inside the target with an area of at least four pixels, so that none is dropped."""
+    verts = []
+    while len(verts) < 3 * count:
+        cx, cy = rng.uniform(size, width - size), rng.uniform(size, height - size)
+        pts = [(cx + rng.uniform(-size, size), cy + rng.uniform(-size, size)) for _ in range(3)]
+        (x0, y0), (x1, y1), (x2, y2) = pts
+        if abs((x1 - x0) * (y2 - y0) - (x2 - x0) * (y1 - y0)) >= 8:
+            verts += [Vtx(x, y, z=rng.randrange(1 << 24), attrs=rgba(rng)) for x, y in pts]
+    return verts
+
+
+def cover_all(width, height, z=0, attrs=(1.0, 1.0, 1.0, 1.0)):
+    """One triangle over the whole target."""
+    return [Vtx(-1, -1, z=z, attrs=attrs), Vtx(2 * width + 2, -1, z=z, attrs=attrs),
+            Vtx(-1, 2 * height + 2, z=z, attrs=attrs)]
+
+
+def one_pass(width, height, **layout):
+    sc = Scene()
+    sc.begin_pass(PassLayout(width=width, height=height, **layout))
+    return sc
+
+
+def close(sc, value=0xFEA7):
+    sc.end_pass()
+    sc.fence(value)
+    return sc
+
+
+# 1. BLEND FACTORS AND EQUATIONS
+
+@pyuvm.test()
+class test_feat_blend_factors(RastTest):
+    # every factor as source and destination of color and alpha, every equation, a random constant
+    def make_scene(self):
+        rng = random.Random(2101)
+        sc = Scene()
+        for p, msaa in enumerate((0, 1)):
+            sc.begin_pass(PassLayout(width=96, height=64, target_base=TARGET_BASE + 0x20000 * p,
+                                     clear_color=0x80402010))
+            background(sc, rng, 96, 64)
+            for k in range(39):
+                sc.set_state(DrawState(msaa4=msaa, sample_pos=SAMPLE_SETS[k % 5], blend_en=1,
+                                       blend_src_rgb=k % 13, blend_dst_rgb=(5 * k + 3 + p) % 13,
+                                       blend_src_a=(7 * k + 1 + p) % 13, blend_dst_a=(11 * k + 5) % 13,
+                                       blend_eq_rgb=k % 5, blend_eq_a=(k + 2 + p) % 5,
+                                       blend_const=rng.getrandbits(32),
+                                       color_mask=0xF if k % 4 else rng.randrange(16)))
+                sc.draw(TOPO_TRIS, triangles(rng, 2, 96, 64))
+            sc.end_pass()
+        sc.fence(0xB1E0)
+        return sc
+
+
+# 2. LOGIC OPERATIONS AND CHANNEL MASKS
+
+@pyuvm.test()
+class test_feat_logic_ops(RastTest):
+    # all sixteen operations under all sixteen channel masks, then again with blending also enabled
+    def make_scene(self):
+        rng = random.Random(2102)
+        sc = one_pass(96, 64, clear_color=0x5AA5C33C)
+        background(sc, rng, 96, 64)
+        masks = list(range(16))
+        rng.shuffle(masks)
+        for op in range(16):
+            sc.set_state(DrawState(msaa4=op % 2, sample_pos=POS4, logic_en=1, logic_op=op, color_mask=masks[op]))
+            sc.draw(TOPO_TRIS, triangles(rng, 2, 96, 64))
+        for op in rng.sample(range(16), 16):
+            sc.set_state(DrawState(msaa4=1 - op % 2, sample_pos=CORNERS, logic_en=1, logic_op=op,
+                                   blend_eq_rgb=op % 5, **ADD))
+            sc.draw(TOPO_TRIS, triangles(rng, 2, 96, 64))
+        sc.set_state(DrawState(color_mask=0, blend_en=1))
+        sc.draw(TOPO_TRIS, cover_all(96, 64))
+        return close(sc)
+
+
+# 3. DEPTH AND STENCIL FUNCTIONS, OPERATIONS AND MASKS
+
+@pyuvm.test()
+class test_feat_depth_stencil_ops(RastTest):
+    # Layers of random depth and stencil state, then a readout of the stencil bits into red and of the
+    # depth against seven levels into green, so that every sample's state reaches the image.
+    def make_scene(self):
+        rng = random.Random(2103)
+        width, height = 64, 64
+        sc = one_pass(width, height, clear_color=0xFF000000, clear_depth=0x800000, clear_stencil=0xFD)
+
+        # stencil seeds near both ends of the range
+        for ref in (0x00, 0x01, 0x7F, 0x80, 0xFE, 0xFF):
+            sc.set_state(DrawState(stencil_en=1, stencil_zpass=2, stencil_ref=ref))
+            sc.draw(TOPO_TRIS, triangles(rng, 2, width, height, 8, 24))
+
+        # layers
+        read_masks = (0xFF, 0x0F, 0xF0, 0x00, 0x81, 0x3C)
+        write_masks = (0xFF, 0xF0, 0x0F, 0x00, 0x5A, 0xC3)
+        for k in range(32):
+            sc.set_state(DrawState(msaa4=k % 2, sample_pos=SAMPLE_SETS[k % 5], late_z=k % 3 == 0,
+                                   depth_en=k % 7 != 6, depth_func=k % 8, depth_write=(k // 2) % 2 == 0,
+                                   stencil_en=1, stencil_func=(3 * k + 1) % 8, stencil_sfail=k % 8,
+                                   stencil_zfail=(k + 3) % 8, stencil_zpass=(k + 5) % 8,
+                                   stencil_ref=rng.randrange(256), stencil_read_mask=read_masks[k % 6],
+                                   stencil_write_mask=write_masks[(k // 6) % 6]))
+            sc.draw(TOPO_TRIS, triangles(rng, 2, width, height, 16, 48, z=True))
+
+        # readout
+        sc.set_state(DrawState(color_mask=0x3))
+        sc.draw(TOPO_TRIS, cover_all(width, height, attrs=(0.0, 0.0, 0.0, 1.0)))
+        for b in range(8):
+            sc.set_state(DrawState(stencil_en=1, stencil_func=2, stencil_ref=1 << b, stencil_read_mask=1 << b,
+                                   color_mask=0x1, **ADD))
+            sc.draw(TOPO_TRIS, cover_all(width, height, attrs=((1 << b) / 255, 0.0, 0.0, 1.0)))
+        for j in range(7):
+            sc.set_state(DrawState(depth_en=1, depth_func=1, color_mask=0x2, **ADD))
+            sc.draw(TOPO_TRIS, cover_all(width, height, z=(j + 1) << 21, attrs=(0.0, 36 / 255, 0.0, 1.0)))
+        return close(sc)
+
+
+# 4. EIGHT CLIP RECTANGLES
+
+CLIP_A = [(0, 0, 32, 32), (32, 32, 64, 64), (60, 10, 96, 30), (0, 70, 200, 200),     # inclusive
+          (16, 16, 48, 48), (31, 0, 33, 80), (50, 50, 50, 60), (70, 40, 65, 45)]     # exclusive
+CLIP_B = [(31, 0, 32, 64), (32, 0, 33, 64), (0, 31, 64, 32), (0, 32, 64, 33),
+          (0, 0, 1, 1), (63, 63, 64, 64), (63, 0, 64, 1), (0, 63, 1, 64)]
+
+
+def clip_draws(sc, rng, width, height, enables, excl):
+    kinds = ("tri", "line", "wide", "point", "conservative", "smooth")
+    for k, (en, ex) in enumerate(zip(enables, excl)):
+        kind = kinds[k % len(kinds)]
+        base = dict(clip_en=en, clip_excl=ex, msaa4=k % 2, sample_pos=SAMPLE_SETS[k % 5])
+        if kind in ("tri", "conservative"):
+            sc.set_state(DrawState(fill=int(kind == "conservative"), **base))
+            verts = triangles(rng, 2, width, height, 20, 60)
+            sc.draw(TOPO_TRIS, verts)
+        elif kind == "point":
+            sc.set_state(DrawState(point_size=rng.choice((16, 40, 90)), **base))
+            sc.draw(TOPO_POINTS, [Vtx(rng.uniform(0, width), rng.uniform(0, height), attrs=rgba(rng))
+                                  for _ in range(8)])
+        else:
+            mode = {"line": 0, "wide": 1, "smooth": 2}[kind]
+            blend = SRC_ALPHA_OVER if mode == 2 else {}
+            sc.set_state(DrawState(line_mode=mode, line_width=rng.choice((24, 40)), **base, **blend))
+            verts = []
+            for _ in range(4):
+                verts += [Vtx(rng.uniform(-4, width + 4), rng.uniform(-4, height + 4), attrs=rgba(rng, 1.0))
+                          for _ in range(2)]
+            sc.draw(TOPO_LINES, verts)
+
+
+@pyuvm.test()
+class test_feat_clip_eight(RastTest):
+    # inclusive and exclusive rectangles on tile edges, past the target, empty and inverted, in subsets
+    def make_scene(self):
+        rng = random.Random(2104)
+        sc = Scene()
+        sc.begin_pass(PassLayout(width=96, height=80, clear_color=0xFF000000, clip=CLIP_A))
+        enables = [0xFF, 0x0F, 0xF0, 0x01, 0x12, 0x24, 0x48, 0x81, 0x3C, 0xC3, 0x00, 0x40, 0x80, 0xFF, 0xA5, 0x5A,
+                   0xFF, 0x0F]
+        excl = [0xF0] * 13 + [0x00, 0xFF, 0x0F, 0x55, 0xAA]
+        clip_draws(sc, rng, 96, 80, enables, excl)
+        sc.end_pass()
+        sc.begin_pass(PassLayout(width=64, height=64, target_base=TARGET_BASE + 0x20000, clear_color=0xFF204060,
+                                 clip=CLIP_B))
+        enables = [0xFF, 0x0F, 0xF0, 0xFF, 0x33, 0xCC, 0xFF, 0x81, 0x7E, 0xFF, 0x18, 0xE7]
+        excl = [0x00, 0x00, 0x00, 0x0F, 0x03, 0xC0, 0xF0, 0x01, 0x42, 0xFF, 0x00, 0x24]
+        clip_draws(sc, rng, 64, 64, enables, excl)
+        return close(sc)
+
+
+# 5. CENTROID GOURAUD COLOR AT EXTREME SAMPLE POSITIONS
+
+@pyuvm.test()
+class test_feat_centroid_samples(RastTest):
+    # steep Gouraud ramps, so that the centroid sample's color differs from the centre's
+    def make_scene(self):
+        rng = random.Random(2105)
+        sc = Scene()
+        for p in range(2):
+            sc.begin_pass(PassLayout(width=64, height=64, target_base=TARGET_BASE + 0x20000 * p,
+                                     clear_color=0xFF000000, clear_depth=0xFFFFFF))
+            for k in range(20):
+                pos = SAMPLE_SETS[(k + p) % 5]
+                fill = 1 if k % 10 == 9 else 0
+                sc.set_state(DrawState(msaa4=int(k % 5 != 4), sample_pos=pos, centroid=1, fill=fill, depth_en=1,
+                                       depth_func=(1, 4, 3, 6)[k % 4], depth_write=1))
+                sc.draw(TOPO_TRIS, triangles(rng, 4, 64, 64, 2, 10, z=True, palette=extreme_rgba))
+            for width in (24, 40):
+                sc.set_state(DrawState(msaa4=1, sample_pos=SAMPLE_SETS[p], centroid=1, line_mode=1, line_width=width,
+                                       point_size=width))
+                verts = []
+                for _ in range(6):
+                    verts += [Vtx(rng.uniform(0, 64), rng.uniform(0, 64), attrs=extreme_rgba(rng)) for _ in range(2)]
+                sc.draw(TOPO_LINES, verts)
+                sc.draw(TOPO_POINTS, verts[:4])
+            sc.end_pass()
+        sc.fence(0xCE47)
+        return sc
+
+
+# 6. OUTLINE MODE WITH STIPPLE, CULLING AND EVERY LINE MODE
+
+@pyuvm.test()
+class test_feat_outline_stipple(RastTest):
+    # The stipple count runs on through the flagged edges of a draw in outline mode and through line
+    # strips, with factors that are not powers of two.
+    def make_scene(self):
+        rng = random.Random(2106)
+        sc = one_pass(96, 64, clear_color=0xFF000000)
+        factors = (0, 2, 4, 6, 1, 9)
+        for k in range(12):
+            mode = k % 3
+            blend = SRC_ALPHA_OVER if mode == 2 else {}
+            sc.set_state(DrawState(fill=2, line_mode=mode, line_width=(16, 24, 40, 12)[k % 4], cull=(k // 2) % 3,
+                                   front_cw=(k // 6) % 2, stipple_en=k % 4 != 3, stipple_pattern=rng.getrandbits(16),
+                                   stipple_factor=factors[k % 6], msaa4=(k // 3) % 2, sample_pos=POS4, **blend))
+            verts = []
+            for _ in range(4):
+                cx, cy = rng.uniform(8, 88), rng.uniform(8, 56)
+                verts += [Vtx(cx + rng.uniform(-20, 20), cy + rng.uniform(-20, 20), attrs=rgba(rng, 1.0),
+                              edge=rng.randrange(2)) for _ in range(3)]
+            sc.draw(TOPO_TRIS, verts)
+
+        # strips up and down, y-major and x-major, and a list whose entries restart the count
+        for k, factor in enumerate((2, 4, 0, 6)):
+            sc.set_state(DrawState(line_mode=k % 2, line_width=24, stipple_en=1, stipple_pattern=rng.getrandbits(16),
+                                   stipple_factor=factor))
+            pts = [Vtx(rng.uniform(2, 94), rng.uniform(2, 62), attrs=rgba(rng, 1.0)) for _ in range(6)]
+            sc.draw(TOPO_LINE_STRIP if k < 3 else TOPO_LINES, pts)
+        return close(sc)
+
+
+# 7. WIDE AND ANTI-ALIASED LINES THROUGH TILE CORNERS
+
+@pyuvm.test()
+class test_feat_lines_tile_corners(RastTest):
+    # lines through, from and to tile corners in every octant, and along tile edges
+    def make_scene(self):
+        rng = random.Random(2107)
+        sc = one_pass(128, 128, clear_color=0xFF000000)
+        modes = ((0, 16, 0), (0, 16, 1), (1, 33, 1), (1, 1, 0), (1, 100, 0), (2, 16, 0), (2, 40, 1), (2, 8, 0))
+        corners = ((32, 32), (64, 64), (96, 96), (64, 32), (32, 96), (96, 64))
+        for m, (mode, width, msaa) in enumerate(modes):
+            blend = SRC_ALPHA_OVER if mode == 2 else {}
+            sc.set_state(DrawState(line_mode=mode, line_width=width, msaa4=msaa, sample_pos=SAMPLE_SETS[m % 5],
+                                   **blend))
+            verts = []
+            for k in range(16):
+                cx, cy = corners[(k + m) % len(corners)]
+                a = math.pi / 4 * (k % 8) + (0 if k < 8 else rng.uniform(-0.2, 0.2))
+                r = rng.uniform(6, 20)
+                dx, dy = r * math.cos(a), r * math.sin(a)
+                c = rgba(rng, 1.0)
+                end = (k // 2) % 3
+                start = (cx - dx, cy - dy) if end != 1 else (cx, cy)
+                stop = (cx + dx, cy + dy) if end != 2 else (cx, cy)
+                verts += [Vtx(*start, attrs=c), Vtx(*stop, attrs=rgba(rng, 1.0))]
+            sc.draw(TOPO_LINES, verts)
+            edges = [Vtx(4, 32, attrs=rgba(rng, 1.0)), Vtx(124, 32, attrs=rgba(rng, 1.0)),
+                     Vtx(64, 4, attrs=rgba(rng, 1.0)), Vtx(64, 124, attrs=rgba(rng, 1.0)),
+                     Vtx(96.5, 10, attrs=rgba(rng, 1.0)), Vtx(95.5, 120, attrs=rgba(rng, 1.0))]
+            sc.draw(TOPO_LINES, edges)
+        return close(sc)
+
+
+# 8. POINTS AT TARGET AND TILE EDGES
+
+@pyuvm.test()
+class test_feat_points_edges(RastTest):
+    # sizes from 0 to past the target on an odd-sized target, and bypass colors of fewer than four attributes
+    def make_scene(self):
+        rng = random.Random(2108)
+        sc = one_pass(77, 45, clear_color=0xFF101010)
+        xs = (-2.5, -0.5, 0.0, 0.5, 31.5, 32.0, 64.0, 76.5, 77.0, 78.5)
+        ys = (-1.0, 0.0, 0.5, 32.0, 44.5, 45.0, 46.5)
+        sites = [(x, y) for x in xs for y in ys]
+        for k, size in enumerate((0, 1, 2, 3, 15, 16, 17, 31, 33, 64, 255, 1000)):
+            blend = SRC_ALPHA_OVER if k % 3 == 2 else {}
+            sc.set_state(DrawState(point_size=size, msaa4=k % 2, sample_pos=SAMPLE_SETS[k % 5], attr_count=k % 5,
+                                   **blend))
+            verts = [Vtx(x, y, attrs=rgba(rng)) for x, y in rng.sample(sites, 12)]
+            verts += [raw_vertex(rng.randrange(-64, 77 * 16 + 64), rng.randrange(-64, 45 * 16 + 64), attrs=rgba(rng))
+                      for _ in range(6)]
+            sc.draw(TOPO_POINTS, verts)
+        sc.set_state(DrawState(point_size=4000, logic_en=1, logic_op=6, color_mask=0x7))
+        sc.draw(TOPO_POINTS, [Vtx(38.3, 22.6, attrs=rgba(rng))])
+        return close(sc)
+
+
+# 9. RENDER TARGETS AT THE SIZE LIMIT AND OF ODD SIZES
+
+@pyuvm.test()
+class test_feat_target_sizes(RastTest):
+    # 4096 wide, 4096 high, 4095 wide, 1x1 and 33x33 targets, with primitives on their far edges
+    max_cycles = 400_000
+
+    def make_scene(self):
+        rng = random.Random(2109)
+        sc = Scene()
+        layouts = [
+            PassLayout(width=4096, height=8, target_base=0x300000, clear_color=0xFF203040),
+            PassLayout(width=8, height=4096, target_base=0x320000, clear_color=0xFF403020),
+            PassLayout(width=1, height=1, target_base=0x360000, clear_color=0xFF000000),
+            PassLayout(width=33, height=33, target_base=0x361000, clear_color=0xFF0000FF),
+            PassLayout(width=4095, height=5, target_base=0x370000, clear_color=0xFF00FF00),
+        ]
+        for lay in layouts:
+            w, h = lay.width, lay.height
+            sc.begin_pass(lay)
+            sc.set_state(DrawState(msaa4=1, sample_pos=CORNERS))
+            verts = []
+            for fx, fy in ((1.0, 1.0), (0.0, 0.0), (1.0, 0.0), (0.0, 1.0), (0.5, 0.5)):
+                cx, cy = fx * w, fy * h
+                verts += [Vtx(cx + rng.uniform(-12, 12), cy + rng.uniform(-12, 12), attrs=rgba(rng, 1.0))
+                          for _ in range(3)]
+            sc.draw(TOPO_TRIS, verts)
+            sc.set_state(DrawState(fill=1))
+            sc.draw(TOPO_TRIS, [Vtx(w - 0.3, h - 2.7, attrs=rgba(rng)), Vtx(w + 0.4, h - 0.2, attrs=rgba(rng)),
+                                Vtx(w - 1.6, h + 0.3, attrs=rgba(rng))])
+            sc.set_state(DrawState(line_mode=1, line_width=24, point_size=24))
+            sc.draw(TOPO_LINES, [Vtx(-5, h / 2, attrs=rgba(rng, 1.0)), Vtx(w + 5, h / 2 + 1.3, attrs=rgba(rng, 1.0)),
+                                 Vtx(w / 2, -5, attrs=rgba(rng, 1.0)), Vtx(w / 2 - 0.7, h + 5, attrs=rgba(rng, 1.0)),
+                                 Vtx(-3, -2, attrs=rgba(rng, 1.0)), Vtx(w + 3, h + 2, attrs=rgba(rng, 1.0))])
+            sc.draw(TOPO_POINTS, [Vtx(w - 0.5, h - 0.5, attrs=rgba(rng)), Vtx(w - 0.1, 0.1, attrs=rgba(rng)),
+                                  Vtx(0.2, h - 0.2, attrs=rgba(rng))])
+            sc.end_pass()
+        sc.fence(0x4096)
+        return sc
+
+
+# 10. STRIPS AND FANS WITH RESTART, 32-BIT INDICES AND CULLING
+
+@pyuvm.test()
+class test_feat_assembly_restart_cull(RastTest):
+    def make_scene(self):
+        rng = random.Random(2110)
+        sc = one_pass(96, 64, clear_color=0xFF000000)
+        pool = [Vtx(rng.uniform(-4, 100), rng.uniform(-4, 68), attrs=rgba(rng)) for _ in range(24)]
+        restart32 = 0xFFFFFFFF
+
+        # culling and facing on strips and fans of both windings
+        for k in range(6):
+            cull, front_cw = k % 3, k // 3
+            sc.set_state(DrawState(cull=cull, front_cw=front_cw, msaa4=k % 2, sample_pos=POS4))
+            idx = rng.sample(range(24), 9)
+            idx.insert(rng.randrange(1, 8), restart32)
+            sc.draw(TOPO_TRI_STRIP, pool, indices=idx, index_size=4, restart=restart32)
+            fan = rng.sample(range(24), 8)
+            fan.insert(4, restart32)
+            sc.draw(TOPO_TRI_FAN, pool, indices=fan, index_size=4, restart=restart32, first=1)
+
+        # restart at the ends, twice in a row, on a small index, and turned off
+        sc.set_state(DrawState(msaa4=1, sample_pos=CORNERS))
+        sc.draw(TOPO_TRI_STRIP, pool, indices=[restart32, 0, 1, 2, 3, restart32, restart32, 4, 5, 6, restart32],
+                index_size=4, restart=restart32)
+        sc.draw(TOPO_TRI_FAN, pool, indices=[7, 8, 9, 5, 10, 11, 12, 5, 13, 14, 15, 16], index_size=4, restart=5)
+        sc.draw(TOPO_TRI_STRIP, pool, indices=[17, 18, 0, 19, 20, 21], index_size=2)
+        sc.draw(TOPO_TRIS, pool, indices=[1, 2, 3, 4, 5, 6, 7, 8, 9], index_size=2, first=3, count=5)
+
+        # restart enable on a draw without indices, and draws too short for a primitive
+        sc.set_state(DrawState(cull=1))
+        sc.draw(TOPO_TRI_STRIP, pool[:7], restart=2)
+        sc.draw(TOPO_TRI_FAN, pool[:2])
+        sc.draw(TOPO_TRIS, pool[:3], count=0)
+
+        # lines and points by 32-bit index with restart, and a wide vertex stride across pages
+        sc.set_state(DrawState(line_mode=1, line_width=20, point_size=40))
+        sc.draw(TOPO_LINE_STRIP, pool, indices=[0, 1, 2, restart32, 3, 4, restart32, 5, restart32, 6, 7],
+                index_size=4, restart=restart32)
+        sc.draw(TOPO_POINTS, pool, indices=[8, restart32, 9, 10, restart32], index_size=4, restart=restart32)
+        sc.draw(TOPO_TRI_STRIP, pool[:10], stride=4092)
+        return close(sc)
+
+
+# 11. INTERRUPT ENABLES, FENCES IN A PASS AND THE TIME LIMIT
+
+async def finish(env, scene, max_cycles=200_000):
+    addr, value = scene.fences[-1]
+    if not await env.wait_fence_or_fail(addr, value, max_cycles, "frame"):
+        return False
+    env.frames.append((env.doorbell, env.memory.cycle, []))
+    return True
+
+
+async def expect_irq(env, status, level, what):
+    await ClockCycles(env.clk, 8)
+    got = await env.rd(REG_IRQ_STATUS) & 0x3F
+    if got != status or sig_int(env.dut.irq_o) != level:
+        env._fail(f"{what}: IRQ_STATUS {got:#x} irq_o {sig_int(env.dut.irq_o)}, expected {status:#x} and {level}")
+
+
+@pyuvm.test()
+class test_feat_irq_fences_limits(SysTest):
+    seed = 2111
+
+    def make_scene(self):
+        rng = random.Random(2111)
+        self.rng = rng
+        sc = Scene()
+        sc.begin_pass(PassLayout(width=64, height=64, clear_color=0xFF000000))
+        sc.set_state(DrawState(msaa4=1, sample_pos=POS4))
+        sc.fence(0x11)
+        sc.draw(TOPO_TRIS, triangles(rng, 8, 64, 64))
+        sc.fence(0x12)
+        sc.end_pass()
+        sc.fence(0x13)
+        return sc
+
+    def frame(self, sc, target, count, cull=0):
+        # An aborted pass counts only the primitives it reached, so its triangles are never dropped.
+        rng = self.rng
+        sc.begin_pass(PassLayout(width=64, height=64, target_base=target, clear_color=0xFF303030))
+        sc.set_state(DrawState(cull=cull, depth_en=1, depth_func=1, depth_write=1))
+        verts = triangles(rng, count, 64, 64, 3, 12, z=True) if cull else inside_triangles(rng, count, 64, 64)
+        sc.draw(TOPO_TRIS, verts)
+
+    async def scenario(self, env):
+        sc = self.scene
+        await env.run_frame(sc)
+
+        # masked interrupts, written counters and a limit that is never reached
+        await env.wr(REG_IRQ_ENABLE, 0x1E)
+        await env.wr(REG_CNT_CULL, 1000)
+        await env.wr(REG_CNT_REJECT, 7)
+        await env.wr(REG_TIME_LIMIT, 1_000_000)
+        env.model.cnt_cull, env.model.cnt_reject = 1000, 7
+        self.frame(sc, TARGET_BASE + 0x20000, 30, cull=1)
+        sc.draw(TOPO_TRIS, [Vtx(10, 10), Vtx(0, 0, raw_xy=(16384 * 256 + 1, 0)), Vtx(10, 40)])
+        sc.end_pass()
+        sc.fence(0x21)
+        await env.start_frame(sc)
+        if await finish(env, sc):
+            await env.wait_quiet()
+            await env.check_image()
+            await expect_irq(env, IRQ_FENCE | IRQ_PASS, 0, "fence and pass end masked")
+            await env.wr(REG_IRQ_ENABLE, IRQ_FENCE)
+            await expect_irq(env, IRQ_FENCE | IRQ_PASS, 1, "fence enabled")
+            await env.wr(REG_IRQ_STATUS, IRQ_FENCE)
+            await expect_irq(env, IRQ_PASS, 0, "fence cleared, pass end masked")
+            await env.wr(REG_IRQ_ENABLE, IRQ_PASS)
+            await expect_irq(env, IRQ_PASS, 1, "pass end enabled")
+            await env.wr(REG_IRQ_STATUS, IRQ_PASS)
+            await expect_irq(env, 0, 0, "both cleared")
+        await env.wr(REG_IRQ_ENABLE, 0x3F)
+
+        # a limit that ends the pass in its geometry phase
+        await env.wr(REG_TIME_LIMIT, 300)
+        env.model.abort_plan[2] = PASS_TIME_LIMIT
+        self.frame(sc, TARGET_BASE + 0x40000, 300)
+        sc.end_pass()
+        fence = (sc.fence_ptr, 0x31)
+        sc.fence(0x31)
+        passes = await env.start_frame(sc)
+        if await env.wait_fence_or_fail(*fence, 100_000, "time limit in the geometry phase"):
+            await env.check_abort(passes[0], fence, PASS_TIME_LIMIT, IRQ_TIME, render=False)
+
+        # a limit written during a pass takes effect only at the next one
+        await env.wr(REG_TIME_LIMIT, 0)
+        self.frame(sc, TARGET_BASE + 0x60000, 40)
+        sc.end_pass()
+        sc.fence(0x41)
+        await env.start_frame(sc)
+        if await env.wait_status(ST_PASS_ACTIVE, ST_PASS_ACTIVE, 5_000) is None:
+            env._fail("PASS_ACTIVE not seen after the doorbell")
+        await env.wr(REG_TIME_LIMIT, 200)
+        if await finish(env, sc):
+            await env.check_frame()
+        await env.wr(REG_TIME_LIMIT, 0)
