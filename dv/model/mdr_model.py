@@ -167,7 +167,7 @@ class Model:
         in_pass, pass_info = self.in_pass, self.pass_info
         while self.rptr != wptr and not self.ring_halt:
             if self.rptr in self.ring_faults:
-                self._halt(in_pass, 5)
+                self._halt(in_pass, 5, pass_info)
                 in_pass = False
                 break
             w0 = self.rd32(ring_base + self.rptr)
@@ -178,12 +178,12 @@ class Model:
                 or (op == OP_BEGIN_PASS and in_pass)
             if bad:
                 self.cmd_errors.append(self.rptr)
-                self._halt(in_pass, 1)
+                self._halt(in_pass, 1, pass_info)
                 in_pass = False
                 break
             if op == OP_DRAW and len(pass_info["slots"]) >= 256 and pass_info["slots"][-1] != self.state.words():
                 self.cmd_errors.append(self.rptr)
-                self._halt(True, 1)
+                self._halt(True, 1, pass_info)
                 in_pass = False
                 break
             if op == OP_SET_STATE:
@@ -224,10 +224,13 @@ class Model:
         self.in_pass, self.pass_info = in_pass, pass_info
         return self
 
-    def _halt(self, in_pass, status):
+    def _halt(self, in_pass, status, info):
+        # A halted pass renders nothing, but its fence reports the records it wrote. Records still in
+        # setup at the halt may be dropped, so this count is the most it can report.
         self.ring_halt = True
         if in_pass:
             self.last_status = status
+            self.last_binned = len(info["records"])
             self.pass_count += 1
 
     def resume(self, ring_base, ring_size, rptr, wptr):
