@@ -73,6 +73,20 @@ Test classes
      - ``test_rast_sys``
    * - draw-state changes, early-depth removal, late depth across tiles, aborts with late quads in flight, one-quad primitives, centroid with eight attributes and binned tiles without quads, each while quads of earlier draws are at the shading stage, as seen on ``sh_out`` and ``sh_ret``
      - ``test_rast_order``
+   * - every blend factor and equation, every logic operation under every channel mask, every depth and stencil function and stencil operation with read and write masks, early and late, with a readout of stencil and depth into the image
+     - ``test_rast_feat.test_feat_blend_factors``, ``test_feat_logic_ops``, ``test_feat_depth_stencil_ops``
+   * - eight clip rectangles, inclusive and exclusive, on tile edges, past the target, empty and inverted, with external shading
+     - ``test_rast_feat.test_feat_clip_eight``
+   * - centroid Gouraud color and depth at extreme sample positions, outline mode with stipple, culling and all line modes
+     - ``test_rast_feat.test_feat_centroid_samples``, ``test_feat_outline_stipple``
+   * - wide and anti-aliased lines through tile corners and out to the guard band, points at target and tile edges from size 0 to past the target
+     - ``test_rast_feat.test_feat_lines_corners_guard_band``, ``test_feat_points_edges``
+   * - targets 4096 wide and high, 4095 wide, 1x1 and 33x33
+     - ``test_rast_feat.test_feat_target_sizes``
+   * - strips and fans with restart, 32-bit indices and culling, index and vertex buffers across pages
+     - ``test_rast_feat.test_feat_assembly_restart_cull``
+   * - interrupt enables, fences inside a pass, written counters, the time limit in the geometry phase and written during a pass, ``ENABLE`` and ``RING_RPTR``, a full draw-state table and its overflow, commands across the ring end
+     - ``test_rast_feat.test_feat_command_controls``, ``test_feat_ring_wrap``
 
 Cover points
 ------------

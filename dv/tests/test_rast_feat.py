@@ -10,11 +10,13 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 from axi_mem import sig_int  # noqa: E402
 from env import RastTest  # noqa: E402
-from regs import REG_CNT_CULL, REG_CNT_REJECT, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_TIME_LIMIT  # noqa: E402
-from ring import (TARGET_BASE, TOPO_LINE_STRIP, TOPO_LINES, TOPO_POINTS, TOPO_TRI_FAN,  # noqa: E402
+from regs import (REG_CNT_CULL, REG_CNT_REJECT, REG_CTRL, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_PASS_COUNT,  # noqa: E402
+                  REG_RING_RPTR, REG_STATUS, REG_TIME_LIMIT)
+from ring import (POOL_BASE, TARGET_BASE, TOPO_LINE_STRIP, TOPO_LINES, TOPO_POINTS, TOPO_TRI_FAN,  # noqa: E402
                   TOPO_TRI_STRIP, TOPO_TRIS, DrawState, PassLayout, Scene, Vtx)
 from stimulus import jittered_grid, raw_vertex  # noqa: E402
-from sys_env import IRQ_FENCE, IRQ_PASS, IRQ_TIME, PASS_TIME_LIMIT, ST_PASS_ACTIVE, SysTest  # noqa: E402
+from sys_env import (IRQ_CMD, IRQ_FENCE, IRQ_PASS, IRQ_TIME, PASS_CMD_ERROR, PASS_TIME_LIMIT, ST_IDLE,  # noqa: E402
+                     ST_PASS_ACTIVE, ST_RING_HALT, SysTest, command_offset)
 
 POS4 = ((8, 8), (3, 5), (13, 6), (6, 13))
 CORNERS = ((0, 0), (15, 15), (15, 0), (0, 15))
@@ -35,6 +37,10 @@ def rgba(rng, alpha=None):
     """A color whose channels are exact in 8 bits."""
     a = rng.randrange(256) / 255 if alpha is None else alpha
     return tuple(rng.randrange(256) / 255 for _ in range(3)) + (a,)
+
+
+def ext_vertex(rng, x, y, n, z=0):
+    return Vtx(x, y, z=z, rhw=rng.uniform(0.2, 2.0), attrs=tuple(rng.uniform(-4, 4) for _ in range(n)))
 
 
 def extreme_rgba(rng):
@@ -110,6 +116,15 @@ class test_feat_blend_factors(RastTest):
                                        color_mask=0xF if k % 4 else rng.randrange(16)))
                 sc.draw(TOPO_TRIS, triangles(rng, 2, 96, 64))
             sc.end_pass()
+
+        # destination alpha factors over the loaded image of the first pass
+        sc.begin_pass(PassLayout(width=96, height=64, color_load=1))
+        for k in range(13):
+            sc.set_state(DrawState(msaa4=k % 2, sample_pos=POS4, blend_en=1, blend_src_rgb=(8, 9, 12)[k % 3],
+                                   blend_dst_rgb=k, blend_src_a=(k + 4) % 13, blend_dst_a=(9, 8, 4, 5)[k % 4],
+                                   blend_eq_rgb=k % 5, blend_eq_a=(k + 1) % 5, blend_const=rng.getrandbits(32)))
+            sc.draw(TOPO_TRIS, triangles(rng, 1, 96, 64, 4, 14))
+        sc.end_pass()
         sc.fence(0xB1E0)
         return sc
 
@@ -142,11 +157,22 @@ class test_feat_logic_ops(RastTest):
 @pyuvm.test()
 class test_feat_depth_stencil_ops(RastTest):
     # Layers of random depth and stencil state, then a readout of the stencil bits into red and of the
-    # depth against seven levels into green, so that every sample's state reaches the image.
+    # depth against seven levels into green, so that every sample's state reaches the image. The second
+    # pass shades externally with kills, early and late.
+    kill_rate = 48
+
     def make_scene(self):
         rng = random.Random(2103)
+        sc = Scene()
+        for shaded in (0, 1):
+            self.layers(sc, rng, shaded)
+        sc.fence(0xDE57)
+        return sc
+
+    def layers(self, sc, rng, shaded):
         width, height = 64, 64
-        sc = one_pass(width, height, clear_color=0xFF000000, clear_depth=0x800000, clear_stencil=0xFD)
+        sc.begin_pass(PassLayout(width=width, height=height, target_base=TARGET_BASE + 0x20000 * shaded,
+                                 clear_color=0xFF000000, clear_depth=0x800000, clear_stencil=0xFD))
 
         # stencil seeds near both ends of the range
         for ref in (0x00, 0x01, 0x7F, 0x80, 0xFE, 0xFF):
@@ -158,12 +184,21 @@ class test_feat_depth_stencil_ops(RastTest):
         write_masks = (0xFF, 0xF0, 0x0F, 0x00, 0x5A, 0xC3)
         for k in range(32):
             sc.set_state(DrawState(msaa4=k % 2, sample_pos=SAMPLE_SETS[k % 5], late_z=k % 3 == 0,
-                                   depth_en=k % 7 != 6, depth_func=k % 8, depth_write=(k // 2) % 2 == 0,
-                                   stencil_en=1, stencil_func=(3 * k + 1) % 8, stencil_sfail=k % 8,
-                                   stencil_zfail=(k + 3) % 8, stencil_zpass=(k + 5) % 8,
+                                   depth_en=k % 7 != 6, depth_func=(k + shaded) % 8,
+                                   depth_write=(k // 2) % 2 == 0, stencil_en=1, stencil_func=(3 * k + 1) % 8,
+                                   stencil_sfail=k % 8, stencil_zfail=(k + 3) % 8, stencil_zpass=(k + 5) % 8,
                                    stencil_ref=rng.randrange(256), stencil_read_mask=read_masks[k % 6],
-                                   stencil_write_mask=write_masks[(k // 6) % 6]))
-            sc.draw(TOPO_TRIS, triangles(rng, 2, width, height, 16, 48, z=True))
+                                   stencil_write_mask=write_masks[(k // 6) % 6], shade_ext=shaded,
+                                   attr_count=1 if shaded else 4))
+            if shaded:
+                verts = []
+                for _ in range(2):
+                    cx, cy = rng.uniform(0, width), rng.uniform(0, height)
+                    verts += [ext_vertex(rng, cx + rng.uniform(-32, 32), cy + rng.uniform(-32, 32), 1,
+                                         z=rng.randrange(1 << 24)) for _ in range(3)]
+            else:
+                verts = triangles(rng, 2, width, height, 16, 48, z=True)
+            sc.draw(TOPO_TRIS, verts)
 
         # readout
         sc.set_state(DrawState(color_mask=0x3))
@@ -175,7 +210,7 @@ class test_feat_depth_stencil_ops(RastTest):
         for j in range(7):
             sc.set_state(DrawState(depth_en=1, depth_func=1, color_mask=0x2, **ADD))
             sc.draw(TOPO_TRIS, cover_all(width, height, z=(j + 1) << 21, attrs=(0.0, 36 / 255, 0.0, 1.0)))
-        return close(sc)
+        sc.end_pass()
 
 
 # 4. EIGHT CLIP RECTANGLES
@@ -187,11 +222,20 @@ CLIP_B = [(31, 0, 32, 64), (32, 0, 33, 64), (0, 31, 64, 32), (0, 32, 64, 33),
 
 
 def clip_draws(sc, rng, width, height, enables, excl):
-    kinds = ("tri", "line", "wide", "point", "conservative", "smooth")
+    kinds = ("tri", "line", "wide", "point", "conservative", "smooth", "shaded")
     for k, (en, ex) in enumerate(zip(enables, excl)):
         kind = kinds[k % len(kinds)]
         base = dict(clip_en=en, clip_excl=ex, msaa4=k % 2, sample_pos=SAMPLE_SETS[k % 5])
-        if kind in ("tri", "conservative"):
+        if kind == "shaded":
+            sc.set_state(DrawState(shade_ext=1, attr_count=2, late_z=k % 3 == 0, depth_en=1, depth_func=3,
+                                   depth_write=1, **base))
+            verts = []
+            for _ in range(2):
+                cx, cy = rng.uniform(0, width), rng.uniform(0, height)
+                verts += [ext_vertex(rng, cx + rng.uniform(-30, 30), cy + rng.uniform(-30, 30), 2,
+                                     z=rng.randrange(1 << 24)) for _ in range(3)]
+            sc.draw(TOPO_TRIS, verts)
+        elif kind in ("tri", "conservative"):
             sc.set_state(DrawState(fill=int(kind == "conservative"), **base))
             verts = triangles(rng, 2, width, height, 20, 60)
             sc.draw(TOPO_TRIS, verts)
@@ -213,19 +257,21 @@ def clip_draws(sc, rng, width, height, enables, excl):
 @pyuvm.test()
 class test_feat_clip_eight(RastTest):
     # inclusive and exclusive rectangles on tile edges, past the target, empty and inverted, in subsets
+    kill_rate = 32
+
     def make_scene(self):
         rng = random.Random(2104)
         sc = Scene()
         sc.begin_pass(PassLayout(width=96, height=80, clear_color=0xFF000000, clip=CLIP_A))
         enables = [0xFF, 0x0F, 0xF0, 0x01, 0x12, 0x24, 0x48, 0x81, 0x3C, 0xC3, 0x00, 0x40, 0x80, 0xFF, 0xA5, 0x5A,
-                   0xFF, 0x0F]
-        excl = [0xF0] * 13 + [0x00, 0xFF, 0x0F, 0x55, 0xAA]
+                   0xFF, 0x0F, 0x99, 0x66, 0xF0]
+        excl = [0xF0] * 13 + [0x00, 0xFF, 0x0F, 0x55, 0xAA, 0x90, 0x60, 0xF0]
         clip_draws(sc, rng, 96, 80, enables, excl)
         sc.end_pass()
         sc.begin_pass(PassLayout(width=64, height=64, target_base=TARGET_BASE + 0x20000, clear_color=0xFF204060,
                                  clip=CLIP_B))
-        enables = [0xFF, 0x0F, 0xF0, 0xFF, 0x33, 0xCC, 0xFF, 0x81, 0x7E, 0xFF, 0x18, 0xE7]
-        excl = [0x00, 0x00, 0x00, 0x0F, 0x03, 0xC0, 0xF0, 0x01, 0x42, 0xFF, 0x00, 0x24]
+        enables = [0xFF, 0x0F, 0xF0, 0xFF, 0x33, 0xCC, 0xFF, 0x81, 0x7E, 0xFF, 0x18, 0xE7, 0xFF, 0x3C]
+        excl = [0x00, 0x00, 0x00, 0x0F, 0x03, 0xC0, 0xF0, 0x01, 0x42, 0xFF, 0x00, 0x24, 0x80, 0x0C]
         clip_draws(sc, rng, 64, 64, enables, excl)
         return close(sc)
 
@@ -292,11 +338,12 @@ class test_feat_outline_stipple(RastTest):
         return close(sc)
 
 
-# 7. WIDE AND ANTI-ALIASED LINES THROUGH TILE CORNERS
+# 7. WIDE AND ANTI-ALIASED LINES THROUGH TILE CORNERS AND OUT TO THE GUARD BAND
 
 @pyuvm.test()
-class test_feat_lines_tile_corners(RastTest):
-    # lines through, from and to tile corners in every octant, and along tile edges
+class test_feat_lines_corners_guard_band(RastTest):
+    # Lines through, from and to tile corners in every octant and along tile edges, then long lines
+    # with ends on the guard band and wide lines far wider than the target.
     def make_scene(self):
         rng = random.Random(2107)
         sc = one_pass(128, 128, clear_color=0xFF000000)
@@ -322,6 +369,31 @@ class test_feat_lines_tile_corners(RastTest):
                      Vtx(64, 4, attrs=rgba(rng, 1.0)), Vtx(64, 124, attrs=rgba(rng, 1.0)),
                      Vtx(96.5, 10, attrs=rgba(rng, 1.0)), Vtx(95.5, 120, attrs=rgba(rng, 1.0))]
             sc.draw(TOPO_LINES, edges)
+        sc.end_pass()
+
+        sc.begin_pass(PassLayout(width=96, height=96, target_base=TARGET_BASE + 0x20000, clear_color=0xFF000000,
+                                 clear_depth=0xFFFFFF))
+        g = 16384 * 256
+        modes = ((0, 16, 0), (1, 40, 1), (2, 24, 0), (1, 3000, 0), (0, 16, 1))
+        for m, (mode, width, msaa) in enumerate(modes):
+            blend = SRC_ALPHA_OVER if mode == 2 else {}
+            sc.set_state(DrawState(line_mode=mode, line_width=width, msaa4=msaa, sample_pos=SAMPLE_SETS[m],
+                                   depth_en=1, depth_func=3, depth_write=1, **blend))
+            verts = []
+            for k in range(8):
+                a = math.pi / 4 * k + rng.uniform(0.02, 0.7)
+                cx, cy = 256 * rng.uniform(8, 88), 256 * rng.uniform(8, 88)
+                dx, dy = math.cos(a), math.sin(a)
+                reach = min((g - abs(cx)) / max(abs(dx), 1e-9), (g - abs(cy)) / max(abs(dy), 1e-9))
+                back = rng.choice((reach, rng.uniform(2000, 40000)))
+                ends = [(int(cx + reach * dx), int(cy + reach * dy)), (int(cx - back * dx), int(cy - back * dy))]
+                ends = [(max(-g, min(g, x)), max(-g, min(g, y))) for x, y in ends]
+                verts += [Vtx(0, 0, raw_xy=end, z=rng.randrange(1 << 24), attrs=extreme_rgba(rng)[:3] + (1.0,))
+                          for end in ends]
+            sc.draw(TOPO_LINES, verts)
+        sc.set_state(DrawState(line_mode=1, line_width=65535, logic_en=1, logic_op=6, color_mask=0x7))
+        sc.draw(TOPO_LINES, [Vtx(0, 0, raw_xy=(-g, -g + 5000), attrs=(1.0, 0.5, 0.25, 1.0)),
+                             Vtx(0, 0, raw_xy=(g, g - 7000), attrs=(0.0, 0.5, 1.0, 1.0))])
         return close(sc)
 
 
@@ -424,6 +496,9 @@ class test_feat_assembly_restart_cull(RastTest):
         sc.draw(TOPO_TRI_STRIP, pool[:7], restart=2)
         sc.draw(TOPO_TRI_FAN, pool[:2])
         sc.draw(TOPO_TRIS, pool[:3], count=0)
+        sc.draw(TOPO_TRIS, pool[:12], first=2, count=7)
+        sc.draw(TOPO_LINE_STRIP, pool[:1])
+        sc.draw(TOPO_LINES, pool[4:9])
 
         # lines and points by 32-bit index with restart, and a wide vertex stride across pages
         sc.set_state(DrawState(line_mode=1, line_width=20, point_size=40))
@@ -431,10 +506,26 @@ class test_feat_assembly_restart_cull(RastTest):
                 index_size=4, restart=restart32)
         sc.draw(TOPO_POINTS, pool, indices=[8, restart32, 9, 10, restart32], index_size=4, restart=restart32)
         sc.draw(TOPO_TRI_STRIP, pool[:10], stride=4092)
+
+        # index and vertex buffers that start inside a beat and cross a 4 KB page
+        sc.set_state(DrawState(msaa4=1, sample_pos=POS4))
+        sc.index_ptr = (sc.index_ptr | 0xFFF) - 5
+        sc.draw(TOPO_TRI_STRIP, pool, indices=[3, 4, 5, 6, 0xFFFF, 7, 8, 9], index_size=2, restart=0xFFFF)
+        sc.index_ptr = (sc.index_ptr | 0xFFF) - 11
+        sc.draw(TOPO_TRI_FAN, pool, indices=[10, 11, 12, 13, 14], index_size=4)
+        sc.vertex_ptr = (sc.vertex_ptr | 0xFFF) - 27
+        sc.draw(TOPO_TRIS, pool[12:21])
+
+        # lines and points of zero length, outside the target and past the guard band
+        g = 16384 * 256
+        sc.set_state(DrawState(line_mode=1, line_width=24, point_size=24))
+        sc.draw(TOPO_LINES, [Vtx(10, 10), Vtx(10, 10), Vtx(-30, -5), Vtx(-2, -20), Vtx(0, 0, raw_xy=(g + 1, 3000)),
+                             Vtx(20, 20), Vtx(0, 0, raw_xy=(g, 3000)), Vtx(20, 30)])
+        sc.draw(TOPO_POINTS, [Vtx(-5, 20), Vtx(30, 70), Vtx(95.9, 63.9)])
         return close(sc)
 
 
-# 11. INTERRUPT ENABLES, FENCES IN A PASS AND THE TIME LIMIT
+# 11. INTERRUPT ENABLES, FENCES, THE TIME LIMIT, RING CONTROL AND THE DRAW-STATE TABLE
 
 async def finish(env, scene, max_cycles=200_000):
     addr, value = scene.fences[-1]
@@ -451,8 +542,43 @@ async def expect_irq(env, status, level, what):
         env._fail(f"{what}: IRQ_STATUS {got:#x} irq_o {sig_int(env.dut.irq_o)}, expected {status:#x} and {level}")
 
 
+def records_written(env, pool_base, since, until):
+    """Records written by the binner from the pool base in a span of cycles, walked in sequence order."""
+    written = {addr for cycle, wid, addr in env.beats if wid == 0 and since <= cycle < until}
+    mem, addr, count = env.memory.mem, pool_base, 0
+    while True:
+        for at in (addr, (addr | 0xFFF) + 1):
+            header = int.from_bytes(mem[at:at + 16], "little")
+            if at in written and header >> 21 & 0xFFFF == count and header >> 9 & 15:
+                break
+        else:
+            return count
+        count += 1
+        addr = at + 16 * (header >> 9 & 15)
+
+
+def state_table_pass(sc, rng, target, extra):
+    """A pass of 256 draw states, one draw each, then a draw of a state that extra says."""
+    sc.begin_pass(PassLayout(width=64, height=64, target_base=target, clear_color=0xFF000000))
+    for k in range(256):
+        shaded = k % 4 == 3
+        sc.set_state(DrawState(shade_ext=int(shaded), attr_count=1 if shaded else 4, msaa4=k % 2, sample_pos=POS4,
+                               blend_const=k, **(ADD if k % 8 == 5 else {})))
+        x, y = 4 * (k % 16), 4 * (k // 16)
+        corners = ((x + 0.3, y + 0.2), (x + 3.8, y + 0.6), (x + 0.9, y + 3.7))
+        sc.draw(TOPO_TRIS, [ext_vertex(rng, cx, cy, 1) if shaded else Vtx(cx, cy, attrs=rgba(rng))
+                            for cx, cy in corners])
+    if extra is not None:
+        sc.set_state(extra)
+    failing = len(sc.cmds)
+    sc.draw(TOPO_TRIS, [Vtx(1, 1, attrs=rgba(rng)), Vtx(60, 3, attrs=rgba(rng)), Vtx(5, 62, attrs=rgba(rng))])
+    sc.end_pass()
+    return command_offset(sc, failing)
+
+
 @pyuvm.test()
-class test_feat_irq_fences_limits(SysTest):
+class test_feat_command_controls(SysTest):
+    kill_rate = 16
     seed = 2111
 
     def make_scene(self):
@@ -528,3 +654,133 @@ class test_feat_irq_fences_limits(SysTest):
         if await finish(env, sc):
             await env.check_frame()
         await env.wr(REG_TIME_LIMIT, 0)
+        await self.ring_control(env, sc)
+        await self.state_table(env, sc)
+
+    async def ring_control(self, env, sc):
+        # an abort while idle is ignored
+        passes = await env.rd(REG_PASS_COUNT)
+        await env.wr(REG_CTRL, 3)
+        await ClockCycles(env.clk, 100)
+        status, irq = await env.rd(REG_STATUS), await env.rd(REG_IRQ_STATUS)
+        if status & 0x7F != ST_IDLE or irq & 0x3F or await env.rd(REG_PASS_COUNT) != passes:
+            env._fail(f"abort while idle: STATUS {status:#x} IRQ_STATUS {irq:#x}")
+
+        # RING_RPTR ignores writes while ENABLE is set and the ring is not halted
+        rptr = env.wptr
+        await env.wr(REG_RING_RPTR, rptr + 0x40)
+        got = await env.rd(REG_RING_RPTR)
+        if got != rptr:
+            env._fail(f"RING_RPTR {got:#x} after a write while enabled, expected {rptr:#x}")
+
+        # with ENABLE clear the doorbell fetches nothing, and RING_RPTR can skip a command
+        await env.wr(REG_CTRL, 0)
+        sc.nop()
+        self.frame(sc, TARGET_BASE + 0x80000, 20)
+        sc.end_pass()
+        sc.fence(0x51)
+        await env.start_frame(sc)
+        since = env.doorbell
+        await ClockCycles(env.clk, 1500)
+        reads = [a for c, aid, a, _ in env.memory.log["ar"] if c >= since and aid == 0]
+        if reads or env.fence_seen.get(sc.fences[-1][0]) == 0x51:
+            env._fail(f"ring read at {[hex(a) for a in reads[:4]]} with ENABLE clear")
+        await env.wr(REG_RING_RPTR, rptr + 16)
+        got = await env.rd(REG_RING_RPTR)
+        if got != rptr + 16:
+            env._fail(f"RING_RPTR {got:#x} after a write with ENABLE clear, expected {rptr + 16:#x}")
+        await env.wr(REG_CTRL, 1)
+        if await finish(env, sc):
+            await env.check_frame()
+
+    async def state_table(self, env, sc):
+        rng = self.rng
+
+        # a full table of 256 states, and a draw of the last state once more
+        state_table_pass(sc, rng, TARGET_BASE + 0xA0000, None)
+        sc.fence(0x61)
+        await env.run_frame(sc)
+
+        # a draw of a 257th state is a command error that halts the ring at the draw
+        failing = state_table_pass(sc, rng, TARGET_BASE + 0xC0000, DrawState(msaa4=1, sample_pos=CORNERS))
+        resume = command_offset(sc, len(sc.cmds))
+        sc.fence(0x71)
+        self.frame(sc, TARGET_BASE + 0xE0000, 20)
+        sc.end_pass()
+        sc.fence(0x72)
+        await env.start_frame(sc)
+        if await env.wait_status(ST_RING_HALT, ST_RING_HALT, 40_000) is None:
+            env._fail("RING_HALT never set by a draw of a 257th state")
+            return
+        got = await env.rd(REG_RING_RPTR)
+        if got != failing:
+            env._fail(f"RING_RPTR {got:#x} at the halt, the failing draw is at {failing:#x}")
+        irq = await env.rd(REG_IRQ_STATUS)
+        if not irq & IRQ_CMD:
+            env._fail(f"IRQ_STATUS {irq:#x} at the halt, expected the command error bit")
+        await env.wr(REG_IRQ_STATUS, irq)
+        await ClockCycles(env.clk, 2000)
+        halted = env.memory.cycle
+        await env.resume(sc, resume)
+        if await finish(env, sc):
+            # Records still in setup at the halt are dropped, so the fence counts at least the records whose
+            # header was written and at most every record of the pass.
+            addr = sc.fences[-2][0]
+            words = env.fence_record(addr)
+            records = records_written(env, POOL_BASE, env.doorbell, halted)
+            most = env.model.rd32(addr + 12)
+            if words[1] != PASS_CMD_ERROR or not records <= words[3] <= most:
+                env._fail(f"fence after the halted pass: status {words[1]} and {words[3]} records, expected "
+                          f"{PASS_CMD_ERROR} and {records} to {most} records")
+            env.log.info(f"halted pass: {records} record headers written, fence counts {words[3]} of {most}")
+            env.model.patch_fence(addr, env.model.rd32(addr + 8), words[3])
+            await env.check_frame()
+
+
+# 12. COMMANDS ACROSS THE RING END AND A 4 KB PAGE
+
+class WrapScene(Scene):
+    """A ring of 256 bytes that the commands of successive frames wrap around."""
+
+    def finish(self):
+        data = self.ring_bytes()
+        for k in range(0, len(data), 16):
+            addr = self.ring_base + k % self.ring_size
+            self.mem[addr:addr + 16] = data[k:k + 16]
+        return len(data) % self.ring_size
+
+
+@pyuvm.test()
+class test_feat_ring_wrap(RastTest):
+    # Frames of 15 beats on a ring of 16, so that the ring end falls at every beat of a frame in turn.
+    frames = 18
+
+    def make_scene(self):
+        self.rng = random.Random(2112)
+        return WrapScene(ring_base=0x10F80, ring_size=256)
+
+    def frame(self, sc, k):
+        rng = self.rng
+        sc.begin_pass(PassLayout(width=40, height=36, clear_color=0xFF000000 | rng.getrandbits(24)))
+        if k % 3 == 0:
+            sc.set_state(DrawState(msaa4=k % 2, sample_pos=SAMPLE_SETS[k % 5], blend_en=k % 2,
+                                   blend_src_rgb=6, blend_dst_rgb=7))
+            sc.draw(TOPO_TRIS, triangles(rng, 3, 40, 36, 4, 16))
+        else:
+            sc.draw(TOPO_TRIS, triangles(rng, 2, 40, 36, 4, 16))
+            sc.draw(TOPO_TRI_STRIP, triangles(rng, 2, 40, 36, 4, 16))
+        sc.end_pass()
+        sc.fence(0x3000 + k)
+
+    async def scenario(self, env):
+        sc = self.scene
+        for k in range(self.frames):
+            self.frame(sc, k)
+            await env.run_frame(sc)
+        end = sc.ring_base + sc.ring_size
+        bursts = [(addr, length + 1) for _, aid, addr, length in env.memory.log["ar"] if aid == 0]
+        wrong = [hex(a) for a, n in bursts if not sc.ring_base <= a < a + 16 * n <= end]
+        if wrong:
+            env._fail(f"ring fetches at {wrong[:4]} leave the ring or cross its end")
+        if not any(a + 16 * n == end for a, n in bursts):
+            env._fail("no ring fetch reached the ring end")
