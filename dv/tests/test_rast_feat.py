@@ -10,8 +10,8 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 from axi_mem import sig_int  # noqa: E402
 from env import RastTest  # noqa: E402
-from regs import (REG_CNT_CULL, REG_CNT_REJECT, REG_CTRL, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_PASS_COUNT,  # noqa: E402
-                  REG_RING_RPTR, REG_STATUS, REG_TIME_LIMIT)
+from regs import (REG_CNT_CULL, REG_CNT_REJECT, REG_CTRL, REG_ERR_ADDR, REG_ERR_INFO, REG_IRQ_ENABLE,  # noqa: E402
+                  REG_IRQ_STATUS, REG_PASS_COUNT, REG_RING_RPTR, REG_STATUS, REG_TIME_LIMIT)
 from ring import (POOL_BASE, TARGET_BASE, TOPO_LINE_STRIP, TOPO_LINES, TOPO_POINTS, TOPO_TRI_FAN,  # noqa: E402
                   TOPO_TRI_STRIP, TOPO_TRIS, DrawState, PassLayout, Scene, Vtx)
 from stimulus import jittered_grid, raw_vertex  # noqa: E402
@@ -302,6 +302,22 @@ class test_feat_centroid_samples(RastTest):
                 sc.draw(TOPO_LINES, verts)
                 sc.draw(TOPO_POINTS, verts[:4])
             sc.end_pass()
+
+        # conservative and solid triangles with two vertices on or inside the guard band
+        g = 16384 * 256
+        sc.begin_pass(PassLayout(width=96, height=96, target_base=TARGET_BASE + 0x40000, clear_color=0xFF000000,
+                                 clear_depth=0xFFFFFF))
+        verts = []
+        for _ in range(12):
+            far = [(rng.choice((-g, g, rng.randrange(-g, g))), rng.choice((-g, g, rng.randrange(-g, g))))
+                   for _ in range(2)]
+            near = (rng.randrange(0, 96 * 256), rng.randrange(0, 96 * 256))
+            verts += [Vtx(0, 0, raw_xy=xy, z=rng.randrange(1 << 24), attrs=rgba(rng)) for xy in far + [near]]
+        for fill, msaa in ((1, 0), (1, 1), (0, 1)):
+            sc.set_state(DrawState(fill=fill, msaa4=msaa, sample_pos=CORNERS, centroid=1, depth_en=1, depth_func=3,
+                                   depth_write=1))
+            sc.draw(TOPO_TRIS, verts)
+        sc.end_pass()
         sc.fence(0xCE47)
         return sc
 
@@ -310,8 +326,8 @@ class test_feat_centroid_samples(RastTest):
 
 @pyuvm.test()
 class test_feat_outline_stipple(RastTest):
-    # The stipple count runs on through the flagged edges of a draw in outline mode and through line
-    # strips, with factors that are not powers of two.
+    # The stipple count runs on through the flagged edges of a draw in outline mode, with factors that
+    # are not powers of two.
     def make_scene(self):
         rng = random.Random(2106)
         sc = one_pass(96, 64, clear_color=0xFF000000)
@@ -328,13 +344,6 @@ class test_feat_outline_stipple(RastTest):
                 verts += [Vtx(cx + rng.uniform(-20, 20), cy + rng.uniform(-20, 20), attrs=rgba(rng, 1.0),
                               edge=rng.randrange(2)) for _ in range(3)]
             sc.draw(TOPO_TRIS, verts)
-
-        # strips up and down, y-major and x-major, and a list whose entries restart the count
-        for k, factor in enumerate((2, 4, 0, 6)):
-            sc.set_state(DrawState(line_mode=k % 2, line_width=24, stipple_en=1, stipple_pattern=rng.getrandbits(16),
-                                   stipple_factor=factor))
-            pts = [Vtx(rng.uniform(2, 94), rng.uniform(2, 62), attrs=rgba(rng, 1.0)) for _ in range(6)]
-            sc.draw(TOPO_LINE_STRIP if k < 3 else TOPO_LINES, pts)
         return close(sc)
 
 
@@ -394,6 +403,19 @@ class test_feat_lines_corners_guard_band(RastTest):
         sc.set_state(DrawState(line_mode=1, line_width=65535, logic_en=1, logic_op=6, color_mask=0x7))
         sc.draw(TOPO_LINES, [Vtx(0, 0, raw_xy=(-g, -g + 5000), attrs=(1.0, 0.5, 0.25, 1.0)),
                              Vtx(0, 0, raw_xy=(g, g - 7000), attrs=(0.0, 0.5, 1.0, 1.0))])
+        sc.end_pass()
+
+        # stipple through strips up and down, across segments outside the target, and a list
+        sc.begin_pass(PassLayout(width=96, height=64, target_base=TARGET_BASE + 0x40000, clear_color=0xFF000000))
+        for k, factor in enumerate((2, 4, 0, 6, 2)):
+            sc.set_state(DrawState(line_mode=k % 2, line_width=(24, 0)[k // 4], stipple_en=1,
+                                   stipple_pattern=rng.getrandbits(16), stipple_factor=factor))
+            pts = [Vtx(rng.uniform(2, 94), rng.uniform(2, 62), attrs=rgba(rng, 1.0)) for _ in range(6)]
+            sc.draw(TOPO_LINE_STRIP if k != 3 else TOPO_LINES, pts)
+        sc.set_state(DrawState(stipple_en=1, stipple_pattern=0x0F0F, stipple_factor=2))
+        outside = ((5.5, 5.5), (40.2, 8.7), (110.5, 9.5), (120.0, 40.0), (50.3, 50.6), (10.5, 58.5), (-20.5, 60.5),
+                   (-10.5, 20.5), (30.5, 30.5))
+        sc.draw(TOPO_LINE_STRIP, [Vtx(x, y, attrs=rgba(rng, 1.0)) for x, y in outside])
         return close(sc)
 
 
@@ -715,6 +737,10 @@ class test_feat_command_controls(SysTest):
         got = await env.rd(REG_RING_RPTR)
         if got != failing:
             env._fail(f"RING_RPTR {got:#x} at the halt, the failing draw is at {failing:#x}")
+        err_addr, err_info = await env.rd(REG_ERR_ADDR), await env.rd(REG_ERR_INFO)
+        if err_addr != failing or err_info & 7 != PASS_CMD_ERROR:
+            env._fail(f"ERR_ADDR {err_addr:#x} ERR_INFO {err_info:#x} at the halt, expected {failing:#x} and status "
+                      f"{PASS_CMD_ERROR}")
         irq = await env.rd(REG_IRQ_STATUS)
         if not irq & IRQ_CMD:
             env._fail(f"IRQ_STATUS {irq:#x} at the halt, expected the command error bit")
