@@ -74,7 +74,7 @@ Test classes
    * - draw-state changes, early-depth removal, late depth across tiles, aborts with late quads in flight, one-quad primitives, centroid with eight attributes and binned tiles without quads, each while quads of earlier draws are at the shading stage, as seen on ``sh_out`` and ``sh_ret``
      - ``test_rast_order``
    * - every blend factor and equation, every logic operation under every channel mask, every depth and stencil function and stencil operation with read and write masks, early and late, with a readout of stencil and depth into the image
-     - ``test_rast_feat.test_feat_blend_factors``, ``test_feat_logic_ops``, ``test_feat_depth_stencil_ops``
+     - ``test_rast_feat.test_feat_blend_logic``, ``test_feat_depth_stencil_ops``
    * - eight clip rectangles, inclusive and exclusive, on tile edges, past the target, empty and inverted, with external shading
      - ``test_rast_feat.test_feat_clip_eight``
    * - centroid Gouraud color and depth at extreme sample positions, outline mode with stipple, culling and all line modes
@@ -87,6 +87,8 @@ Test classes
      - ``test_rast_feat.test_feat_assembly_restart_cull``
    * - interrupt enables, fences inside a pass, written counters, the time limit in the geometry phase and written during a pass, ``ENABLE`` and ``RING_RPTR``, a full draw-state table and its overflow, commands across the ring end
      - ``test_rast_feat.test_feat_command_controls``, ``test_feat_ring_wrap``
+   * - error responses on index, bin-list and tile-load reads
+     - ``test_rast_feat.test_feat_bus_errors``
 
 Cover points
 ------------

@@ -12,11 +12,12 @@ from axi_mem import sig_int  # noqa: E402
 from env import RastTest  # noqa: E402
 from regs import (REG_CNT_CULL, REG_CNT_REJECT, REG_CTRL, REG_ERR_ADDR, REG_ERR_INFO, REG_IRQ_ENABLE,  # noqa: E402
                   REG_IRQ_STATUS, REG_PASS_COUNT, REG_RING_RPTR, REG_STATUS, REG_TIME_LIMIT)
-from ring import (POOL_BASE, TARGET_BASE, TOPO_LINE_STRIP, TOPO_LINES, TOPO_POINTS, TOPO_TRI_FAN,  # noqa: E402
+from ring import (BIN_BASE, POOL_BASE, TARGET_BASE, TOPO_LINE_STRIP, TOPO_LINES, TOPO_POINTS, TOPO_TRI_FAN,  # noqa: E402
                   TOPO_TRI_STRIP, TOPO_TRIS, DrawState, PassLayout, Scene, Vtx)
 from stimulus import jittered_grid, raw_vertex  # noqa: E402
-from sys_env import (IRQ_CMD, IRQ_FENCE, IRQ_PASS, IRQ_TIME, PASS_CMD_ERROR, PASS_TIME_LIMIT, ST_IDLE,  # noqa: E402
-                     ST_PASS_ACTIVE, ST_RING_HALT, SysTest, command_offset)
+from sys_env import (IRQ_BUS, IRQ_CMD, IRQ_FENCE, IRQ_PASS, IRQ_TIME, PASS_BUS_ERROR, PASS_CMD_ERROR,  # noqa: E402
+                     PASS_TIME_LIMIT, ST_IDLE, ST_PASS_ACTIVE, ST_RING_HALT, SysTest, command_offset,
+                     fill_background)
 
 POS4 = ((8, 8), (3, 5), (13, 6), (6, 13))
 CORNERS = ((0, 0), (15, 15), (15, 0), (0, 15))
@@ -95,10 +96,10 @@ def close(sc, value=0xFEA7):
     return sc
 
 
-# 1. BLEND FACTORS AND EQUATIONS
+# 1. BLEND FACTORS, EQUATIONS AND LOGIC OPERATIONS
 
 @pyuvm.test()
-class test_feat_blend_factors(RastTest):
+class test_feat_blend_logic(RastTest):
     # every factor as source and destination of color and alpha, every equation, a random constant
     def make_scene(self):
         rng = random.Random(2101)
@@ -125,18 +126,9 @@ class test_feat_blend_factors(RastTest):
                                    blend_eq_rgb=k % 5, blend_eq_a=(k + 1) % 5, blend_const=rng.getrandbits(32)))
             sc.draw(TOPO_TRIS, triangles(rng, 1, 96, 64, 4, 14))
         sc.end_pass()
-        sc.fence(0xB1E0)
-        return sc
 
-
-# 2. LOGIC OPERATIONS AND CHANNEL MASKS
-
-@pyuvm.test()
-class test_feat_logic_ops(RastTest):
-    # all sixteen operations under all sixteen channel masks, then again with blending also enabled
-    def make_scene(self):
-        rng = random.Random(2102)
-        sc = one_pass(96, 64, clear_color=0x5AA5C33C)
+        # all sixteen logic operations under all sixteen channel masks, then again with blending enabled
+        sc.begin_pass(PassLayout(width=96, height=64, target_base=TARGET_BASE + 0x60000, clear_color=0x5AA5C33C))
         background(sc, rng, 96, 64)
         masks = list(range(16))
         rng.shuffle(masks)
@@ -149,10 +141,12 @@ class test_feat_logic_ops(RastTest):
             sc.draw(TOPO_TRIS, triangles(rng, 2, 96, 64))
         sc.set_state(DrawState(color_mask=0, blend_en=1))
         sc.draw(TOPO_TRIS, cover_all(96, 64))
-        return close(sc)
+        sc.end_pass()
+        sc.fence(0xB1E0)
+        return sc
 
 
-# 3. DEPTH AND STENCIL FUNCTIONS, OPERATIONS AND MASKS
+# 2. DEPTH AND STENCIL FUNCTIONS, OPERATIONS AND MASKS
 
 @pyuvm.test()
 class test_feat_depth_stencil_ops(RastTest):
@@ -213,7 +207,7 @@ class test_feat_depth_stencil_ops(RastTest):
         sc.end_pass()
 
 
-# 4. EIGHT CLIP RECTANGLES
+# 3. EIGHT CLIP RECTANGLES
 
 CLIP_A = [(0, 0, 32, 32), (32, 32, 64, 64), (60, 10, 96, 30), (0, 70, 200, 200),     # inclusive
           (16, 16, 48, 48), (31, 0, 33, 80), (50, 50, 50, 60), (70, 40, 65, 45)]     # exclusive
@@ -276,7 +270,7 @@ class test_feat_clip_eight(RastTest):
         return close(sc)
 
 
-# 5. CENTROID GOURAUD COLOR AT EXTREME SAMPLE POSITIONS
+# 4. CENTROID GOURAUD COLOR AT EXTREME SAMPLE POSITIONS
 
 @pyuvm.test()
 class test_feat_centroid_samples(RastTest):
@@ -322,7 +316,7 @@ class test_feat_centroid_samples(RastTest):
         return sc
 
 
-# 6. OUTLINE MODE WITH STIPPLE, CULLING AND EVERY LINE MODE
+# 5. OUTLINE MODE WITH STIPPLE, CULLING AND EVERY LINE MODE
 
 @pyuvm.test()
 class test_feat_outline_stipple(RastTest):
@@ -347,7 +341,7 @@ class test_feat_outline_stipple(RastTest):
         return close(sc)
 
 
-# 7. WIDE AND ANTI-ALIASED LINES THROUGH TILE CORNERS AND OUT TO THE GUARD BAND
+# 6. WIDE AND ANTI-ALIASED LINES THROUGH TILE CORNERS AND OUT TO THE GUARD BAND
 
 @pyuvm.test()
 class test_feat_lines_corners_guard_band(RastTest):
@@ -419,7 +413,7 @@ class test_feat_lines_corners_guard_band(RastTest):
         return close(sc)
 
 
-# 8. POINTS AT TARGET AND TILE EDGES
+# 7. POINTS AT TARGET AND TILE EDGES
 
 @pyuvm.test()
 class test_feat_points_edges(RastTest):
@@ -443,7 +437,7 @@ class test_feat_points_edges(RastTest):
         return close(sc)
 
 
-# 9. RENDER TARGETS AT THE SIZE LIMIT AND OF ODD SIZES
+# 8. RENDER TARGETS AT THE SIZE LIMIT AND OF ODD SIZES
 
 @pyuvm.test()
 class test_feat_target_sizes(RastTest):
@@ -484,7 +478,7 @@ class test_feat_target_sizes(RastTest):
         return sc
 
 
-# 10. STRIPS AND FANS WITH RESTART, 32-BIT INDICES AND CULLING
+# 9. STRIPS AND FANS WITH RESTART, 32-BIT INDICES AND CULLING
 
 @pyuvm.test()
 class test_feat_assembly_restart_cull(RastTest):
@@ -547,7 +541,7 @@ class test_feat_assembly_restart_cull(RastTest):
         return close(sc)
 
 
-# 11. INTERRUPT ENABLES, FENCES, THE TIME LIMIT, RING CONTROL AND THE DRAW-STATE TABLE
+# 10. INTERRUPT ENABLES, FENCES, THE TIME LIMIT, RING CONTROL AND THE DRAW-STATE TABLE
 
 async def finish(env, scene, max_cycles=200_000):
     addr, value = scene.fences[-1]
@@ -763,7 +757,7 @@ class test_feat_command_controls(SysTest):
             await env.check_frame()
 
 
-# 12. COMMANDS ACROSS THE RING END AND A 4 KB PAGE
+# 11. COMMANDS ACROSS THE RING END AND A 4 KB PAGE
 
 class WrapScene(Scene):
     """A ring of 256 bytes that the commands of successive frames wrap around."""
@@ -810,3 +804,71 @@ class test_feat_ring_wrap(RastTest):
             env._fail(f"ring fetches at {wrong[:4]} leave the ring or cross its end")
         if not any(a + 16 * n == end for a, n in bursts):
             env._fail("no ring fetch reached the ring end")
+
+
+# 12. READ ERRORS ON INDEX, BIN LIST AND TILE LOAD READS
+
+@pyuvm.test()
+class test_feat_bus_errors(SysTest):
+    # An error response on an index read in the geometry phase, and on a bin-list read and a tile-load
+    # read in the render phase, each followed by a clean frame.
+    kill_rate = 24
+    seed = 2115
+    load = PassLayout(width=96, height=64, target_base=TARGET_BASE + 0x40000, color_load=1)
+
+    def make_scene(self):
+        self.rng = random.Random(2115)
+        sc = Scene()
+        fill_background(sc.mem, self.load, 2115)
+        return sc
+
+    def frame(self, sc, layout, indexed=False):
+        rng = self.rng
+        sc.begin_pass(layout)
+        sc.set_state(DrawState(msaa4=1, sample_pos=POS4, depth_en=1, depth_func=3, depth_write=1, **SRC_ALPHA_OVER))
+        sc.draw(TOPO_TRIS, cover_all(layout.width, layout.height, z=0x400000, attrs=rgba(rng)))
+        base = sc.index_ptr
+        verts = triangles(rng, 40, layout.width, layout.height, 4, 16, z=True)
+        if indexed:
+            sc.draw(TOPO_TRIS, verts, indices=list(range(len(verts))), index_size=4)
+        else:
+            sc.draw(TOPO_TRIS, verts)
+        sc.set_state(DrawState(shade_ext=1, attr_count=2, late_z=1, depth_en=1, depth_func=3, depth_write=1))
+        sc.draw(TOPO_TRIS, [ext_vertex(rng, rng.uniform(0, layout.width), rng.uniform(0, layout.height), 2,
+                                       z=rng.randrange(1 << 24)) for _ in range(18)])
+        sc.end_pass()
+        return base
+
+    async def faulted(self, env, sc, fault, layout, indexed, render):
+        npass = env.model.begin_count
+        env.model.abort_plan[npass] = PASS_BUS_ERROR
+        base = self.frame(sc, layout, indexed)
+        fault = dict(fault, addr=fault["addr"] if "addr" in fault else base + 0x60, left=1)
+        fence = (sc.fence_ptr, 0x7000 + npass)
+        sc.fence(fence[1])
+        env.memory.read_faults.append(fault)
+        passes = await env.start_frame(sc)
+        if await env.wait_fence_or_fail(*fence, 100_000, f"read error of ID {fault['id']}"):
+            hit = env.memory.faults_hit[-1] if env.memory.faults_hit else None
+            err_addr, err_info = await env.rd(REG_ERR_ADDR), await env.rd(REG_ERR_INFO)
+            await env.check_abort(passes[0], fence, PASS_BUS_ERROR, IRQ_BUS, render=render)
+            if hit is None or hit[1] != fault["id"]:
+                env._fail(f"the read of ID {fault['id']} at {fault['addr']:#x} was never issued")
+            elif err_addr != hit[2] or err_info & 0x7F != PASS_BUS_ERROR | fault["id"] << 4:
+                env._fail(f"ERR_ADDR {err_addr:#x} ERR_INFO {err_info:#x}, expected {hit[2]:#x} and "
+                          f"{PASS_BUS_ERROR | fault['id'] << 4:#x}")
+        env.memory.read_faults.remove(fault)
+
+        # the next frame renders correctly
+        self.frame(sc, PassLayout(width=64, height=64, target_base=TARGET_BASE + 0x80000,
+                                  clear_color=0xFF000000 | self.rng.getrandbits(24)))
+        sc.fence(0x7100 + npass)
+        await env.run_frame(sc)
+
+    async def scenario(self, env):
+        sc = self.scene
+        plain = PassLayout(width=96, height=64, clear_color=0xFF102030)
+        await self.faulted(env, sc, dict(id=1), plain, True, False)
+        await self.faulted(env, sc, dict(id=3, addr=BIN_BASE + 64 * 4), plain, False, True)
+        await self.faulted(env, sc, dict(id=5, addr=self.load.target_base + 32 * self.load.stride + 4 * 64),
+                           self.load, False, True)
