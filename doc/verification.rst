@@ -77,10 +77,10 @@ Test classes
      - ``test_rast_feat.test_feat_blend_logic``, ``test_feat_depth_stencil_ops``
    * - eight clip rectangles, inclusive and exclusive, on tile edges, past the target, empty and inverted, with external shading
      - ``test_rast_feat.test_feat_clip_eight``
-   * - centroid Gouraud color and depth at extreme sample positions, outline mode with stipple, culling and all line modes
+   * - centroid Gouraud color and depth at extreme sample positions, outline mode with stipple, culling and all line modes, stippled strips
      - ``test_rast_feat.test_feat_centroid_samples``, ``test_feat_outline_stipple``
    * - wide and anti-aliased lines through tile corners and out to the guard band, points at target and tile edges from size 0 to past the target
-     - ``test_rast_feat.test_feat_lines_corners_guard_band``, ``test_feat_points_edges``
+     - ``test_rast_feat.test_feat_lines_tile_corners``, ``test_feat_guard_band_lines``, ``test_feat_points_edges``
    * - targets 4096 wide and high, 4095 wide, 1x1 and 33x33
      - ``test_rast_feat.test_feat_target_sizes``
    * - strips and fans with restart, 32-bit indices and culling, index and vertex buffers across pages

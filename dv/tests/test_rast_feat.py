@@ -12,8 +12,8 @@ from axi_mem import sig_int  # noqa: E402
 from env import RastTest  # noqa: E402
 from regs import (REG_CNT_CULL, REG_CNT_REJECT, REG_CTRL, REG_ERR_ADDR, REG_ERR_INFO, REG_IRQ_ENABLE,  # noqa: E402
                   REG_IRQ_STATUS, REG_PASS_COUNT, REG_RING_RPTR, REG_STATUS, REG_TIME_LIMIT)
-from ring import (BIN_BASE, POOL_BASE, TARGET_BASE, TOPO_LINE_STRIP, TOPO_LINES, TOPO_POINTS, TOPO_TRI_FAN,  # noqa: E402
-                  TOPO_TRI_STRIP, TOPO_TRIS, DrawState, PassLayout, Scene, Vtx)
+from ring import (BIN_BASE, POOL_BASE, TARGET_BASE, TOPO_LINE_STRIP, TOPO_LINES, TOPO_POINTS,  # noqa: E402
+                  TOPO_TRI_FAN, TOPO_TRI_STRIP, TOPO_TRIS, DrawState, PassLayout, Scene, Vtx)
 from stimulus import jittered_grid, raw_vertex  # noqa: E402
 from sys_env import (IRQ_BUS, IRQ_CMD, IRQ_FENCE, IRQ_PASS, IRQ_TIME, PASS_BUS_ERROR, PASS_CMD_ERROR,  # noqa: E402
                      PASS_TIME_LIMIT, ST_IDLE, ST_PASS_ACTIVE, ST_RING_HALT, SysTest, command_offset,
@@ -275,6 +275,8 @@ class test_feat_clip_eight(RastTest):
 @pyuvm.test()
 class test_feat_centroid_samples(RastTest):
     # steep Gouraud ramps, so that the centroid sample's color differs from the centre's
+    kill_rate = 32
+
     def make_scene(self):
         rng = random.Random(2105)
         sc = Scene()
@@ -311,6 +313,12 @@ class test_feat_centroid_samples(RastTest):
             sc.set_state(DrawState(fill=fill, msaa4=msaa, sample_pos=CORNERS, centroid=1, depth_en=1, depth_func=3,
                                    depth_write=1))
             sc.draw(TOPO_TRIS, verts)
+
+        # external shading, conservative at 4x and solid at 1x, both with centroid set
+        for fill, msaa in ((1, 1), (0, 0)):
+            sc.set_state(DrawState(shade_ext=1, attr_count=3, fill=fill, msaa4=msaa, sample_pos=CORNERS, centroid=1))
+            sc.draw(TOPO_TRIS, [ext_vertex(rng, rng.uniform(0, 96), rng.uniform(0, 96), 3, z=rng.randrange(1 << 24))
+                                for _ in range(9)])
         sc.end_pass()
         sc.fence(0xCE47)
         return sc
@@ -341,12 +349,13 @@ class test_feat_outline_stipple(RastTest):
         return close(sc)
 
 
-# 6. WIDE AND ANTI-ALIASED LINES THROUGH TILE CORNERS AND OUT TO THE GUARD BAND
+# 6. WIDE AND ANTI-ALIASED LINES THROUGH TILE CORNERS, STIPPLED STRIPS
 
 @pyuvm.test()
-class test_feat_lines_corners_guard_band(RastTest):
-    # Lines through, from and to tile corners in every octant and along tile edges, then long lines
-    # with ends on the guard band and wide lines far wider than the target.
+class test_feat_lines_tile_corners(RastTest):
+    # lines through, from and to tile corners in every octant and along tile edges, and stippled strips
+    kill_rate = 32
+
     def make_scene(self):
         rng = random.Random(2107)
         sc = one_pass(128, 128, clear_color=0xFF000000)
@@ -372,10 +381,32 @@ class test_feat_lines_corners_guard_band(RastTest):
                      Vtx(64, 4, attrs=rgba(rng, 1.0)), Vtx(64, 124, attrs=rgba(rng, 1.0)),
                      Vtx(96.5, 10, attrs=rgba(rng, 1.0)), Vtx(95.5, 120, attrs=rgba(rng, 1.0))]
             sc.draw(TOPO_LINES, edges)
+        sc.set_state(DrawState(shade_ext=1, attr_count=3, line_mode=2, line_width=24, **SRC_ALPHA_OVER))
+        sc.draw(TOPO_LINES, [ext_vertex(rng, *corners[k // 2 % len(corners)], 3) if k % 2 else
+                             ext_vertex(rng, rng.uniform(0, 128), rng.uniform(0, 128), 3) for k in range(12)])
         sc.end_pass()
 
-        sc.begin_pass(PassLayout(width=96, height=96, target_base=TARGET_BASE + 0x20000, clear_color=0xFF000000,
-                                 clear_depth=0xFFFFFF))
+        # stipple through strips up and down, across segments outside the target, and a list
+        sc.begin_pass(PassLayout(width=96, height=64, target_base=TARGET_BASE + 0x40000, clear_color=0xFF000000))
+        for k, factor in enumerate((2, 4, 0, 6, 2)):
+            sc.set_state(DrawState(line_mode=k % 2, line_width=(24, 0)[k // 4], stipple_en=1,
+                                   stipple_pattern=rng.getrandbits(16), stipple_factor=factor))
+            pts = [Vtx(rng.uniform(2, 94), rng.uniform(2, 62), attrs=rgba(rng, 1.0)) for _ in range(6)]
+            sc.draw(TOPO_LINE_STRIP if k != 3 else TOPO_LINES, pts)
+        sc.set_state(DrawState(stipple_en=1, stipple_pattern=0x0F0F, stipple_factor=2))
+        outside = ((5.5, 5.5), (40.2, 8.7), (110.5, 9.5), (120.0, 40.0), (50.3, 50.6), (10.5, 58.5), (-20.5, 60.5),
+                   (-10.5, 20.5), (30.5, 30.5))
+        sc.draw(TOPO_LINE_STRIP, [Vtx(x, y, attrs=rgba(rng, 1.0)) for x, y in outside])
+        return close(sc)
+
+# 7. LINES OUT TO THE GUARD BAND
+
+@pyuvm.test()
+class test_feat_guard_band_lines(RastTest):
+    # long lines with ends on the guard band in every octant, and wide lines far wider than the target
+    def make_scene(self):
+        rng = random.Random(2113)
+        sc = one_pass(96, 96, clear_color=0xFF000000, clear_depth=0xFFFFFF)
         g = 16384 * 256
         modes = ((0, 16, 0), (1, 40, 1), (2, 24, 0), (1, 3000, 0), (0, 16, 1))
         for m, (mode, width, msaa) in enumerate(modes):
@@ -397,27 +428,21 @@ class test_feat_lines_corners_guard_band(RastTest):
         sc.set_state(DrawState(line_mode=1, line_width=65535, logic_en=1, logic_op=6, color_mask=0x7))
         sc.draw(TOPO_LINES, [Vtx(0, 0, raw_xy=(-g, -g + 5000), attrs=(1.0, 0.5, 0.25, 1.0)),
                              Vtx(0, 0, raw_xy=(g, g - 7000), attrs=(0.0, 0.5, 1.0, 1.0))])
-        sc.end_pass()
 
-        # stipple through strips up and down, across segments outside the target, and a list
-        sc.begin_pass(PassLayout(width=96, height=64, target_base=TARGET_BASE + 0x40000, clear_color=0xFF000000))
-        for k, factor in enumerate((2, 4, 0, 6, 2)):
-            sc.set_state(DrawState(line_mode=k % 2, line_width=(24, 0)[k // 4], stipple_en=1,
-                                   stipple_pattern=rng.getrandbits(16), stipple_factor=factor))
-            pts = [Vtx(rng.uniform(2, 94), rng.uniform(2, 62), attrs=rgba(rng, 1.0)) for _ in range(6)]
-            sc.draw(TOPO_LINE_STRIP if k != 3 else TOPO_LINES, pts)
-        sc.set_state(DrawState(stipple_en=1, stipple_pattern=0x0F0F, stipple_factor=2))
-        outside = ((5.5, 5.5), (40.2, 8.7), (110.5, 9.5), (120.0, 40.0), (50.3, 50.6), (10.5, 58.5), (-20.5, 60.5),
-                   (-10.5, 20.5), (30.5, 30.5))
-        sc.draw(TOPO_LINE_STRIP, [Vtx(x, y, attrs=rgba(rng, 1.0)) for x, y in outside])
+        # an anti-aliased line of 28000 pixels at 36 degrees through the target
+        sc.set_state(DrawState(line_mode=2, line_width=24, **SRC_ALPHA_OVER))
+        sc.draw(TOPO_LINES, [Vtx(0, 0, raw_xy=(-2880573, -2094258), attrs=(1.0, 1.0, 1.0, 1.0)),
+                             Vtx(0, 0, raw_xy=(2918461, 2118987), attrs=(1.0, 1.0, 1.0, 1.0))])
         return close(sc)
 
 
-# 7. POINTS AT TARGET AND TILE EDGES
+# 8. POINTS AT TARGET AND TILE EDGES
 
 @pyuvm.test()
 class test_feat_points_edges(RastTest):
     # sizes from 0 to past the target on an odd-sized target, and bypass colors of fewer than four attributes
+    kill_rate = 32
+
     def make_scene(self):
         rng = random.Random(2108)
         sc = one_pass(77, 45, clear_color=0xFF101010)
@@ -432,16 +457,20 @@ class test_feat_points_edges(RastTest):
             verts += [raw_vertex(rng.randrange(-64, 77 * 16 + 64), rng.randrange(-64, 45 * 16 + 64), attrs=rgba(rng))
                       for _ in range(6)]
             sc.draw(TOPO_POINTS, verts)
+        sc.set_state(DrawState(shade_ext=1, attr_count=3, point_size=37, msaa4=1, sample_pos=SAMPLE_SETS[2],
+                               centroid=1))
+        sc.draw(TOPO_POINTS, [ext_vertex(rng, x, y, 3) for x, y in rng.sample(sites, 10)])
         sc.set_state(DrawState(point_size=4000, logic_en=1, logic_op=6, color_mask=0x7))
         sc.draw(TOPO_POINTS, [Vtx(38.3, 22.6, attrs=rgba(rng))])
         return close(sc)
 
 
-# 8. RENDER TARGETS AT THE SIZE LIMIT AND OF ODD SIZES
+# 9. RENDER TARGETS AT THE SIZE LIMIT AND OF ODD SIZES
 
 @pyuvm.test()
 class test_feat_target_sizes(RastTest):
-    # 4096 wide, 4096 high, 4095 wide, 1x1 and 33x33 targets, with primitives on their far edges
+    # 4096 wide, 4096 high, 4095 wide, 1x1 and 33x33 targets, with primitives on their far edges, then
+    # color loads of partial tiles
     max_cycles = 400_000
 
     def make_scene(self):
@@ -474,11 +503,29 @@ class test_feat_target_sizes(RastTest):
             sc.draw(TOPO_POINTS, [Vtx(w - 0.5, h - 0.5, attrs=rgba(rng)), Vtx(w - 0.1, 0.1, attrs=rgba(rng)),
                                   Vtx(0.2, h - 0.2, attrs=rgba(rng))])
             sc.end_pass()
+
+        # Color-load passes over partial tiles and a padded stride. Each has a primitive in tile 0, because
+        # the window monitor starts a new pass at a tile index no higher than the last one.
+        padded = PassLayout(width=77, height=45, target_base=0x3A0000, stride=384, color_load=1)
+        fill_background(sc.mem, padded, 77)
+        loads = [PassLayout(width=33, height=33, target_base=0x361000, color_load=1),
+                 PassLayout(width=4095, height=5, target_base=0x370000, color_load=1), padded]
+        for lay in loads:
+            w, h = lay.width, lay.height
+            sc.begin_pass(lay)
+            sc.set_state(DrawState(msaa4=1, sample_pos=CORNERS, **SRC_ALPHA_OVER))
+            verts = [Vtx(1, 1, attrs=rgba(rng)), Vtx(6, 1.5, attrs=rgba(rng)), Vtx(1.5, 4, attrs=rgba(rng))]
+            for fx, fy in ((1.0, 1.0), (1.0, 0.0), (0.0, 1.0), (0.5, 0.5)):
+                cx, cy = fx * w, fy * h
+                verts += [Vtx(cx + rng.uniform(-12, 12), cy + rng.uniform(-12, 12), attrs=rgba(rng))
+                          for _ in range(3)]
+            sc.draw(TOPO_TRIS, verts)
+            sc.end_pass()
         sc.fence(0x4096)
         return sc
 
 
-# 9. STRIPS AND FANS WITH RESTART, 32-BIT INDICES AND CULLING
+# 10. STRIPS AND FANS WITH RESTART, 32-BIT INDICES AND CULLING
 
 @pyuvm.test()
 class test_feat_assembly_restart_cull(RastTest):
@@ -541,7 +588,7 @@ class test_feat_assembly_restart_cull(RastTest):
         return close(sc)
 
 
-# 10. INTERRUPT ENABLES, FENCES, THE TIME LIMIT, RING CONTROL AND THE DRAW-STATE TABLE
+# 11. INTERRUPT ENABLES, FENCES, THE TIME LIMIT, RING CONTROL AND THE DRAW-STATE TABLE
 
 async def finish(env, scene, max_cycles=200_000):
     addr, value = scene.fences[-1]
@@ -757,7 +804,7 @@ class test_feat_command_controls(SysTest):
             await env.check_frame()
 
 
-# 11. COMMANDS ACROSS THE RING END AND A 4 KB PAGE
+# 12. COMMANDS ACROSS THE RING END AND A 4 KB PAGE
 
 class WrapScene(Scene):
     """A ring of 256 bytes that the commands of successive frames wrap around."""
@@ -806,7 +853,7 @@ class test_feat_ring_wrap(RastTest):
             env._fail("no ring fetch reached the ring end")
 
 
-# 12. READ ERRORS ON INDEX, BIN LIST AND TILE LOAD READS
+# 13. READ ERRORS ON INDEX, BIN LIST AND TILE LOAD READS
 
 @pyuvm.test()
 class test_feat_bus_errors(SysTest):
