@@ -469,15 +469,19 @@ class test_feat_points_edges(RastTest):
 
 @pyuvm.test()
 class test_feat_target_sizes(RastTest):
-    # 4096 wide, 4096 high, 4095 wide, 1x1 and 33x33 targets, with primitives on their far edges, then
-    # color loads of partial tiles
+    # 4096 wide, 4096 high, 4095 wide, 1x1 and 33x33 targets and the largest stride, with primitives on
+    # their far edges and clip rectangles out to 8191, then color loads of partial tiles
     max_cycles = 400_000
 
     def make_scene(self):
         rng = random.Random(2109)
         sc = Scene()
+        far_clip = [(4000, 0, 8191, 8191), (0, 0, 64, 8191), (4090, 2, 4096, 5), (8191, 8191, 8191, 8191)] + \
+            [(0, 0, 0, 0)] * 4
         layouts = [
             PassLayout(width=4096, height=8, target_base=0x300000, clear_color=0xFF203040),
+            PassLayout(width=4096, height=8, target_base=0x300000, clear_color=0xFF302010, clip=far_clip),
+            PassLayout(width=40, height=5, target_base=0x3B0000, stride=65472, clear_color=0xFF808080),
             PassLayout(width=8, height=4096, target_base=0x320000, clear_color=0xFF403020),
             PassLayout(width=1, height=1, target_base=0x360000, clear_color=0xFF000000),
             PassLayout(width=33, height=33, target_base=0x361000, clear_color=0xFF0000FF),
@@ -486,7 +490,7 @@ class test_feat_target_sizes(RastTest):
         for lay in layouts:
             w, h = lay.width, lay.height
             sc.begin_pass(lay)
-            sc.set_state(DrawState(msaa4=1, sample_pos=CORNERS))
+            sc.set_state(DrawState(msaa4=1, sample_pos=CORNERS, clip_en=0xF if lay.clip[0][2] else 0, clip_excl=0x4))
             verts = []
             for fx, fy in ((1.0, 1.0), (0.0, 0.0), (1.0, 0.0), (0.0, 1.0), (0.5, 0.5)):
                 cx, cy = fx * w, fy * h
