@@ -440,7 +440,8 @@ class Model:
             return None
         rcp = recip(dx * dx + dy * dy)
         rec = Record("smooth" if smooth else "line", [a, b], 1, st, slot, box)
-        rec.half, rec.x_major, rec.s0 = h, x_major, s0
+        # the record holds s0 in 16 bits, so a long strip's count wraps there
+        rec.half, rec.x_major, rec.s0 = h, x_major, s0 & 0xFFFF
         rec.z_plane = self._plane([a.z, b.z], rcp, (dx, dy), 40)
         rec.color_planes = self._color_planes([a, b], rcp, (dx, dy))
         return rec

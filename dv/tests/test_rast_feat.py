@@ -397,6 +397,12 @@ class test_feat_lines_tile_corners(RastTest):
         outside = ((5.5, 5.5), (40.2, 8.7), (110.5, 9.5), (120.0, 40.0), (50.3, 50.6), (10.5, 58.5), (-20.5, 60.5),
                    (-10.5, 20.5), (30.5, 30.5))
         sc.draw(TOPO_LINE_STRIP, [Vtx(x, y, attrs=rgba(rng, 1.0)) for x, y in outside])
+
+        # strips whose count passes 65536 on segments far outside the target
+        far = ((-16000.5, -100.5), (16000.5, -100.5), (-16000.5, -200.5), (16000.5, -300.5), (30.5, 30.5), (2.5, 50.5))
+        for factor in (2, 3):
+            sc.set_state(DrawState(stipple_en=1, stipple_pattern=0x0F33, stipple_factor=factor))
+            sc.draw(TOPO_LINE_STRIP, [Vtx(x, y + 8 * factor, attrs=rgba(rng, 1.0)) for x, y in far])
         return close(sc)
 
 # 7. LINES OUT TO THE GUARD BAND
