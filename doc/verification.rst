@@ -15,7 +15,7 @@ The hardest units have their own testbenches (rasterizer, tile buffer, binner), 
 Render-time checks
 ------------------
 
-The tile-bound monitor reads the tile-window events of ``mdr_rast`` and the transfers on ``m_axi``. It checks each window against its allowance, each gap against ``G`` of the specification and each render phase against the recurrence there, using the model's p and q for every tile. A tile's half counts as free at the last write response of the store of the tile two before it, found by the store's burst addresses, and in a color-load pass at the last read beat of the tile's own load. The memory model counts its stall cycles. The shading-stage model counts its own and also runs a nominal stage beside it on the same ``sh_ret_ready``, so that the quads a nominal stage would already have returned when a window opens are known. We do not check the gap before the first window of a pass that wrote no bin list, since no binner response marks the end of its geometry phase, nor the render phase of a pass that was aborted or cut by a reset.
+The tile-bound monitor reads the tile-window events of ``mdr_rast`` and the transfers on ``m_axi``. It checks each window against its allowance, each gap against ``G`` of the specification and each render phase against the recurrence there, using the model's p and q for every tile. A tile's half counts as free at the last write response of the store of the tile two before it, found by the store's burst addresses, and in a color-load pass at the last read beat of the tile's own load. The memory model counts its stall cycles. The shading-stage model counts its own and also runs a nominal stage beside it on the same ``sh_ret_ready``, so that the quads a nominal stage would already have returned when a window opens are known. We do not check the gap before the first window of a pass that wrote no bin list, since no binner response marks the end of its geometry phase, nor the render phase of a pass that was aborted or cut by a reset. The monitor takes a window whose tile index is not above the one before as the start of the next pass. A color-load pass renders only its binned tiles, so when two such passes follow each other the second must render a tile no higher than the last tile of the first, or its windows are counted to the first (``test_feat_target_sizes`` puts a primitive in tile 0 of each for this reason).
 
 Frame time
 ----------

@@ -346,6 +346,14 @@ class test_feat_outline_stipple(RastTest):
                 verts += [Vtx(cx + rng.uniform(-20, 20), cy + rng.uniform(-20, 20), attrs=rgba(rng, 1.0),
                               edge=rng.randrange(2)) for _ in range(3)]
             sc.draw(TOPO_TRIS, verts)
+        sc.end_pass()
+
+        # two outlined triangles, the second starting at a count of 40
+        sc.begin_pass(PassLayout(width=64, height=32, target_base=TARGET_BASE + 0x20000, clear_color=0xFF000000))
+        sc.set_state(DrawState(fill=2, stipple_en=1, stipple_pattern=0x00FF))
+        white = (1.0, 1.0, 1.0, 1.0)
+        sc.draw(TOPO_TRIS, [Vtx(x, y, attrs=white) for x, y in ((4.5, 4.5), (20.5, 4.5), (4.5, 12.5),
+                                                                (30.5, 4.5), (46.5, 4.5), (30.5, 12.5))])
         return close(sc)
 
 
