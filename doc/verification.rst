@@ -89,6 +89,8 @@ Test classes
      - ``test_rast_feat.test_feat_command_controls``, ``test_feat_ring_wrap``
    * - error responses on index, bin-list and tile-load reads
      - ``test_rast_feat.test_feat_bus_errors``
+   * - bin lists of 0 to 45 entries around a full block over longer stale lists, a pass whose first tile is empty
+     - ``test_rast_feat.test_feat_ring_wrap``, ``test_feat_empty_first_tile``
 
 Cover points
 ------------

@@ -845,15 +845,21 @@ class test_feat_ring_wrap(RastTest):
         return WrapScene(ring_base=0x10F80, ring_size=256)
 
     def frame(self, sc, k):
+        # Tile 0 gets bin lists that end at, just before and just after a full block of 15 entries, over the
+        # longer lists that earlier passes left in the bin table. An empty tile 0 is left to
+        # test_feat_empty_first_tile.
         rng = self.rng
         sc.begin_pass(PassLayout(width=40, height=36, clear_color=0xFF000000 | rng.getrandbits(24)))
+        count = (45, 14, 15, 16, 29, 30, 31, 1, 2)[k % 9]
+        small = triangles(rng, count, 26, 26, 1, 3)
+        right = [Vtx(rng.uniform(33, 40), rng.uniform(0, 36), attrs=rgba(rng)) for _ in range(6)]
         if k % 3 == 0:
             sc.set_state(DrawState(msaa4=k % 2, sample_pos=SAMPLE_SETS[k % 5], blend_en=k % 2,
                                    blend_src_rgb=6, blend_dst_rgb=7))
-            sc.draw(TOPO_TRIS, triangles(rng, 3, 40, 36, 4, 16))
+            sc.draw(TOPO_TRIS, small + right)
         else:
-            sc.draw(TOPO_TRIS, triangles(rng, 2, 40, 36, 4, 16))
-            sc.draw(TOPO_TRI_STRIP, triangles(rng, 2, 40, 36, 4, 16))
+            sc.draw(TOPO_TRIS, small + right[:3])
+            sc.draw(TOPO_TRI_STRIP, right)
         sc.end_pass()
         sc.fence(0x3000 + k)
 
@@ -937,3 +943,31 @@ class test_feat_bus_errors(SysTest):
         await self.faulted(env, sc, dict(id=3, addr=BIN_BASE + 64 * 4), plain, False, True)
         await self.faulted(env, sc, dict(id=5, addr=self.load.target_base + 32 * self.load.stride + 4 * 64),
                            self.load, False, True)
+
+
+# 13. A PASS WHOSE FIRST TILE IS EMPTY
+
+@pyuvm.test()
+class test_feat_empty_first_tile(RastTest):
+    # The first window of a pass opens within T_hand of the last binner write response when tile 0 has no
+    # primitive, whatever the other tiles hold.
+    kill_rate = 16
+
+    def make_scene(self):
+        rng = random.Random(2116)
+        sc = Scene()
+        sc.begin_pass(PassLayout(width=64, height=64, clear_color=0xFF000000))
+        sc.set_state(DrawState())
+        sc.draw(TOPO_TRIS, [Vtx(40, 40, attrs=rgba(rng)), Vtx(50, 42, attrs=rgba(rng)), Vtx(43, 52, attrs=rgba(rng))])
+        sc.end_pass()
+        sc.begin_pass(PassLayout(width=4096, height=8, target_base=TARGET_BASE + 0x20000, clear_color=0xFF203040))
+        sc.set_state(DrawState(msaa4=1, sample_pos=POS4))
+        verts = []
+        for x in (rng.uniform(64, 2000), rng.uniform(2000, 4000), 4090):
+            verts += [Vtx(x, 1, attrs=rgba(rng)), Vtx(x + 5, 2, attrs=rgba(rng)), Vtx(x + 2, 7, attrs=rgba(rng))]
+        sc.draw(TOPO_TRIS, verts)
+        sc.end_pass()
+        sc.begin_pass(PassLayout(width=96, height=64, target_base=TARGET_BASE + 0x60000, clear_color=0xFF000000))
+        sc.set_state(DrawState(shade_ext=1, attr_count=2, msaa4=1, sample_pos=POS4))
+        sc.draw(TOPO_TRIS, [ext_vertex(rng, rng.uniform(40, 96), rng.uniform(0, 64), 2) for _ in range(9)])
+        return close(sc)
