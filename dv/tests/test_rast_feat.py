@@ -484,7 +484,8 @@ class test_feat_points_edges(RastTest):
 @pyuvm.test()
 class test_feat_target_sizes(RastTest):
     # 4096 wide, 4096 high, 4095 wide, 1x1 and 33x33 targets and the largest stride, with primitives on
-    # their far edges and clip rectangles out to 8191, then color loads of partial tiles
+    # their far edges and clip rectangles out to 8191, then color loads of partial tiles, and passes with
+    # store off
     max_cycles = 400_000
 
     def make_scene(self):
@@ -496,6 +497,7 @@ class test_feat_target_sizes(RastTest):
             PassLayout(width=4096, height=8, target_base=0x300000, clear_color=0xFF203040),
             PassLayout(width=4096, height=8, target_base=0x300000, clear_color=0xFF302010, clip=far_clip),
             PassLayout(width=40, height=5, target_base=0x3B0000, stride=65472, clear_color=0xFF808080),
+            PassLayout(width=4096, height=8, target_base=0x300000, store=0, clear_color=0xFF000000),
             PassLayout(width=8, height=4096, target_base=0x320000, clear_color=0xFF403020),
             PassLayout(width=1, height=1, target_base=0x360000, clear_color=0xFF000000),
             PassLayout(width=33, height=33, target_base=0x361000, clear_color=0xFF0000FF),
@@ -527,7 +529,8 @@ class test_feat_target_sizes(RastTest):
         padded = PassLayout(width=77, height=45, target_base=0x3A0000, stride=384, color_load=1)
         fill_background(sc.mem, padded, 77)
         loads = [PassLayout(width=33, height=33, target_base=0x361000, color_load=1),
-                 PassLayout(width=4095, height=5, target_base=0x370000, color_load=1), padded]
+                 PassLayout(width=4095, height=5, target_base=0x370000, color_load=1), padded,
+                 PassLayout(width=33, height=33, target_base=0x361000, color_load=1, store=0)]
         for lay in loads:
             w, h = lay.width, lay.height
             sc.begin_pass(lay)
