@@ -3,6 +3,7 @@ import os
 import random
 import sys
 
+import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles
 
@@ -619,6 +620,28 @@ async def finish(env, scene, max_cycles=200_000):
     return True
 
 
+class StatusTrace:
+    """STATUS read back to back while a frame runs, kept where it changes."""
+
+    def __init__(self, env):
+        self.env, self.values = env, []
+        self.task = cocotb.start_soon(self._poll())
+
+    async def _poll(self):
+        while True:
+            status = await self.env.rd(REG_STATUS) & 0x7F
+            if not self.values or self.values[-1] != status:
+                self.values.append(status)
+
+    def check(self, phases, what):
+        """Fails unless the phases seen with PASS_ACTIVE follow each other in order and include phases."""
+        self.task.cancel()
+        active = [v >> 4 for v in self.values if v & ST_PASS_ACTIVE]
+        if any(v & ST_PASS_ACTIVE and v >> 4 == 0 for v in self.values) or active != sorted(active) \
+                or not set(phases) <= set(active) or any(v & ST_IDLE and v & ST_PASS_ACTIVE for v in self.values):
+            self.env._fail(f"{what}: STATUS went {[hex(v) for v in self.values]}, expected phases {phases} in order")
+
+
 async def expect_irq(env, status, level, what):
     await ClockCycles(env.clk, 8)
     got = await env.rd(REG_IRQ_STATUS) & 0x3F
@@ -688,7 +711,9 @@ class test_feat_command_controls(SysTest):
 
     async def scenario(self, env):
         sc = self.scene
+        trace = StatusTrace(env)
         await env.run_frame(sc)
+        trace.check((1, 2), "a pass")
 
         # masked interrupts, written counters and a limit that is never reached
         await env.wr(REG_IRQ_ENABLE, 0x1E)
@@ -722,8 +747,10 @@ class test_feat_command_controls(SysTest):
         sc.end_pass()
         fence = (sc.fence_ptr, 0x31)
         sc.fence(0x31)
+        trace = StatusTrace(env)
         passes = await env.start_frame(sc)
         if await env.wait_fence_or_fail(*fence, 100_000, "time limit in the geometry phase"):
+            trace.check((1,), "a pass ended by the time limit")
             await env.check_abort(passes[0], fence, PASS_TIME_LIMIT, IRQ_TIME, render=False)
 
         # a limit written during a pass takes effect only at the next one
