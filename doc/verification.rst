@@ -15,7 +15,7 @@ The hardest units have their own testbenches (rasterizer, tile buffer, binner), 
 Render-time checks
 ------------------
 
-The tile-bound monitor reads the tile-window events of ``mdr_rast`` and the transfers on ``m_axi``. It checks each window against its allowance, each gap against ``G`` of the specification and each render phase against the recurrence there, using the model's p and q for every tile. A tile's half counts as free at the last write response of the store of the tile two before it, found by the store's burst addresses, and in a color-load pass at the last read beat of the tile's own load. The memory model counts its stall cycles. The shading-stage model counts its own and also runs a nominal stage beside it on the same ``sh_ret_ready``, so that the quads a nominal stage would already have returned when a window opens are known. We do not check the gap before the first window of a pass that wrote no bin list, since no binner response marks the end of its geometry phase, nor the render phase of a pass that was aborted or cut by a reset.
+The tile-bound monitor reads the tile-window events of ``mdr_rast`` and the transfers on ``m_axi``. It checks each window against its allowance, each gap against ``G`` of the specification and each render phase against the recurrence there, using the model's p and q for every tile. A tile's half counts as free at the last write response of the store of the tile two before it, found by the store's burst addresses, and in a color-load pass at the last read beat of the tile's own load. The memory model counts its stall cycles. The shading-stage model counts its own and also runs a nominal stage beside it on the same ``sh_ret_ready``, so that the quads a nominal stage would already have returned when a window opens are known. We do not check the gap before the first window of a pass that wrote no bin list, since no binner response marks the end of its geometry phase, nor the render phase of a pass that was aborted or cut by a reset. The monitor takes a window whose tile index is not above the one before as the start of the next pass. A color-load pass renders only its binned tiles, so when two such passes follow each other the second must render a tile no higher than the last tile of the first, or its windows are counted to the first (``test_feat_target_sizes`` puts a primitive in tile 0 of each for this reason).
 
 Frame time
 ----------
@@ -73,6 +73,24 @@ Test classes
      - ``test_rast_sys``
    * - draw-state changes, early-depth removal, late depth across tiles, aborts with late quads in flight, one-quad primitives, centroid with eight attributes and binned tiles without quads, each while quads of earlier draws are at the shading stage, as seen on ``sh_out`` and ``sh_ret``
      - ``test_rast_order``
+   * - every blend factor and equation, every logic operation under every channel mask, every depth and stencil function and stencil operation with read and write masks, early and late, with a readout of stencil and depth into the image
+     - ``test_rast_feat.test_feat_blend_logic``, ``test_feat_depth_stencil_ops``
+   * - eight clip rectangles, inclusive and exclusive, on tile edges, past the target, empty and inverted, with external shading
+     - ``test_rast_feat.test_feat_clip_eight``
+   * - centroid Gouraud color and depth at extreme sample positions, outline mode with stipple, culling and all line modes, stippled strips
+     - ``test_rast_feat.test_feat_centroid_samples``, ``test_feat_outline_stipple``
+   * - wide and anti-aliased lines through tile corners and out to the guard band, points at target and tile edges from size 0 to past the target
+     - ``test_rast_feat.test_feat_lines_tile_corners``, ``test_feat_guard_band_lines``, ``test_feat_points_edges``
+   * - targets 4096 wide and high, 4095 wide, 1x1 and 33x33
+     - ``test_rast_feat.test_feat_target_sizes``
+   * - strips and fans with restart, 32-bit indices and culling, index and vertex buffers across pages
+     - ``test_rast_feat.test_feat_assembly_restart_cull``
+   * - interrupt enables, fences inside a pass, written counters, the time limit in the geometry phase and written during a pass, ``ENABLE`` and ``RING_RPTR``, a full draw-state table and its overflow, commands across the ring end
+     - ``test_rast_feat.test_feat_command_controls``, ``test_feat_ring_wrap``
+   * - error responses on index, bin-list and tile-load reads
+     - ``test_rast_feat.test_feat_bus_errors``
+   * - bin lists of 0 to 45 entries around a full block over longer stale lists, a pass whose first tile is empty
+     - ``test_rast_feat.test_feat_ring_wrap``, ``test_feat_empty_first_tile``
 
 Cover points
 ------------

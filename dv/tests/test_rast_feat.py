@@ -1,0 +1,1003 @@
+import math
+import os
+import random
+import sys
+
+import cocotb
+import pyuvm
+from cocotb.triggers import ClockCycles
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+
+from axi_mem import sig_int  # noqa: E402
+from env import RastTest  # noqa: E402
+from regs import (REG_CNT_CULL, REG_CNT_REJECT, REG_CTRL, REG_ERR_ADDR, REG_ERR_INFO, REG_IRQ_ENABLE,  # noqa: E402
+                  REG_IRQ_STATUS, REG_PASS_COUNT, REG_RING_RPTR, REG_STATUS, REG_TIME_LIMIT)
+from ring import (BIN_BASE, POOL_BASE, TARGET_BASE, TOPO_LINE_STRIP, TOPO_LINES, TOPO_POINTS,  # noqa: E402
+                  TOPO_TRI_FAN, TOPO_TRI_STRIP, TOPO_TRIS, DrawState, PassLayout, Scene, Vtx)
+from stimulus import jittered_grid, raw_vertex  # noqa: E402
+from sys_env import (IRQ_BUS, IRQ_CMD, IRQ_FENCE, IRQ_PASS, IRQ_TIME, PASS_BUS_ERROR, PASS_CMD_ERROR,  # noqa: E402
+                     PASS_TIME_LIMIT, ST_IDLE, ST_PASS_ACTIVE, ST_RING_HALT, SysTest, command_offset,
+                     fill_background)
+
+POS4 = ((8, 8), (3, 5), (13, 6), (6, 13))
+CORNERS = ((0, 0), (15, 15), (15, 0), (0, 15))
+SAMPLE_SETS = (
+    CORNERS,
+    ((15, 15), (0, 0), (0, 15), (15, 0)),
+    ((8, 8), (0, 0), (15, 15), (3, 12)),
+    ((0, 8), (15, 8), (8, 0), (8, 15)),
+    ((15, 0), (15, 15), (0, 15), (0, 0)),
+)
+SRC_ALPHA_OVER = dict(blend_en=1, blend_src_rgb=6, blend_dst_rgb=7, blend_src_a=1, blend_dst_a=7)
+ADD = dict(blend_en=1, blend_src_rgb=1, blend_dst_rgb=1, blend_src_a=1, blend_dst_a=1)
+
+
+# STIMULUS
+
+def rgba(rng, alpha=None):
+    """A color whose channels are exact in 8 bits."""
+    a = rng.randrange(256) / 255 if alpha is None else alpha
+    return tuple(rng.randrange(256) / 255 for _ in range(3)) + (a,)
+
+
+def ext_vertex(rng, x, y, n, z=0):
+    return Vtx(x, y, z=z, rhw=rng.uniform(0.2, 2.0), attrs=tuple(rng.uniform(-4, 4) for _ in range(n)))
+
+
+def extreme_rgba(rng):
+    return tuple(float(rng.randrange(2)) for _ in range(4))
+
+
+def background(sc, rng, width, height, cols=6, rows=4):
+    """A mesh of Gouraud triangles over the whole target, so that every destination differs."""
+    pts, tris = jittered_grid(rng, cols, rows, -1.3, -1.7, width + 1.1, height + 1.9)
+    colors = [rgba(rng) for _ in pts]
+    sc.set_state(DrawState())
+    sc.draw(TOPO_TRIS, [Vtx(pts[i][0], pts[i][1], attrs=colors[i]) for t in tris for i in t])
+
+
+def triangles(rng, count, width, height, lo=6.0, hi=30.0, z=False, palette=rgba):
+    verts = []
+    for _ in range(count):
+        cx, cy = rng.uniform(0, width), rng.uniform(0, height)
+        size = rng.uniform(lo, hi)
+        verts += [Vtx(cx + rng.uniform(-size, size), cy + rng.uniform(-size, size),
+                      z=rng.randrange(1 << 24) if z else 0, attrs=palette(rng)) for _ in range(3)]
+    return verts
+
+
+def inside_triangles(rng, count, width, height, size=10.0):
+    """Triangles well inside the target with an area of at least four pixels, so that none is dropped."""
+    verts = []
+    while len(verts) < 3 * count:
+        cx, cy = rng.uniform(size, width - size), rng.uniform(size, height - size)
+        pts = [(cx + rng.uniform(-size, size), cy + rng.uniform(-size, size)) for _ in range(3)]
+        (x0, y0), (x1, y1), (x2, y2) = pts
+        if abs((x1 - x0) * (y2 - y0) - (x2 - x0) * (y1 - y0)) >= 8:
+            verts += [Vtx(x, y, z=rng.randrange(1 << 24), attrs=rgba(rng)) for x, y in pts]
+    return verts
+
+
+def cover_all(width, height, z=0, attrs=(1.0, 1.0, 1.0, 1.0)):
+    """One triangle over the whole target."""
+    return [Vtx(-1, -1, z=z, attrs=attrs), Vtx(2 * width + 2, -1, z=z, attrs=attrs),
+            Vtx(-1, 2 * height + 2, z=z, attrs=attrs)]
+
+
+def one_pass(width, height, **layout):
+    sc = Scene()
+    sc.begin_pass(PassLayout(width=width, height=height, **layout))
+    return sc
+
+
+def close(sc, value=0xFEA7):
+    sc.end_pass()
+    sc.fence(value)
+    return sc
+
+
+# 1. BLEND FACTORS, EQUATIONS AND LOGIC OPERATIONS
+
+@pyuvm.test()
+class test_feat_blend_logic(RastTest):
+    # every factor as source and destination of color and alpha, every equation, a random constant
+    def make_scene(self):
+        rng = random.Random(2101)
+        sc = Scene()
+        for p, msaa in enumerate((0, 1)):
+            sc.begin_pass(PassLayout(width=96, height=64, target_base=TARGET_BASE + 0x20000 * p,
+                                     clear_color=0x80402010))
+            background(sc, rng, 96, 64)
+            for k in range(39):
+                sc.set_state(DrawState(msaa4=msaa, sample_pos=SAMPLE_SETS[k % 5], blend_en=1,
+                                       blend_src_rgb=k % 13, blend_dst_rgb=(5 * k + 3 + p) % 13,
+                                       blend_src_a=(7 * k + 1 + p) % 13, blend_dst_a=(11 * k + 5) % 13,
+                                       blend_eq_rgb=k % 5, blend_eq_a=(k + 2 + p) % 5,
+                                       blend_const=rng.getrandbits(32),
+                                       color_mask=0xF if k % 4 else rng.randrange(16)))
+                sc.draw(TOPO_TRIS, triangles(rng, 2, 96, 64))
+            sc.end_pass()
+
+        # destination alpha factors over the loaded image of the first pass
+        sc.begin_pass(PassLayout(width=96, height=64, color_load=1))
+        for k in range(13):
+            sc.set_state(DrawState(msaa4=k % 2, sample_pos=POS4, blend_en=1, blend_src_rgb=(8, 9, 12)[k % 3],
+                                   blend_dst_rgb=k, blend_src_a=(k + 4) % 13, blend_dst_a=(9, 8, 4, 5)[k % 4],
+                                   blend_eq_rgb=k % 5, blend_eq_a=(k + 1) % 5, blend_const=rng.getrandbits(32)))
+            sc.draw(TOPO_TRIS, triangles(rng, 1, 96, 64, 4, 14))
+        sc.end_pass()
+
+        # all sixteen logic operations under all sixteen channel masks, then again with blending enabled
+        sc.begin_pass(PassLayout(width=96, height=64, target_base=TARGET_BASE + 0x60000, clear_color=0x5AA5C33C))
+        background(sc, rng, 96, 64)
+        masks = list(range(16))
+        rng.shuffle(masks)
+        for op in range(16):
+            sc.set_state(DrawState(msaa4=op % 2, sample_pos=POS4, logic_en=1, logic_op=op, color_mask=masks[op]))
+            sc.draw(TOPO_TRIS, triangles(rng, 2, 96, 64))
+        for op in rng.sample(range(16), 16):
+            sc.set_state(DrawState(msaa4=1 - op % 2, sample_pos=CORNERS, logic_en=1, logic_op=op,
+                                   blend_eq_rgb=op % 5, **ADD))
+            sc.draw(TOPO_TRIS, triangles(rng, 2, 96, 64))
+        sc.set_state(DrawState(color_mask=0, blend_en=1))
+        sc.draw(TOPO_TRIS, cover_all(96, 64))
+        sc.end_pass()
+        sc.fence(0xB1E0)
+        return sc
+
+
+# 2. DEPTH AND STENCIL FUNCTIONS, OPERATIONS AND MASKS
+
+@pyuvm.test()
+class test_feat_depth_stencil_ops(RastTest):
+    # Layers of random depth and stencil state, then a readout of the stencil bits into red and of the
+    # depth against seven levels into green, so that every sample's state reaches the image. The second
+    # pass shades externally with kills, early and late.
+    kill_rate = 48
+
+    def make_scene(self):
+        rng = random.Random(2103)
+        sc = Scene()
+        for shaded in (0, 1):
+            self.layers(sc, rng, shaded)
+        sc.fence(0xDE57)
+        return sc
+
+    def layers(self, sc, rng, shaded):
+        width, height = 64, 64
+        sc.begin_pass(PassLayout(width=width, height=height, target_base=TARGET_BASE + 0x20000 * shaded,
+                                 clear_color=0xFF000000, clear_depth=0x800000, clear_stencil=0xFD))
+
+        # stencil seeds near both ends of the range
+        for ref in (0x00, 0x01, 0x7F, 0x80, 0xFE, 0xFF):
+            sc.set_state(DrawState(stencil_en=1, stencil_zpass=2, stencil_ref=ref))
+            sc.draw(TOPO_TRIS, triangles(rng, 2, width, height, 8, 24))
+
+        # layers
+        read_masks = (0xFF, 0x0F, 0xF0, 0x00, 0x81, 0x3C)
+        write_masks = (0xFF, 0xF0, 0x0F, 0x00, 0x5A, 0xC3)
+        for k in range(32):
+            sc.set_state(DrawState(msaa4=k % 2, sample_pos=SAMPLE_SETS[k % 5], late_z=k % 3 == 0,
+                                   depth_en=k % 7 != 6, depth_func=(k + shaded) % 8,
+                                   depth_write=(k // 2) % 2 == 0, stencil_en=1, stencil_func=(3 * k + 1) % 8,
+                                   stencil_sfail=k % 8, stencil_zfail=(k + 3) % 8, stencil_zpass=(k + 5) % 8,
+                                   stencil_ref=rng.randrange(256), stencil_read_mask=read_masks[k % 6],
+                                   stencil_write_mask=write_masks[(k // 6) % 6], shade_ext=shaded,
+                                   attr_count=1 if shaded else 4))
+            if shaded:
+                verts = []
+                for _ in range(2):
+                    cx, cy = rng.uniform(0, width), rng.uniform(0, height)
+                    verts += [ext_vertex(rng, cx + rng.uniform(-32, 32), cy + rng.uniform(-32, 32), 1,
+                                         z=rng.randrange(1 << 24)) for _ in range(3)]
+            else:
+                verts = triangles(rng, 2, width, height, 16, 48, z=True)
+            sc.draw(TOPO_TRIS, verts)
+
+        # readout
+        sc.set_state(DrawState(color_mask=0x3))
+        sc.draw(TOPO_TRIS, cover_all(width, height, attrs=(0.0, 0.0, 0.0, 1.0)))
+        for b in range(8):
+            sc.set_state(DrawState(stencil_en=1, stencil_func=2, stencil_ref=1 << b, stencil_read_mask=1 << b,
+                                   color_mask=0x1, **ADD))
+            sc.draw(TOPO_TRIS, cover_all(width, height, attrs=((1 << b) / 255, 0.0, 0.0, 1.0)))
+        for j in range(7):
+            sc.set_state(DrawState(depth_en=1, depth_func=1, color_mask=0x2, **ADD))
+            sc.draw(TOPO_TRIS, cover_all(width, height, z=(j + 1) << 21, attrs=(0.0, 36 / 255, 0.0, 1.0)))
+        sc.end_pass()
+
+
+# 3. EIGHT CLIP RECTANGLES
+
+CLIP_A = [(0, 0, 32, 32), (32, 32, 64, 64), (60, 10, 96, 30), (0, 70, 200, 200),     # inclusive
+          (16, 16, 48, 48), (31, 0, 33, 80), (50, 50, 50, 60), (70, 40, 65, 45)]     # exclusive
+CLIP_B = [(31, 0, 32, 64), (32, 0, 33, 64), (0, 31, 64, 32), (0, 32, 64, 33),
+          (0, 0, 1, 1), (63, 63, 64, 64), (63, 0, 64, 1), (0, 63, 1, 64)]
+
+
+def clip_draws(sc, rng, width, height, enables, excl):
+    kinds = ("tri", "line", "wide", "point", "conservative", "smooth", "shaded")
+    for k, (en, ex) in enumerate(zip(enables, excl)):
+        kind = kinds[k % len(kinds)]
+        base = dict(clip_en=en, clip_excl=ex, msaa4=k % 2, sample_pos=SAMPLE_SETS[k % 5])
+        if kind == "shaded":
+            sc.set_state(DrawState(shade_ext=1, attr_count=2, late_z=k % 3 == 0, depth_en=1, depth_func=3,
+                                   depth_write=1, **base))
+            verts = []
+            for _ in range(2):
+                cx, cy = rng.uniform(0, width), rng.uniform(0, height)
+                verts += [ext_vertex(rng, cx + rng.uniform(-30, 30), cy + rng.uniform(-30, 30), 2,
+                                     z=rng.randrange(1 << 24)) for _ in range(3)]
+            sc.draw(TOPO_TRIS, verts)
+        elif kind in ("tri", "conservative"):
+            sc.set_state(DrawState(fill=int(kind == "conservative"), **base))
+            verts = triangles(rng, 2, width, height, 20, 60)
+            sc.draw(TOPO_TRIS, verts)
+        elif kind == "point":
+            sc.set_state(DrawState(point_size=rng.choice((16, 40, 90)), **base))
+            sc.draw(TOPO_POINTS, [Vtx(rng.uniform(0, width), rng.uniform(0, height), attrs=rgba(rng))
+                                  for _ in range(8)])
+        else:
+            mode = {"line": 0, "wide": 1, "smooth": 2}[kind]
+            blend = SRC_ALPHA_OVER if mode == 2 else {}
+            sc.set_state(DrawState(line_mode=mode, line_width=rng.choice((24, 40)), **base, **blend))
+            verts = []
+            for _ in range(4):
+                verts += [Vtx(rng.uniform(-4, width + 4), rng.uniform(-4, height + 4), attrs=rgba(rng, 1.0))
+                          for _ in range(2)]
+            sc.draw(TOPO_LINES, verts)
+
+
+@pyuvm.test()
+class test_feat_clip_eight(RastTest):
+    # inclusive and exclusive rectangles on tile edges, past the target, empty and inverted, in subsets
+    kill_rate = 32
+
+    def make_scene(self):
+        rng = random.Random(2104)
+        sc = Scene()
+        sc.begin_pass(PassLayout(width=96, height=80, clear_color=0xFF000000, clip=CLIP_A))
+        enables = [0xFF, 0x0F, 0xF0, 0x01, 0x12, 0x24, 0x48, 0x81, 0x3C, 0xC3, 0x00, 0x40, 0x80, 0xFF, 0xA5, 0x5A,
+                   0xFF, 0x0F, 0x99, 0x66, 0xF0]
+        excl = [0xF0] * 13 + [0x00, 0xFF, 0x0F, 0x55, 0xAA, 0x90, 0x60, 0xF0]
+        clip_draws(sc, rng, 96, 80, enables, excl)
+        sc.end_pass()
+        sc.begin_pass(PassLayout(width=64, height=64, target_base=TARGET_BASE + 0x20000, clear_color=0xFF204060,
+                                 clip=CLIP_B))
+        enables = [0xFF, 0x0F, 0xF0, 0xFF, 0x33, 0xCC, 0xFF, 0x81, 0x7E, 0xFF, 0x18, 0xE7, 0xFF, 0x3C]
+        excl = [0x00, 0x00, 0x00, 0x0F, 0x03, 0xC0, 0xF0, 0x01, 0x42, 0xFF, 0x00, 0x24, 0x80, 0x0C]
+        clip_draws(sc, rng, 64, 64, enables, excl)
+        return close(sc)
+
+
+# 4. CENTROID GOURAUD COLOR AT EXTREME SAMPLE POSITIONS
+
+@pyuvm.test()
+class test_feat_centroid_samples(RastTest):
+    # steep Gouraud ramps, so that the centroid sample's color differs from the centre's
+    kill_rate = 32
+
+    def make_scene(self):
+        rng = random.Random(2105)
+        sc = Scene()
+        for p in range(2):
+            sc.begin_pass(PassLayout(width=64, height=64, target_base=TARGET_BASE + 0x20000 * p,
+                                     clear_color=0xFF000000, clear_depth=0xFFFFFF))
+            for k in range(20):
+                pos = SAMPLE_SETS[(k + p) % 5]
+                fill = 1 if k % 10 == 9 else 0
+                sc.set_state(DrawState(msaa4=int(k % 5 != 4), sample_pos=pos, centroid=1, fill=fill, depth_en=1,
+                                       depth_func=(1, 4, 3, 6)[k % 4], depth_write=1))
+                sc.draw(TOPO_TRIS, triangles(rng, 4, 64, 64, 2, 10, z=True, palette=extreme_rgba))
+            for width in (24, 40):
+                sc.set_state(DrawState(msaa4=1, sample_pos=SAMPLE_SETS[p], centroid=1, line_mode=1, line_width=width,
+                                       point_size=width))
+                verts = []
+                for _ in range(6):
+                    verts += [Vtx(rng.uniform(0, 64), rng.uniform(0, 64), attrs=extreme_rgba(rng)) for _ in range(2)]
+                sc.draw(TOPO_LINES, verts)
+                sc.draw(TOPO_POINTS, verts[:4])
+            sc.end_pass()
+
+        # conservative and solid triangles with two vertices on or inside the guard band
+        g = 16384 * 256
+        sc.begin_pass(PassLayout(width=96, height=96, target_base=TARGET_BASE + 0x40000, clear_color=0xFF000000,
+                                 clear_depth=0xFFFFFF))
+        verts = []
+        for _ in range(12):
+            far = [(rng.choice((-g, g, rng.randrange(-g, g))), rng.choice((-g, g, rng.randrange(-g, g))))
+                   for _ in range(2)]
+            near = (rng.randrange(0, 96 * 256), rng.randrange(0, 96 * 256))
+            verts += [Vtx(0, 0, raw_xy=xy, z=rng.randrange(1 << 24), attrs=rgba(rng)) for xy in far + [near]]
+        for fill, msaa in ((1, 0), (1, 1), (0, 1)):
+            sc.set_state(DrawState(fill=fill, msaa4=msaa, sample_pos=CORNERS, centroid=1, depth_en=1, depth_func=3,
+                                   depth_write=1))
+            sc.draw(TOPO_TRIS, verts)
+
+        # external shading, conservative at 4x and solid at 1x, both with centroid set
+        for fill, msaa in ((1, 1), (0, 0)):
+            sc.set_state(DrawState(shade_ext=1, attr_count=3, fill=fill, msaa4=msaa, sample_pos=CORNERS, centroid=1))
+            sc.draw(TOPO_TRIS, [ext_vertex(rng, rng.uniform(0, 96), rng.uniform(0, 96), 3, z=rng.randrange(1 << 24))
+                                for _ in range(9)])
+        sc.end_pass()
+        sc.fence(0xCE47)
+        return sc
+
+
+# 5. OUTLINE MODE WITH STIPPLE, CULLING AND EVERY LINE MODE
+
+@pyuvm.test()
+class test_feat_outline_stipple(RastTest):
+    # The stipple count runs on through the flagged edges of a draw in outline mode, with factors that
+    # are not powers of two.
+    def make_scene(self):
+        rng = random.Random(2106)
+        sc = one_pass(96, 64, clear_color=0xFF000000)
+        factors = (0, 2, 4, 6, 1, 9)
+        for k in range(12):
+            mode = k % 3
+            blend = SRC_ALPHA_OVER if mode == 2 else {}
+            sc.set_state(DrawState(fill=2, line_mode=mode, line_width=(16, 24, 40, 12)[k % 4], cull=(k // 2) % 3,
+                                   front_cw=(k // 6) % 2, stipple_en=k % 4 != 3, stipple_pattern=rng.getrandbits(16),
+                                   stipple_factor=factors[k % 6], msaa4=(k // 3) % 2, sample_pos=POS4, **blend))
+            verts = []
+            for _ in range(4):
+                cx, cy = rng.uniform(8, 88), rng.uniform(8, 56)
+                verts += [Vtx(cx + rng.uniform(-20, 20), cy + rng.uniform(-20, 20), attrs=rgba(rng, 1.0),
+                              edge=rng.randrange(2)) for _ in range(3)]
+            sc.draw(TOPO_TRIS, verts)
+        sc.end_pass()
+
+        # two outlined triangles, the second starting at a count of 40
+        sc.begin_pass(PassLayout(width=64, height=32, target_base=TARGET_BASE + 0x20000, clear_color=0xFF000000))
+        sc.set_state(DrawState(fill=2, stipple_en=1, stipple_pattern=0x00FF))
+        white = (1.0, 1.0, 1.0, 1.0)
+        sc.draw(TOPO_TRIS, [Vtx(x, y, attrs=white) for x, y in ((4.5, 4.5), (20.5, 4.5), (4.5, 12.5),
+                                                                (30.5, 4.5), (46.5, 4.5), (30.5, 12.5))])
+        return close(sc)
+
+
+# 6. WIDE AND ANTI-ALIASED LINES THROUGH TILE CORNERS, STIPPLED STRIPS
+
+@pyuvm.test()
+class test_feat_lines_tile_corners(RastTest):
+    # lines through, from and to tile corners in every octant and along tile edges, and stippled strips
+    kill_rate = 32
+
+    def make_scene(self):
+        rng = random.Random(2107)
+        sc = one_pass(128, 128, clear_color=0xFF000000)
+        modes = ((0, 16, 0), (0, 16, 1), (1, 33, 1), (1, 1, 0), (1, 100, 0), (2, 16, 0), (2, 40, 1), (2, 8, 0))
+        corners = ((32, 32), (64, 64), (96, 96), (64, 32), (32, 96), (96, 64))
+        for m, (mode, width, msaa) in enumerate(modes):
+            blend = SRC_ALPHA_OVER if mode == 2 else {}
+            sc.set_state(DrawState(line_mode=mode, line_width=width, msaa4=msaa, sample_pos=SAMPLE_SETS[m % 5],
+                                   **blend))
+            verts = []
+            for k in range(16):
+                cx, cy = corners[(k + m) % len(corners)]
+                a = math.pi / 4 * (k % 8) + (0 if k < 8 else rng.uniform(-0.2, 0.2))
+                r = rng.uniform(6, 20)
+                dx, dy = r * math.cos(a), r * math.sin(a)
+                c = rgba(rng, 1.0)
+                end = (k // 2) % 3
+                start = (cx - dx, cy - dy) if end != 1 else (cx, cy)
+                stop = (cx + dx, cy + dy) if end != 2 else (cx, cy)
+                verts += [Vtx(*start, attrs=c), Vtx(*stop, attrs=rgba(rng, 1.0))]
+            sc.draw(TOPO_LINES, verts)
+            edges = [Vtx(4, 32, attrs=rgba(rng, 1.0)), Vtx(124, 32, attrs=rgba(rng, 1.0)),
+                     Vtx(64, 4, attrs=rgba(rng, 1.0)), Vtx(64, 124, attrs=rgba(rng, 1.0)),
+                     Vtx(96.5, 10, attrs=rgba(rng, 1.0)), Vtx(95.5, 120, attrs=rgba(rng, 1.0))]
+            sc.draw(TOPO_LINES, edges)
+        sc.set_state(DrawState(shade_ext=1, attr_count=3, line_mode=2, line_width=24, **SRC_ALPHA_OVER))
+        sc.draw(TOPO_LINES, [ext_vertex(rng, *corners[k // 2 % len(corners)], 3) if k % 2 else
+                             ext_vertex(rng, rng.uniform(0, 128), rng.uniform(0, 128), 3) for k in range(12)])
+        sc.end_pass()
+
+        # stipple through strips up and down, across segments outside the target, and a list
+        sc.begin_pass(PassLayout(width=96, height=64, target_base=TARGET_BASE + 0x40000, clear_color=0xFF000000))
+        for k, factor in enumerate((2, 4, 0, 6, 2)):
+            sc.set_state(DrawState(line_mode=k % 2, line_width=(24, 0)[k // 4], stipple_en=1,
+                                   stipple_pattern=rng.getrandbits(16), stipple_factor=factor))
+            pts = [Vtx(rng.uniform(2, 94), rng.uniform(2, 62), attrs=rgba(rng, 1.0)) for _ in range(6)]
+            sc.draw(TOPO_LINE_STRIP if k != 3 else TOPO_LINES, pts)
+        sc.set_state(DrawState(stipple_en=1, stipple_pattern=0x0F0F, stipple_factor=2))
+        outside = ((5.5, 5.5), (40.2, 8.7), (110.5, 9.5), (120.0, 40.0), (50.3, 50.6), (10.5, 58.5), (-20.5, 60.5),
+                   (-10.5, 20.5), (30.5, 30.5))
+        sc.draw(TOPO_LINE_STRIP, [Vtx(x, y, attrs=rgba(rng, 1.0)) for x, y in outside])
+
+        # strips whose count passes 65536 on segments far outside the target
+        far = ((-16000.5, -100.5), (16000.5, -100.5), (-16000.5, -200.5), (16000.5, -300.5), (30.5, 30.5), (2.5, 50.5))
+        for factor in (2, 3):
+            sc.set_state(DrawState(stipple_en=1, stipple_pattern=0x0F33, stipple_factor=factor))
+            sc.draw(TOPO_LINE_STRIP, [Vtx(x, y + 8 * factor, attrs=rgba(rng, 1.0)) for x, y in far])
+        return close(sc)
+
+# 7. LINES OUT TO THE GUARD BAND
+
+@pyuvm.test()
+class test_feat_guard_band_lines(RastTest):
+    # long lines with ends on the guard band in every octant, and wide lines far wider than the target
+    def make_scene(self):
+        rng = random.Random(2113)
+        sc = one_pass(96, 96, clear_color=0xFF000000, clear_depth=0xFFFFFF)
+        g = 16384 * 256
+        modes = ((0, 16, 0), (1, 40, 1), (2, 24, 0), (1, 3000, 0), (0, 16, 1))
+        for m, (mode, width, msaa) in enumerate(modes):
+            blend = SRC_ALPHA_OVER if mode == 2 else {}
+            sc.set_state(DrawState(line_mode=mode, line_width=width, msaa4=msaa, sample_pos=SAMPLE_SETS[m],
+                                   depth_en=1, depth_func=3, depth_write=1, **blend))
+            verts = []
+            for k in range(8):
+                a = math.pi / 4 * k + rng.uniform(0.02, 0.7)
+                cx, cy = 256 * rng.uniform(8, 88), 256 * rng.uniform(8, 88)
+                dx, dy = math.cos(a), math.sin(a)
+                reach = min((g - abs(cx)) / max(abs(dx), 1e-9), (g - abs(cy)) / max(abs(dy), 1e-9))
+                back = rng.choice((reach, rng.uniform(2000, 40000)))
+                ends = [(int(cx + reach * dx), int(cy + reach * dy)), (int(cx - back * dx), int(cy - back * dy))]
+                ends = [(max(-g, min(g, x)), max(-g, min(g, y))) for x, y in ends]
+                verts += [Vtx(0, 0, raw_xy=end, z=rng.randrange(1 << 24), attrs=extreme_rgba(rng)[:3] + (1.0,))
+                          for end in ends]
+            sc.draw(TOPO_LINES, verts)
+        sc.set_state(DrawState(line_mode=1, line_width=65535, logic_en=1, logic_op=6, color_mask=0x7))
+        sc.draw(TOPO_LINES, [Vtx(0, 0, raw_xy=(-g, -g + 5000), attrs=(1.0, 0.5, 0.25, 1.0)),
+                             Vtx(0, 0, raw_xy=(g, g - 7000), attrs=(0.0, 0.5, 1.0, 1.0))])
+
+        # an anti-aliased line of 28000 pixels at 36 degrees through the target
+        sc.set_state(DrawState(line_mode=2, line_width=24, **SRC_ALPHA_OVER))
+        sc.draw(TOPO_LINES, [Vtx(0, 0, raw_xy=(-2880573, -2094258), attrs=(1.0, 1.0, 1.0, 1.0)),
+                             Vtx(0, 0, raw_xy=(2918461, 2118987), attrs=(1.0, 1.0, 1.0, 1.0))])
+        return close(sc)
+
+
+# 8. POINTS AT TARGET AND TILE EDGES
+
+@pyuvm.test()
+class test_feat_points_edges(RastTest):
+    # sizes from 0 to past the target on an odd-sized target, and bypass colors of fewer than four attributes
+    kill_rate = 32
+
+    def make_scene(self):
+        rng = random.Random(2108)
+        sc = one_pass(77, 45, clear_color=0xFF101010)
+        xs = (-2.5, -0.5, 0.0, 0.5, 31.5, 32.0, 64.0, 76.5, 77.0, 78.5)
+        ys = (-1.0, 0.0, 0.5, 32.0, 44.5, 45.0, 46.5)
+        sites = [(x, y) for x in xs for y in ys]
+        for k, size in enumerate((0, 1, 2, 3, 15, 16, 17, 31, 33, 64, 255, 1000)):
+            blend = SRC_ALPHA_OVER if k % 3 == 2 else {}
+            sc.set_state(DrawState(point_size=size, msaa4=k % 2, sample_pos=SAMPLE_SETS[k % 5], attr_count=k % 5,
+                                   **blend))
+            verts = [Vtx(x, y, attrs=rgba(rng)) for x, y in rng.sample(sites, 12)]
+            verts += [raw_vertex(rng.randrange(-64, 77 * 16 + 64), rng.randrange(-64, 45 * 16 + 64), attrs=rgba(rng))
+                      for _ in range(6)]
+            sc.draw(TOPO_POINTS, verts)
+        sc.set_state(DrawState(shade_ext=1, attr_count=3, point_size=37, msaa4=1, sample_pos=SAMPLE_SETS[2],
+                               centroid=1))
+        sc.draw(TOPO_POINTS, [ext_vertex(rng, x, y, 3) for x, y in rng.sample(sites, 10)])
+        sc.set_state(DrawState(point_size=4000, logic_en=1, logic_op=6, color_mask=0x7))
+        sc.draw(TOPO_POINTS, [Vtx(38.3, 22.6, attrs=rgba(rng))])
+        return close(sc)
+
+
+# 9. RENDER TARGETS AT THE SIZE LIMIT AND OF ODD SIZES
+
+@pyuvm.test()
+class test_feat_target_sizes(RastTest):
+    # 4096 wide, 4096 high, 4095 wide, 1x1 and 33x33 targets and the largest stride, with primitives on
+    # their far edges and clip rectangles out to 8191, then color loads of partial tiles, and passes with
+    # store off
+    max_cycles = 400_000
+
+    def make_scene(self):
+        rng = random.Random(2109)
+        sc = Scene()
+        far_clip = [(4000, 0, 8191, 8191), (0, 0, 64, 8191), (4090, 2, 4096, 5), (8191, 8191, 8191, 8191)] + \
+            [(0, 0, 0, 0)] * 4
+        layouts = [
+            PassLayout(width=4096, height=8, target_base=0x300000, clear_color=0xFF203040),
+            PassLayout(width=4096, height=8, target_base=0x300000, clear_color=0xFF302010, clip=far_clip),
+            PassLayout(width=40, height=5, target_base=0x3B0000, stride=65472, clear_color=0xFF808080),
+            PassLayout(width=4096, height=8, target_base=0x300000, store=0, clear_color=0xFF000000),
+            PassLayout(width=8, height=4096, target_base=0x320000, clear_color=0xFF403020),
+            PassLayout(width=1, height=1, target_base=0x360000, clear_color=0xFF000000),
+            PassLayout(width=33, height=33, target_base=0x361000, clear_color=0xFF0000FF),
+            PassLayout(width=4095, height=5, target_base=0x370000, clear_color=0xFF00FF00),
+        ]
+        for lay in layouts:
+            w, h = lay.width, lay.height
+            sc.begin_pass(lay)
+            sc.set_state(DrawState(msaa4=1, sample_pos=CORNERS, clip_en=0xF if lay.clip[0][2] else 0, clip_excl=0x4))
+            verts = []
+            for fx, fy in ((1.0, 1.0), (0.0, 0.0), (1.0, 0.0), (0.0, 1.0), (0.5, 0.5)):
+                cx, cy = fx * w, fy * h
+                verts += [Vtx(cx + rng.uniform(-12, 12), cy + rng.uniform(-12, 12), attrs=rgba(rng, 1.0))
+                          for _ in range(3)]
+            sc.draw(TOPO_TRIS, verts)
+            sc.set_state(DrawState(fill=1))
+            sc.draw(TOPO_TRIS, [Vtx(w - 0.3, h - 2.7, attrs=rgba(rng)), Vtx(w + 0.4, h - 0.2, attrs=rgba(rng)),
+                                Vtx(w - 1.6, h + 0.3, attrs=rgba(rng))])
+            sc.set_state(DrawState(line_mode=1, line_width=24, point_size=24))
+            sc.draw(TOPO_LINES, [Vtx(-5, h / 2, attrs=rgba(rng, 1.0)), Vtx(w + 5, h / 2 + 1.3, attrs=rgba(rng, 1.0)),
+                                 Vtx(w / 2, -5, attrs=rgba(rng, 1.0)), Vtx(w / 2 - 0.7, h + 5, attrs=rgba(rng, 1.0)),
+                                 Vtx(-3, -2, attrs=rgba(rng, 1.0)), Vtx(w + 3, h + 2, attrs=rgba(rng, 1.0))])
+            sc.draw(TOPO_POINTS, [Vtx(w - 0.5, h - 0.5, attrs=rgba(rng)), Vtx(w - 0.1, 0.1, attrs=rgba(rng)),
+                                  Vtx(0.2, h - 0.2, attrs=rgba(rng))])
+            sc.end_pass()
+
+        # Color-load passes over partial tiles and a padded stride. Each has a primitive in tile 0, because
+        # the window monitor starts a new pass at a tile index no higher than the last one.
+        padded = PassLayout(width=77, height=45, target_base=0x3A0000, stride=384, color_load=1)
+        fill_background(sc.mem, padded, 77)
+        loads = [PassLayout(width=33, height=33, target_base=0x361000, color_load=1),
+                 PassLayout(width=4095, height=5, target_base=0x370000, color_load=1), padded,
+                 PassLayout(width=33, height=33, target_base=0x361000, color_load=1, store=0)]
+        for lay in loads:
+            w, h = lay.width, lay.height
+            sc.begin_pass(lay)
+            sc.set_state(DrawState(msaa4=1, sample_pos=CORNERS, **SRC_ALPHA_OVER))
+            verts = [Vtx(1, 1, attrs=rgba(rng)), Vtx(6, 1.5, attrs=rgba(rng)), Vtx(1.5, 4, attrs=rgba(rng))]
+            for fx, fy in ((1.0, 1.0), (1.0, 0.0), (0.0, 1.0), (0.5, 0.5)):
+                cx, cy = fx * w, fy * h
+                verts += [Vtx(cx + rng.uniform(-12, 12), cy + rng.uniform(-12, 12), attrs=rgba(rng))
+                          for _ in range(3)]
+            sc.draw(TOPO_TRIS, verts)
+            sc.end_pass()
+        sc.fence(0x4096)
+        return sc
+
+
+# 10. STRIPS AND FANS WITH RESTART, 32-BIT INDICES AND CULLING
+
+@pyuvm.test()
+class test_feat_assembly_restart_cull(RastTest):
+    def make_scene(self):
+        rng = random.Random(2110)
+        sc = one_pass(96, 64, clear_color=0xFF000000)
+        pool = [Vtx(rng.uniform(-4, 100), rng.uniform(-4, 68), attrs=rgba(rng)) for _ in range(24)]
+        restart32 = 0xFFFFFFFF
+
+        # culling and facing on strips and fans of both windings
+        for k in range(6):
+            cull, front_cw = k % 3, k // 3
+            sc.set_state(DrawState(cull=cull, front_cw=front_cw, msaa4=k % 2, sample_pos=POS4))
+            idx = rng.sample(range(24), 9)
+            idx.insert(rng.randrange(1, 8), restart32)
+            sc.draw(TOPO_TRI_STRIP, pool, indices=idx, index_size=4, restart=restart32)
+            fan = rng.sample(range(24), 8)
+            fan.insert(4, restart32)
+            sc.draw(TOPO_TRI_FAN, pool, indices=fan, index_size=4, restart=restart32, first=1)
+
+        # restart at the ends, twice in a row, on a small index, and turned off
+        sc.set_state(DrawState(msaa4=1, sample_pos=CORNERS))
+        sc.draw(TOPO_TRI_STRIP, pool, indices=[restart32, 0, 1, 2, 3, restart32, restart32, 4, 5, 6, restart32],
+                index_size=4, restart=restart32)
+        sc.draw(TOPO_TRI_FAN, pool, indices=[7, 8, 9, 5, 10, 11, 12, 5, 13, 14, 15, 16], index_size=4, restart=5)
+        sc.draw(TOPO_TRI_STRIP, pool, indices=[17, 18, 0, 19, 20, 21], index_size=2)
+        sc.draw(TOPO_TRIS, pool, indices=[1, 2, 3, 4, 5, 6, 7, 8, 9], index_size=2, first=3, count=5)
+
+        # restart enable on a draw without indices, and draws too short for a primitive
+        sc.set_state(DrawState(cull=1))
+        sc.draw(TOPO_TRI_STRIP, pool[:7], restart=2)
+        sc.draw(TOPO_TRI_FAN, pool[:2])
+        sc.draw(TOPO_TRIS, pool[:3], count=0)
+        sc.draw(TOPO_TRIS, pool[:12], first=2, count=7)
+        sc.draw(TOPO_LINE_STRIP, pool[:1])
+        sc.draw(TOPO_LINES, pool[4:9])
+
+        # lines and points by 32-bit index with restart, and a wide vertex stride across pages
+        sc.set_state(DrawState(line_mode=1, line_width=20, point_size=40))
+        sc.draw(TOPO_LINE_STRIP, pool, indices=[0, 1, 2, restart32, 3, 4, restart32, 5, restart32, 6, 7],
+                index_size=4, restart=restart32)
+        sc.draw(TOPO_POINTS, pool, indices=[8, restart32, 9, 10, restart32], index_size=4, restart=restart32)
+        sc.draw(TOPO_TRI_STRIP, pool[:10], stride=4092)
+
+        # index and vertex buffers that start inside a beat and cross a 4 KB page
+        sc.set_state(DrawState(msaa4=1, sample_pos=POS4))
+        sc.index_ptr = (sc.index_ptr | 0xFFF) - 5
+        sc.draw(TOPO_TRI_STRIP, pool, indices=[3, 4, 5, 6, 0xFFFF, 7, 8, 9], index_size=2, restart=0xFFFF)
+        sc.index_ptr = (sc.index_ptr | 0xFFF) - 11
+        sc.draw(TOPO_TRI_FAN, pool, indices=[10, 11, 12, 13, 14], index_size=4)
+        sc.vertex_ptr = (sc.vertex_ptr | 0xFFF) - 27
+        sc.draw(TOPO_TRIS, pool[12:21])
+
+        # lines and points of zero length, outside the target and past the guard band
+        g = 16384 * 256
+        sc.set_state(DrawState(line_mode=1, line_width=24, point_size=24))
+        sc.draw(TOPO_LINES, [Vtx(10, 10), Vtx(10, 10), Vtx(-30, -5), Vtx(-2, -20), Vtx(0, 0, raw_xy=(g + 1, 3000)),
+                             Vtx(20, 20), Vtx(0, 0, raw_xy=(g, 3000)), Vtx(20, 30)])
+        sc.draw(TOPO_POINTS, [Vtx(-5, 20), Vtx(30, 70), Vtx(95.9, 63.9)])
+        return close(sc)
+
+
+# 11. INTERRUPT ENABLES, FENCES, THE TIME LIMIT, RING CONTROL AND THE DRAW-STATE TABLE
+
+async def finish(env, scene, max_cycles=200_000):
+    addr, value = scene.fences[-1]
+    if not await env.wait_fence_or_fail(addr, value, max_cycles, "frame"):
+        return False
+    env.frames.append((env.doorbell, env.memory.cycle, []))
+    return True
+
+
+class StatusTrace:
+    """STATUS read back to back while a frame runs, kept where it changes."""
+
+    def __init__(self, env):
+        self.env, self.values = env, []
+        self.task = cocotb.start_soon(self._poll())
+
+    async def _poll(self):
+        while True:
+            status = await self.env.rd(REG_STATUS) & 0x7F
+            if not self.values or self.values[-1] != status:
+                self.values.append(status)
+
+    def check(self, phases, what):
+        """Fails unless the phases seen with PASS_ACTIVE follow each other in order and include phases."""
+        self.task.cancel()
+        active = [v >> 4 for v in self.values if v & ST_PASS_ACTIVE]
+        if any(v & ST_PASS_ACTIVE and v >> 4 == 0 for v in self.values) or active != sorted(active) \
+                or not set(phases) <= set(active) or any(v & ST_IDLE and v & ST_PASS_ACTIVE for v in self.values):
+            self.env._fail(f"{what}: STATUS went {[hex(v) for v in self.values]}, expected phases {phases} in order")
+
+
+async def expect_irq(env, status, level, what):
+    await ClockCycles(env.clk, 8)
+    got = await env.rd(REG_IRQ_STATUS) & 0x3F
+    if got != status or sig_int(env.dut.irq_o) != level:
+        env._fail(f"{what}: IRQ_STATUS {got:#x} irq_o {sig_int(env.dut.irq_o)}, expected {status:#x} and {level}")
+
+
+def records_written(env, pool_base, since, until):
+    """Records written by the binner from the pool base in a span of cycles, walked in sequence order."""
+    written = {addr for cycle, wid, addr in env.beats if wid == 0 and since <= cycle < until}
+    mem, addr, count = env.memory.mem, pool_base, 0
+    while True:
+        for at in (addr, (addr | 0xFFF) + 1):
+            header = int.from_bytes(mem[at:at + 16], "little")
+            if at in written and header >> 21 & 0xFFFF == count and header >> 9 & 15:
+                break
+        else:
+            return count
+        count += 1
+        addr = at + 16 * (header >> 9 & 15)
+
+
+def state_table_pass(sc, rng, target, extra):
+    """A pass of 256 draw states, one draw each, then a draw of a state that extra says."""
+    sc.begin_pass(PassLayout(width=64, height=64, target_base=target, clear_color=0xFF000000))
+    for k in range(256):
+        shaded = k % 4 == 3
+        sc.set_state(DrawState(shade_ext=int(shaded), attr_count=1 if shaded else 4, msaa4=k % 2, sample_pos=POS4,
+                               blend_const=k, **(ADD if k % 8 == 5 else {})))
+        x, y = 4 * (k % 16), 4 * (k // 16)
+        corners = ((x + 0.3, y + 0.2), (x + 3.8, y + 0.6), (x + 0.9, y + 3.7))
+        sc.draw(TOPO_TRIS, [ext_vertex(rng, cx, cy, 1) if shaded else Vtx(cx, cy, attrs=rgba(rng))
+                            for cx, cy in corners])
+    if extra is not None:
+        sc.set_state(extra)
+    failing = len(sc.cmds)
+    sc.draw(TOPO_TRIS, [Vtx(1, 1, attrs=rgba(rng)), Vtx(60, 3, attrs=rgba(rng)), Vtx(5, 62, attrs=rgba(rng))])
+    sc.end_pass()
+    return command_offset(sc, failing)
+
+
+@pyuvm.test()
+class test_feat_command_controls(SysTest):
+    kill_rate = 16
+    seed = 2111
+
+    def make_scene(self):
+        rng = random.Random(2111)
+        self.rng = rng
+        sc = Scene()
+        sc.begin_pass(PassLayout(width=64, height=64, clear_color=0xFF000000))
+        sc.set_state(DrawState(msaa4=1, sample_pos=POS4))
+        sc.fence(0x11)
+        sc.draw(TOPO_TRIS, triangles(rng, 8, 64, 64))
+        sc.fence(0x12)
+        sc.end_pass()
+        sc.fence(0x13)
+        return sc
+
+    def frame(self, sc, target, count, cull=0):
+        # An aborted pass counts only the primitives it reached, so its triangles are never dropped.
+        rng = self.rng
+        sc.begin_pass(PassLayout(width=64, height=64, target_base=target, clear_color=0xFF303030))
+        sc.set_state(DrawState(cull=cull, depth_en=1, depth_func=1, depth_write=1))
+        verts = triangles(rng, count, 64, 64, 3, 12, z=True) if cull else inside_triangles(rng, count, 64, 64)
+        sc.draw(TOPO_TRIS, verts)
+
+    async def scenario(self, env):
+        sc = self.scene
+        trace = StatusTrace(env)
+        await env.run_frame(sc)
+        trace.check((1, 2), "a pass")
+
+        # masked interrupts, written counters and a limit that is never reached
+        await env.wr(REG_IRQ_ENABLE, 0x1E)
+        await env.wr(REG_CNT_CULL, 1000)
+        await env.wr(REG_CNT_REJECT, 7)
+        await env.wr(REG_TIME_LIMIT, 1_000_000)
+        env.model.cnt_cull, env.model.cnt_reject = 1000, 7
+        self.frame(sc, TARGET_BASE + 0x20000, 30, cull=1)
+        sc.draw(TOPO_TRIS, [Vtx(10, 10), Vtx(0, 0, raw_xy=(16384 * 256 + 1, 0)), Vtx(10, 40)])
+        sc.end_pass()
+        sc.fence(0x21)
+        await env.start_frame(sc)
+        if await finish(env, sc):
+            await env.wait_quiet()
+            await env.check_image()
+            await expect_irq(env, IRQ_FENCE | IRQ_PASS, 0, "fence and pass end masked")
+            await env.wr(REG_IRQ_ENABLE, IRQ_FENCE)
+            await expect_irq(env, IRQ_FENCE | IRQ_PASS, 1, "fence enabled")
+            await env.wr(REG_IRQ_STATUS, IRQ_FENCE)
+            await expect_irq(env, IRQ_PASS, 0, "fence cleared, pass end masked")
+            await env.wr(REG_IRQ_ENABLE, IRQ_PASS)
+            await expect_irq(env, IRQ_PASS, 1, "pass end enabled")
+            await env.wr(REG_IRQ_STATUS, IRQ_PASS)
+            await expect_irq(env, 0, 0, "both cleared")
+        await env.wr(REG_IRQ_ENABLE, 0x3F)
+
+        # a limit that ends the pass in its geometry phase
+        await env.wr(REG_TIME_LIMIT, 300)
+        env.model.abort_plan[2] = PASS_TIME_LIMIT
+        self.frame(sc, TARGET_BASE + 0x40000, 300)
+        sc.end_pass()
+        fence = (sc.fence_ptr, 0x31)
+        sc.fence(0x31)
+        trace = StatusTrace(env)
+        passes = await env.start_frame(sc)
+        if await env.wait_fence_or_fail(*fence, 100_000, "time limit in the geometry phase"):
+            trace.check((1,), "a pass ended by the time limit")
+            await env.check_abort(passes[0], fence, PASS_TIME_LIMIT, IRQ_TIME, render=False)
+
+        # a limit written during a pass takes effect only at the next one
+        await env.wr(REG_TIME_LIMIT, 0)
+        self.frame(sc, TARGET_BASE + 0x60000, 40)
+        sc.end_pass()
+        sc.fence(0x41)
+        await env.start_frame(sc)
+        if await env.wait_status(ST_PASS_ACTIVE, ST_PASS_ACTIVE, 5_000) is None:
+            env._fail("PASS_ACTIVE not seen after the doorbell")
+        await env.wr(REG_TIME_LIMIT, 200)
+        if await finish(env, sc):
+            await env.check_frame()
+        await env.wr(REG_TIME_LIMIT, 0)
+        await self.ring_control(env, sc)
+        await self.state_table(env, sc)
+
+    async def ring_control(self, env, sc):
+        # an abort while idle is ignored
+        passes = await env.rd(REG_PASS_COUNT)
+        await env.wr(REG_CTRL, 3)
+        await ClockCycles(env.clk, 100)
+        status, irq = await env.rd(REG_STATUS), await env.rd(REG_IRQ_STATUS)
+        if status & 0x7F != ST_IDLE or irq & 0x3F or await env.rd(REG_PASS_COUNT) != passes:
+            env._fail(f"abort while idle: STATUS {status:#x} IRQ_STATUS {irq:#x}")
+
+        # RING_RPTR ignores writes while ENABLE is set and the ring is not halted
+        rptr = env.wptr
+        await env.wr(REG_RING_RPTR, rptr + 0x40)
+        got = await env.rd(REG_RING_RPTR)
+        if got != rptr:
+            env._fail(f"RING_RPTR {got:#x} after a write while enabled, expected {rptr:#x}")
+
+        # with ENABLE clear the doorbell fetches nothing, and RING_RPTR can skip a command
+        await env.wr(REG_CTRL, 0)
+        sc.nop()
+        self.frame(sc, TARGET_BASE + 0x80000, 20)
+        sc.end_pass()
+        sc.fence(0x51)
+        await env.start_frame(sc)
+        since = env.doorbell
+        await ClockCycles(env.clk, 1500)
+        reads = [a for c, aid, a, _ in env.memory.log["ar"] if c >= since and aid == 0]
+        if reads or env.fence_seen.get(sc.fences[-1][0]) == 0x51:
+            env._fail(f"ring read at {[hex(a) for a in reads[:4]]} with ENABLE clear")
+        await env.wr(REG_RING_RPTR, rptr + 16)
+        got = await env.rd(REG_RING_RPTR)
+        if got != rptr + 16:
+            env._fail(f"RING_RPTR {got:#x} after a write with ENABLE clear, expected {rptr + 16:#x}")
+        await env.wr(REG_CTRL, 1)
+        if await finish(env, sc):
+            await env.check_frame()
+
+    async def state_table(self, env, sc):
+        rng = self.rng
+
+        # a full table of 256 states, and a draw of the last state once more
+        state_table_pass(sc, rng, TARGET_BASE + 0xA0000, None)
+        sc.fence(0x61)
+        await env.run_frame(sc)
+
+        # a draw of a 257th state is a command error that halts the ring at the draw
+        failing = state_table_pass(sc, rng, TARGET_BASE + 0xC0000, DrawState(msaa4=1, sample_pos=CORNERS))
+        resume = command_offset(sc, len(sc.cmds))
+        sc.fence(0x71)
+        self.frame(sc, TARGET_BASE + 0xE0000, 20)
+        sc.end_pass()
+        sc.fence(0x72)
+        await env.start_frame(sc)
+        if await env.wait_status(ST_RING_HALT, ST_RING_HALT, 40_000) is None:
+            env._fail("RING_HALT never set by a draw of a 257th state")
+            return
+        got = await env.rd(REG_RING_RPTR)
+        if got != failing:
+            env._fail(f"RING_RPTR {got:#x} at the halt, the failing draw is at {failing:#x}")
+        err_addr, err_info = await env.rd(REG_ERR_ADDR), await env.rd(REG_ERR_INFO)
+        if err_addr != failing or err_info & 7 != PASS_CMD_ERROR:
+            env._fail(f"ERR_ADDR {err_addr:#x} ERR_INFO {err_info:#x} at the halt, expected {failing:#x} and status "
+                      f"{PASS_CMD_ERROR}")
+        irq = await env.rd(REG_IRQ_STATUS)
+        if not irq & IRQ_CMD:
+            env._fail(f"IRQ_STATUS {irq:#x} at the halt, expected the command error bit")
+        await env.wr(REG_IRQ_STATUS, irq)
+        await ClockCycles(env.clk, 2000)
+        halted = env.memory.cycle
+        await env.resume(sc, resume)
+        if await finish(env, sc):
+            # Records still in setup at the halt are dropped, so the fence counts at least the records whose
+            # header was written and at most every record of the pass.
+            addr = sc.fences[-2][0]
+            words = env.fence_record(addr)
+            records = records_written(env, POOL_BASE, env.doorbell, halted)
+            most = env.model.rd32(addr + 12)
+            if words[1] != PASS_CMD_ERROR or not records <= words[3] <= most:
+                env._fail(f"fence after the halted pass: status {words[1]} and {words[3]} records, expected "
+                          f"{PASS_CMD_ERROR} and {records} to {most} records")
+            env.log.info(f"halted pass: {records} record headers written, fence counts {words[3]} of {most}")
+            env.model.patch_fence(addr, env.model.rd32(addr + 8), words[3])
+            await env.check_frame()
+
+
+# 12. COMMANDS ACROSS THE RING END AND A 4 KB PAGE
+
+class WrapScene(Scene):
+    """A ring of 256 bytes that the commands of successive frames wrap around."""
+
+    def finish(self):
+        data = self.ring_bytes()
+        for k in range(0, len(data), 16):
+            addr = self.ring_base + k % self.ring_size
+            self.mem[addr:addr + 16] = data[k:k + 16]
+        return len(data) % self.ring_size
+
+
+@pyuvm.test()
+class test_feat_ring_wrap(RastTest):
+    # Frames of 15 beats on a ring of 16, so that the ring end falls at every beat of a frame in turn.
+    frames = 18
+
+    def make_scene(self):
+        self.rng = random.Random(2112)
+        return WrapScene(ring_base=0x10F80, ring_size=256)
+
+    def frame(self, sc, k):
+        # Tile 0 gets bin lists that end at, just before and just after a full block of 15 entries, over the
+        # longer lists that earlier passes left in the bin table. An empty tile 0 is left to
+        # test_feat_empty_first_tile.
+        rng = self.rng
+        sc.begin_pass(PassLayout(width=40, height=36, clear_color=0xFF000000 | rng.getrandbits(24)))
+        count = (45, 14, 15, 16, 29, 30, 31, 1, 2)[k % 9]
+        small = triangles(rng, count, 26, 26, 1, 3)
+        right = [Vtx(rng.uniform(33, 40), rng.uniform(0, 36), attrs=rgba(rng)) for _ in range(6)]
+        if k % 3 == 0:
+            sc.set_state(DrawState(msaa4=k % 2, sample_pos=SAMPLE_SETS[k % 5], blend_en=k % 2,
+                                   blend_src_rgb=6, blend_dst_rgb=7))
+            sc.draw(TOPO_TRIS, small + right)
+        else:
+            sc.draw(TOPO_TRIS, small + right[:3])
+            sc.draw(TOPO_TRI_STRIP, right)
+        sc.end_pass()
+        sc.fence(0x3000 + k)
+
+    async def scenario(self, env):
+        sc = self.scene
+        for k in range(self.frames):
+            self.frame(sc, k)
+            await env.run_frame(sc)
+        end = sc.ring_base + sc.ring_size
+        bursts = [(addr, length + 1) for _, aid, addr, length in env.memory.log["ar"] if aid == 0]
+        wrong = [hex(a) for a, n in bursts if not sc.ring_base <= a < a + 16 * n <= end]
+        if wrong:
+            env._fail(f"ring fetches at {wrong[:4]} leave the ring or cross its end")
+        if not any(a + 16 * n == end for a, n in bursts):
+            env._fail("no ring fetch reached the ring end")
+
+
+# 13. READ ERRORS ON INDEX, BIN LIST AND TILE LOAD READS
+
+@pyuvm.test()
+class test_feat_bus_errors(SysTest):
+    # An error response on an index read in the geometry phase, and on a bin-list read and a tile-load
+    # read in the render phase, each followed by a clean frame.
+    kill_rate = 24
+    seed = 2115
+    load = PassLayout(width=96, height=64, target_base=TARGET_BASE + 0x40000, color_load=1)
+
+    def make_scene(self):
+        self.rng = random.Random(2115)
+        sc = Scene()
+        fill_background(sc.mem, self.load, 2115)
+        return sc
+
+    def frame(self, sc, layout, indexed=False):
+        rng = self.rng
+        sc.begin_pass(layout)
+        sc.set_state(DrawState(msaa4=1, sample_pos=POS4, depth_en=1, depth_func=3, depth_write=1, **SRC_ALPHA_OVER))
+        sc.draw(TOPO_TRIS, cover_all(layout.width, layout.height, z=0x400000, attrs=rgba(rng)))
+        base = sc.index_ptr
+        verts = triangles(rng, 40, layout.width, layout.height, 4, 16, z=True)
+        if indexed:
+            sc.draw(TOPO_TRIS, verts, indices=list(range(len(verts))), index_size=4)
+        else:
+            sc.draw(TOPO_TRIS, verts)
+        sc.set_state(DrawState(shade_ext=1, attr_count=2, late_z=1, depth_en=1, depth_func=3, depth_write=1))
+        sc.draw(TOPO_TRIS, [ext_vertex(rng, rng.uniform(0, layout.width), rng.uniform(0, layout.height), 2,
+                                       z=rng.randrange(1 << 24)) for _ in range(18)])
+        sc.end_pass()
+        return base
+
+    async def faulted(self, env, sc, fault, layout, indexed, render):
+        npass = env.model.begin_count
+        env.model.abort_plan[npass] = PASS_BUS_ERROR
+        base = self.frame(sc, layout, indexed)
+        fault = dict(fault, addr=fault["addr"] if "addr" in fault else base + 0x60, left=1)
+        fence = (sc.fence_ptr, 0x7000 + npass)
+        sc.fence(fence[1])
+        env.memory.read_faults.append(fault)
+        passes = await env.start_frame(sc)
+        if await env.wait_fence_or_fail(*fence, 100_000, f"read error of ID {fault['id']}"):
+            hit = env.memory.faults_hit[-1] if env.memory.faults_hit else None
+            err_addr, err_info = await env.rd(REG_ERR_ADDR), await env.rd(REG_ERR_INFO)
+            await env.check_abort(passes[0], fence, PASS_BUS_ERROR, IRQ_BUS, render=render)
+            if hit is None or hit[1] != fault["id"]:
+                env._fail(f"the read of ID {fault['id']} at {fault['addr']:#x} was never issued")
+            elif err_addr != hit[2] or err_info & 0x7F != PASS_BUS_ERROR | fault["id"] << 4:
+                env._fail(f"ERR_ADDR {err_addr:#x} ERR_INFO {err_info:#x}, expected {hit[2]:#x} and "
+                          f"{PASS_BUS_ERROR | fault['id'] << 4:#x}")
+        env.memory.read_faults.remove(fault)
+
+        # the next frame renders correctly
+        self.frame(sc, PassLayout(width=64, height=64, target_base=TARGET_BASE + 0x80000,
+                                  clear_color=0xFF000000 | self.rng.getrandbits(24)))
+        sc.fence(0x7100 + npass)
+        await env.run_frame(sc)
+
+    async def scenario(self, env):
+        sc = self.scene
+        plain = PassLayout(width=96, height=64, clear_color=0xFF102030)
+        await self.faulted(env, sc, dict(id=1), plain, True, False)
+        await self.faulted(env, sc, dict(id=3, addr=BIN_BASE + 64 * 4), plain, False, True)
+        await self.faulted(env, sc, dict(id=5, addr=self.load.target_base + 32 * self.load.stride + 4 * 64),
+                           self.load, False, True)
+
+
+# 13. A PASS WHOSE FIRST TILE IS EMPTY
+
+@pyuvm.test()
+class test_feat_empty_first_tile(RastTest):
+    # The first window of a pass opens within T_hand of the last binner write response when tile 0 has no
+    # primitive, whatever the other tiles hold.
+    kill_rate = 16
+
+    def make_scene(self):
+        rng = random.Random(2116)
+        sc = Scene()
+        sc.begin_pass(PassLayout(width=64, height=64, clear_color=0xFF000000))
+        sc.set_state(DrawState())
+        sc.draw(TOPO_TRIS, [Vtx(40, 40, attrs=rgba(rng)), Vtx(50, 42, attrs=rgba(rng)), Vtx(43, 52, attrs=rgba(rng))])
+        sc.end_pass()
+        sc.begin_pass(PassLayout(width=4096, height=8, target_base=TARGET_BASE + 0x20000, clear_color=0xFF203040))
+        sc.set_state(DrawState(msaa4=1, sample_pos=POS4))
+        verts = []
+        for x in (rng.uniform(64, 2000), rng.uniform(2000, 4000), 4090):
+            verts += [Vtx(x, 1, attrs=rgba(rng)), Vtx(x + 5, 2, attrs=rgba(rng)), Vtx(x + 2, 7, attrs=rgba(rng))]
+        sc.draw(TOPO_TRIS, verts)
+        sc.end_pass()
+        sc.begin_pass(PassLayout(width=96, height=64, target_base=TARGET_BASE + 0x60000, clear_color=0xFF000000))
+        sc.set_state(DrawState(shade_ext=1, attr_count=2, msaa4=1, sample_pos=POS4))
+        sc.draw(TOPO_TRIS, [ext_vertex(rng, rng.uniform(40, 96), rng.uniform(0, 64), 2) for _ in range(9)])
+        return close(sc)
