@@ -311,6 +311,8 @@ Each long pipeline (the rasterizer's front end and fine stage, the interpolator 
 
 Every queue or table over 4,096 bits is a single-port RAM wrapper (``mdr_ram_sp``), which maps to SRAM macros, with its read latency designed into the pipeline around it. A queue keeps alternate entries in two such RAMs with a short read-ahead, so that a push and a pop proceed in the same cycle. The interpolator's attribute queue, the depth unit's late queue and the color unit's in-order queue are such RAMs.
 
+Read data that crosses a unit boundary leaves its unit from a register. The binner registers the data of the scheduler's reads of the tile-state table one cycle after the macro read, so the tile walk sees a tile's state two cycles after its read and decides on it in that cycle.
+
 Rasterizer
 ~~~~~~~~~~
 

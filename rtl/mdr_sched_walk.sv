@@ -42,11 +42,10 @@ module mdr_sched_walk
   logic                  s1_valid_q;
   mdr_tile_info_t        s1_tile_q;
 
-  // The state lands in a register before any decision on it, because it comes
-  // straight from the table's macros late in the cycle
+  // Tile whose state is on ts_rdata_i, which the table registers a cycle
+  // after its read
   logic                  s2_valid_q;
   mdr_tile_info_t        s2_tile_q;
-  mdr_tile_state_t       s2_state_q;
 
   // Kept back until the next tile shows that it is not the last one
   logic                  held_valid_q;
@@ -66,7 +65,7 @@ module mdr_sched_walk
   assign last_issue = ({1'b0, tx_q} == tiles_x_q - 1'b1) && ({1'b0, ty_q} == tiles_y_q - 1'b1);
 
   // An empty tile of a color-load pass is neither loaded nor stored
-  assign skip       = !s2_state_q.nonempty && pass_i.color_load;
+  assign skip       = !ts_rdata_i.nonempty && pass_i.color_load;
   assign take       = s2_valid_q && !skip && !abort_i;
   assign flush_held = !active_q && !s1_valid_q && !s2_valid_q && held_valid_q && !abort_i &&
                       (tile_count_i < CountW'(Depth));
@@ -149,14 +148,13 @@ module mdr_sched_walk
       s1_tile_q.last  <= last_issue;
     end
     if (s1_valid_q) begin
-      s2_tile_q  <= s1_tile_q;
-      s2_state_q <= ts_rdata_i;
+      s2_tile_q <= s1_tile_q;
     end
     if (take) begin
       held_tile_q      <= s2_tile_q;
       held_tile_q.half <= half_q;
       held_tile_q.last <= 1'b0;
-      held_state_q     <= s2_state_q;
+      held_state_q     <= ts_rdata_i;
     end
   end
 

@@ -62,6 +62,9 @@ module mdr_tile_state
   logic [StateW-1:0]    ram_wdata;
   logic [StateW-1:0]    ram_rdata;
 
+  logic                 ts_read_q;
+  mdr_tile_state_t      ts_rdata_q;
+
   // CLEAR QUEUE
   // A clear loses the port to a read in the same cycle and waits here. The
   // scheduler never reads a tile after clearing it, so the delay is harmless.
@@ -165,7 +168,24 @@ module mdr_tile_state
     .rdata_o(ram_rdata)
   );
 
-  assign ts_rdata_o  = mdr_tile_state_t'(ram_rdata);
+  // SCHEDULER READ REGISTER
+  // The scheduler's data is registered here, a cycle after the macro read,
+  // because the row multiplexer of the macros leaves no time for the port.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ts_read_q <= 1'b0;
+    end else begin
+      ts_read_q <= ts_re_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ts_read_q) begin
+      ts_rdata_q <= mdr_tile_state_t'(ram_rdata);
+    end
+  end
+
+  assign ts_rdata_o  = ts_rdata_q;
   assign bin_rdata_o = mdr_tile_state_t'(ram_rdata);
   assign idle_o      = !sweep_q && !clr_valid && !(pass_start_i && (want_tiles > clean_q));
 

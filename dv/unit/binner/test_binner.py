@@ -238,6 +238,8 @@ class Bench:
             await RisingEdge(dut.clk_i)
             dut.ts_re_i.value = 0
             dut.ts_clr_i.value = 0
+            # the port is registered, so the data shows two edges after the read
+            await RisingEdge(dut.clk_i)
             await ReadOnly()
             word = int(dut.ts_rdata_o.value)
             states.append((word >> 5, (word >> 1) & 0xF, word & 1))

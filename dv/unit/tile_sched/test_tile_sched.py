@@ -181,6 +181,7 @@ class Bench:
         self.half = ["free", "free"]
         self.half_timer = [0, 0]
         self.ts_data = 0
+        self.ts_read = [None, None]   # table read, then the binner's output register
         self.dt_data = 0
         self.toks = []
         self.tok_cycles = []
@@ -236,6 +237,10 @@ class Bench:
         dut.color_load_i.value = self.color_load
         self.bin.drive(self.cycle)
         self.rec.drive(self.cycle)
+        read = self.ts_read.pop(0)
+        self.ts_read.append(None)
+        if read is not None:
+            self.ts_data = read
         dut.ts_rdata_i.value = self.ts_data
         dut.dt_rdata_i.value = self.dt_data
         for h in range(2):
@@ -255,7 +260,7 @@ class Bench:
         self.bin.sample(self.cycle)
         self.rec.sample(self.cycle)
         if val(dut.ts_re_o):
-            self.ts_data = self.scene.states[val(dut.ts_idx_o)]
+            self.ts_read[-1] = self.scene.states[val(dut.ts_idx_o)]
         if val(dut.ts_clr_o):
             self.cleared.append(val(dut.ts_clr_idx_o))
         if val(dut.dt_re_o):
