@@ -187,7 +187,9 @@ module mdr_tile_state
 
   assign ts_rdata_o  = ts_rdata_q;
   assign bin_rdata_o = mdr_tile_state_t'(ram_rdata);
-  assign idle_o      = !sweep_q && !clr_valid && !(pass_start_i && (want_tiles > clean_q));
+  // Busy in every pass-start cycle, whether or not a sweep follows, to keep
+  // the target size off the binner's record handshake.
+  assign idle_o      = !sweep_q && !clr_valid && !pass_start_i;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
