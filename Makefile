@@ -77,7 +77,6 @@ synth:
 # configuration named by its PNR_PARAMS entry (the product configuration without one).
 # A unit whose flow stops leaves reports missing, which the report reader fails on.
 PNR_UNITS := cmd_proc mem_arb binner depth color raster tile_buf interp
-PNR_PARAMS_binner ?= Cfg=mdr_pkg::MdrLayoutCfg
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	python3 pnr/check_reports.py $(BUILD)/pnr $(PNR_UNITS)

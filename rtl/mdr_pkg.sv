@@ -47,20 +47,6 @@ package mdr_pkg;
     VertexCache:   4
   };
 
-  // Product sizes but a tile-state table of one 1024-word macro (1024x1024 targets), for layout
-  localparam mdr_cfg_t MdrLayoutCfg = '{
-    TargetMax:     1024,
-    TileSize:      32,
-    Attrs:         8,
-    ClipRects:     8,
-    DrawStates:    256,
-    RdOutstanding: 16,
-    WrOutstanding: 16,
-    ShadeInFlight: 64,
-    TileStates:    1024,
-    BinCacheLines: 8,
-    VertexCache:   8
-  };
   // verilator lint_on UNUSEDPARAM
 
   // FIXED WIDTHS
