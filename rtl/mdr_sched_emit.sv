@@ -58,20 +58,30 @@ module mdr_sched_emit
   } emit_state_e;
 
   // PAIR RAM
-  // The RAM's read data is the header and geometry of the token on the
-  // output. The next pair is read once the token before it is taken, so the
-  // read data of a shown primitive never changes.
-  logic [PtrW:0]          wr_ptr_q;
-  logic [PtrW:0]          head_ptr_q;     // next pair to emit
-  logic                   loaded_q;       // read data holds the head pair, not yet shown
-  logic                   draw_done_q;    // draw token of the head pair is out
-  logic [PairDepth-1:0]   new_draw_q;
-  logic [2*DataW-1:0]     pair_rdata;
-  logic                   pair_held;
-  logic                   pair_read;
-  logic                   pair_ready;
-  logic                   head_new_draw;
-  logic                   shown_busy;
+  // Pairs are read ahead into two registers, one for the shown primitive and
+  // one for the next, so that the RAM's read data never drives the token
+  // port. A read lands in its register the cycle after it.
+  logic [PtrW:0]           wr_ptr_q;
+  logic [PtrW:0]           rd_ptr_q;       // next pair to read from the RAM
+  logic [PtrW:0]           head_ptr_q;     // next pair to emit
+  logic                    read_q;         // the RAM's read data lands in a register
+  logic                    fill_sel_q;     // register of the next read
+  logic                    head_sel_q;     // register of the head pair
+  logic                    shown_sel_q;    // register of the shown primitive's pair
+  logic [1:0]              ahead_q;        // pairs read and not yet emitted
+  logic                    draw_done_q;    // draw token of the head pair is out
+  logic [PairDepth-1:0]    new_draw_q;
+  logic [2*DataW-1:0]      pair_rdata;
+  logic [1:0][2*DataW-1:0] pair_q;
+  logic [2*DataW-1:0]      shown_pair;
+  logic                    pair_held;
+  logic                    pair_read;
+  logic                    pair_ready;
+  logic                    head_loaded;
+  logic                    head_new_draw;
+  logic                    shown_prim;
+  logic                    shown_free;
+  logic [2:0]              pair_regs;      // registers taken once the output moves
 
   emit_state_e            state_q;
   logic                   tok_valid_q;
@@ -85,18 +95,30 @@ module mdr_sched_emit
   // verilator lint_off UNUSEDSIGNAL
   // Only the draw slot and the length of the header are read here
   mdr_rec_hdr_t           hdr;
+  mdr_rec_hdr_t           shown_hdr;
   // verilator lint_on UNUSEDSIGNAL
   logic                   slot_free;
   logic                   tile_ok;
 
   assign {cmd_kind, cmd_has_rec, cmd_len} = cmd_i;
-  assign hdr           = mdr_rec_hdr_t'(pair_rdata[DataW-1:0]);
+  assign shown_pair    = pair_q[shown_sel_q];
+  assign hdr           = mdr_rec_hdr_t'(pair_q[head_sel_q][DataW-1:0]);
+  assign shown_hdr     = mdr_rec_hdr_t'(shown_pair[DataW-1:0]);
   assign slot_free     = !tok_valid_q || tok_ready_i;
   assign pair_held     = (wr_ptr_q != head_ptr_q);
   assign head_new_draw = new_draw_q[head_ptr_q[PtrW-1:0]] && !draw_done_q;
-  assign shown_busy    = tok_valid_q && (kind_q == TokPrim) && !tok_ready_i;
-  assign pair_read     = pair_held && !loaded_q && !pair_valid_i && !shown_busy && !flush_i;
-  assign pair_ready    = loaded_q || pair_read;
+
+  // A pair in flight is the youngest, so the head sits in its register
+  // unless it is the only pair ahead and still in flight.
+  assign head_loaded   = (ahead_q > 2'(read_q));
+  assign pair_ready    = (ahead_q != '0);
+
+  // The shown primitive keeps its register until it is taken, and emitting
+  // the head moves it from one count to the other.
+  assign shown_prim    = tok_valid_q && (kind_q == TokPrim);
+  assign shown_free    = shown_prim && tok_ready_i;
+  assign pair_regs     = 3'(ahead_q) + 3'(shown_prim) - 3'(shown_free);
+  assign pair_read     = (wr_ptr_q != rd_ptr_q) && !pair_valid_i && !flush_i && (pair_regs < 3'd2);
   assign pair_count_o  = wr_ptr_q - head_ptr_q;
 
   mdr_ram_sp #(
@@ -106,7 +128,7 @@ module mdr_sched_emit
     .clk_i  (clk_i),
     .req_i  (pair_valid_i || pair_read),
     .we_i   (pair_valid_i),
-    .addr_i (pair_valid_i ? wr_ptr_q[PtrW-1:0] : head_ptr_q[PtrW-1:0]),
+    .addr_i (pair_valid_i ? wr_ptr_q[PtrW-1:0] : rd_ptr_q[PtrW-1:0]),
     .wdata_i(pair_i),
     .wmask_i('1),
     .rdata_o(pair_rdata)
@@ -115,6 +137,11 @@ module mdr_sched_emit
   always_ff @(posedge clk_i) begin
     if (pair_valid_i) begin
       new_draw_q[wr_ptr_q[PtrW-1:0]] <= pair_new_draw_i;
+    end
+    for (int i = 0; i < 2; i++) begin
+      if (read_q && (fill_sel_q == i[0])) begin
+        pair_q[i] <= pair_rdata;
+      end
     end
   end
 
@@ -162,7 +189,8 @@ module mdr_sched_emit
           cmd_ready_o = slot_free;
         end else if (cmd_valid_i && (cmd_kind == CmdRec) && pair_held) begin
           if (head_new_draw) begin
-            read_draw = loaded_q;
+            // The draw register is reloaded only once no shown token reads it
+            read_draw = head_loaded && !(tok_valid_q && ((kind_q == TokPrim) || (kind_q == TokDraw)));
           end else if (slot_free && pair_ready) begin
             emit_prim   = 1'b1;
             cmd_ready_o = 1'b1;
@@ -191,8 +219,13 @@ module mdr_sched_emit
       kind_q      <= TokTileBegin;
       last_end_o  <= 1'b0;
       wr_ptr_q    <= '0;
+      rd_ptr_q    <= '0;
       head_ptr_q  <= '0;
-      loaded_q    <= 1'b0;
+      read_q      <= 1'b0;
+      fill_sel_q  <= 1'b0;
+      head_sel_q  <= 1'b0;
+      shown_sel_q <= 1'b0;
+      ahead_q     <= '0;
       draw_done_q <= 1'b0;
     end else begin
       last_end_o <= 1'b0;
@@ -245,24 +278,30 @@ module mdr_sched_emit
         default: state_q <= EmitIdle;
       endcase
 
+      read_q <= pair_read;
       if (flush_i) begin
         wr_ptr_q    <= '0;
+        rd_ptr_q    <= '0;
         head_ptr_q  <= '0;
-        loaded_q    <= 1'b0;
+        fill_sel_q  <= 1'b0;
+        head_sel_q  <= 1'b0;
+        shown_sel_q <= 1'b0;
+        ahead_q     <= '0;
         draw_done_q <= 1'b0;
       end else begin
         wr_ptr_q   <= wr_ptr_q + (PtrW + 1)'(pair_valid_i);
+        rd_ptr_q   <= rd_ptr_q + (PtrW + 1)'(pair_read);
         head_ptr_q <= head_ptr_q + (PtrW + 1)'(emit_prim);
+        ahead_q    <= ahead_q + 2'(pair_read) - 2'(emit_prim);
+        if (read_q) begin
+          fill_sel_q <= !fill_sel_q;
+        end
         if (emit_prim) begin
-          loaded_q    <= 1'b0;
+          head_sel_q  <= !head_sel_q;
+          shown_sel_q <= head_sel_q;
           draw_done_q <= 1'b0;
-        end else begin
-          if (pair_read) begin
-            loaded_q <= 1'b1;
-          end
-          if (emit_draw) begin
-            draw_done_q <= 1'b1;
-          end
+        end else if (emit_draw) begin
+          draw_done_q <= 1'b1;
         end
       end
     end
@@ -280,7 +319,8 @@ module mdr_sched_emit
 
   // OUTPUT
   // Fields a token kind does not carry are zero, so that the token stays
-  // unchanged while it waits even when the pair RAM or the draw state moves.
+  // unchanged while it waits even when the pair registers or the draw state
+  // move.
   always_comb begin
     tok_o      = '0;
     tok_o.kind = kind_q;
@@ -289,8 +329,8 @@ module mdr_sched_emit
       tok_o.draw = draw_q;
     end
     if (kind_q == TokPrim) begin
-      tok_o.hdr  = pair_rdata[DataW-1:0];
-      tok_o.geom = pair_rdata[2*DataW-1:DataW];
+      tok_o.hdr  = shown_pair[DataW-1:0];
+      tok_o.geom = shown_pair[2*DataW-1:DataW];
     end
   end
 
@@ -310,11 +350,13 @@ module mdr_sched_emit
   a_tile_starts_with_begin : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (!abort_i && (state_q == EmitIdle) && cmd_valid_i) |-> (cmd_kind == CmdBegin));
   a_prim_length : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    emit_prim |=> (hdr.len == $past(cmd_len)));
+    emit_prim |=> (shown_hdr.len == $past(cmd_len)));
   a_pair_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
     pair_valid_i |-> (pair_count_o < PairCountW'(PairDepth)));
-  a_shown_pair_kept : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (tok_valid_q && (kind_q == TokPrim)) |-> !loaded_q);
+  a_pair_regs : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (3'(ahead_q) + 3'(shown_prim)) <= 3'd2);
+  a_read_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((rd_ptr_q - head_ptr_q) == (PtrW + 1)'(ahead_q)) && ((wr_ptr_q - rd_ptr_q) <= (wr_ptr_q - head_ptr_q)));
   a_draw_read_clear : assert property (@(posedge clk_i) disable iff (!rst_ni)
     read_draw |-> !(tok_valid_q && ((kind_q == TokPrim) || (kind_q == TokDraw))));
 `endif
