@@ -28,22 +28,6 @@ module mdr_depth_plane
   typedef logic [QuadBits-1:0] quad_t;
   typedef logic [ByteW-1:0]    be_t;
 
-  function automatic quad_t merge_bytes(input quad_t base, input quad_t data, input be_t be);
-    quad_t result;
-    for (int i = 0; i < ByteW; i++) begin
-      result[8*i+:8] = be[i] ? data[8*i+:8] : base[8*i+:8];
-    end
-    return result;
-  endfunction
-
-  function automatic quad_t expand_be(input be_t be);
-    quad_t mask;
-    for (int i = 0; i < ByteW; i++) begin
-      mask[8*i+:8] = {8{be[i]}};
-    end
-    return mask;
-  endfunction
-
   // verilator lint_off UNUSEDSIGNAL
   // The half selects the RAM, the bank and word are taken from the position
   function automatic logic [1:0] bank_of(input mdr_quad_addr_t addr);
@@ -60,10 +44,7 @@ module mdr_depth_plane
     return (a.half == b.half) && (bank_of(a) == bank_of(b));
   endfunction
 
-  quad_t clear_quad;
-  logic  port_en_q;
-
-  assign clear_quad = {(QuadBits / 32){clear_value_i}};
+  logic port_en_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -106,38 +87,21 @@ module mdr_depth_plane
   assign wr_rsp_o[LaneLate].ready  = port_en_q;
   assign wr_rsp_o[LaneEarly].ready = port_en_q && !wr_blocked;
 
-  // FAST-CLEAR BITS
-  logic [1:0][NumBanks-1:0][BankWords-1:0] valid_q;
-  logic [1:0][NumBanks-1:0][BankWords-1:0] valid_d;
-
   // BANK ACCESS
   // At most one lane reaches a bank in a cycle.
   logic  [1:0][NumBanks-1:0]            ram_req;
   logic  [1:0][NumBanks-1:0]            ram_we;
   logic  [1:0][NumBanks-1:0][WordW-1:0] ram_word;
   quad_t [1:0][NumBanks-1:0]            ram_wdata;
-  quad_t [1:0][NumBanks-1:0]            ram_wmask;
+  be_t   [1:0][NumBanks-1:0]            ram_be;
   quad_t [1:0][NumBanks-1:0]            ram_rdata;
 
   always_comb begin
-    valid_d = valid_q;
-    for (int h = 0; h < 2; h++) begin
-      for (int b = 0; b < NumBanks; b++) begin
-        for (int w = 0; w < BankWords; w++) begin
-          if (clear_rows_i[h][w>>2]) begin
-            valid_d[h][b][w] = 1'b0;
-          end
-        end
-      end
-    end
-
     for (int h = 0; h < 2; h++) begin
       for (int b = 0; b < NumBanks; b++) begin
         logic [Lanes-1:0] rd_hit;
         logic [Lanes-1:0] wr_hit;
         logic [WordW-1:0] wr_word;
-        quad_t            wr_data;
-        be_t              wr_be;
 
         for (int l = 0; l < Lanes; l++) begin
           rd_hit[l] = rd_fire[l] && (bank_of(rd_req_i[l].addr) == b[1:0]) &&
@@ -147,13 +111,13 @@ module mdr_depth_plane
         end
 
         if (wr_hit[LaneLate]) begin
-          wr_word = word_of(wr_req_i[LaneLate].addr);
-          wr_data = wr_req_i[LaneLate].data;
-          wr_be   = wr_req_i[LaneLate].be;
+          wr_word         = word_of(wr_req_i[LaneLate].addr);
+          ram_wdata[h][b] = wr_req_i[LaneLate].data;
+          ram_be[h][b]    = wr_req_i[LaneLate].be;
         end else begin
-          wr_word = word_of(wr_req_i[LaneEarly].addr);
-          wr_data = wr_req_i[LaneEarly].data;
-          wr_be   = wr_req_i[LaneEarly].be;
+          wr_word         = word_of(wr_req_i[LaneEarly].addr);
+          ram_wdata[h][b] = wr_req_i[LaneEarly].data;
+          ram_be[h][b]    = wr_req_i[LaneEarly].be;
         end
 
         ram_req[h][b] = (rd_hit != '0) || (wr_hit != '0);
@@ -165,48 +129,27 @@ module mdr_depth_plane
         end else begin
           ram_word[h][b] = word_of(rd_req_i[LaneEarly].addr);
         end
-
-        // A write to a cleared quad carries the clear value in its other bytes
-        if (valid_q[h][b][wr_word]) begin
-          ram_wdata[h][b] = wr_data;
-          ram_wmask[h][b] = expand_be(wr_be);
-        end else begin
-          ram_wdata[h][b] = merge_bytes(clear_quad, wr_data, wr_be);
-          ram_wmask[h][b] = '1;
-        end
-
-        if (ram_we[h][b]) begin
-          valid_d[h][b][wr_word] = 1'b1;
-        end
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= valid_d;
-    end
-  end
-
   // BANKS
-  for (genvar h = 0; h < 2; h++) begin : g_half
-    for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-      mdr_ram_sp #(
-        .Words(BankWords),
-        .Width(QuadBits)
-      ) u_ram (
-        .clk_i  (clk_i),
-        .req_i  (ram_req[h][b]),
-        .we_i   (ram_we[h][b]),
-        .addr_i (ram_word[h][b]),
-        .wdata_i(ram_wdata[h][b]),
-        .wmask_i(ram_wmask[h][b]),
-        .rdata_o(ram_rdata[h][b])
-      );
-    end
-  end
+  mdr_plane_bank #(
+    .NumBanks (NumBanks),
+    .BankWords(BankWords),
+    .Width    (QuadBits)
+  ) u_bank (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .clear_value_i(clear_value_i),
+    .clear_rows_i (clear_rows_i),
+    .req_i        (ram_req),
+    .we_i         (ram_we),
+    .word_i       (ram_word),
+    .wdata_i      (ram_wdata),
+    .be_i         (ram_be),
+    .rdata_o      (ram_rdata)
+  );
 
   // READ DATA
   // The bank holds every write taken before the read, because a read never
@@ -215,7 +158,6 @@ module mdr_depth_plane
   logic           [Lanes-1:0] rd_busy_q;
   logic           [Lanes-1:0] rd_out_valid_q;
   mdr_quad_addr_t [Lanes-1:0] rd_addr_q;
-  logic           [Lanes-1:0] rd_base_valid_q;
   quad_t          [Lanes-1:0] rd_out_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -231,13 +173,10 @@ module mdr_depth_plane
   for (genvar l = 0; l < Lanes; l++) begin : g_read
     always_ff @(posedge clk_i) begin
       if (rd_fire[l]) begin
-        rd_addr_q[l]       <= rd_req_i[l].addr;
-        rd_base_valid_q[l] <= valid_q[rd_req_i[l].addr.half][bank_of(rd_req_i[l].addr)]
-                                     [word_of(rd_req_i[l].addr)];
+        rd_addr_q[l] <= rd_req_i[l].addr;
       end
       if (rd_busy_q[l]) begin
-        rd_out_data_q[l] <= rd_base_valid_q[l] ?
-                            ram_rdata[rd_addr_q[l].half][bank_of(rd_addr_q[l])] : clear_quad;
+        rd_out_data_q[l] <= ram_rdata[rd_addr_q[l].half][bank_of(rd_addr_q[l])];
       end
     end
 

@@ -37,6 +37,7 @@ mdr_mem_arb.sv
 mdr_mem_arb_rd.sv
 mdr_mem_arb_track.sv
 mdr_mem_arb_wr.sv
+mdr_plane_bank.sv
 mdr_prim_asm.sv
 mdr_ram_sp.sv
 mdr_rast.sv

@@ -50,18 +50,7 @@ module mdr_tile_plane
     return result;
   endfunction
 
-  function automatic quad_t expand_be(input be_t be);
-    quad_t mask;
-    for (int i = 0; i < ByteW; i++) begin
-      mask[8*i+:8] = {8{be[i]}};
-    end
-    return mask;
-  endfunction
-
-  quad_t clear_quad;
-  logic  port_en_q;
-
-  assign clear_quad = {(QuadBits / 32){clear_value_i}};
+  logic port_en_q;
 
   // PORT ENABLE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -71,10 +60,6 @@ module mdr_tile_plane
       port_en_q <= 1'b1;
     end
   end
-
-  // FAST-CLEAR BITS
-  logic [1:0][NumBanks-1:0][BankWords-1:0] valid_q;
-  logic [1:0][NumBanks-1:0][BankWords-1:0] valid_d;
 
   // WRITE BUFFER
   // One queue per bank. A queue holds writes of both halves in order, so the
@@ -116,7 +101,7 @@ module mdr_tile_plane
   logic  [1:0][NumBanks-1:0]            ram_we;
   logic  [1:0][NumBanks-1:0][WordW-1:0] ram_word;
   quad_t [1:0][NumBanks-1:0]            ram_wdata;
-  quad_t [1:0][NumBanks-1:0]            ram_wmask;
+  be_t   [1:0][NumBanks-1:0]            ram_be;
   quad_t [1:0][NumBanks-1:0]            ram_rdata;
   logic  [1:0][NumBanks-1:0]            ram_busy;
 
@@ -140,16 +125,6 @@ module mdr_tile_plane
   end
 
   always_comb begin
-    valid_d = valid_q;
-    for (int h = 0; h < 2; h++) begin
-      for (int b = 0; b < NumBanks; b++) begin
-        for (int w = 0; w < BankWords; w++) begin
-          if (clear_rows_i[h][w>>2]) begin
-            valid_d[h][b][w] = 1'b0;
-          end
-        end
-      end
-    end
     for (int h = 0; h < 2; h++) begin
       for (int b = 0; b < NumBanks; b++) begin
         logic           ld_hit;
@@ -159,8 +134,6 @@ module mdr_tile_plane
         logic           bp_hit;
         logic           wr_valid;
         logic [WordW-1:0] wr_word;
-        quad_t          wr_data;
-        be_t            wr_be;
 
         ld_hit = ld_en_i[b] && (ld_half_i == h[0]);
         st_hit = st_en_i[b] && (st_half_i == h[0]);
@@ -168,19 +141,19 @@ module mdr_tile_plane
         rt_hit = q_pop[b] && (q_addr_q[b][0].half == h[0]);
         bp_hit = bypass[b] && (wr_req_i.addr.half == h[0]);
 
-        ram_req[h][b]  = 1'b0;
-        ram_we[h][b]   = 1'b0;
-        ram_word[h][b] = '0;
-        wr_valid       = 1'b0;
-        wr_word        = {q_addr_q[b][0].qy, q_addr_q[b][0].qx[3:2]};
-        wr_data        = q_data_q[b][0];
-        wr_be          = q_be_q[b][0];
+        ram_req[h][b]   = 1'b0;
+        ram_we[h][b]    = 1'b0;
+        ram_word[h][b]  = '0;
+        wr_valid        = 1'b0;
+        wr_word         = {q_addr_q[b][0].qy, q_addr_q[b][0].qx[3:2]};
+        ram_wdata[h][b] = q_data_q[b][0];
+        ram_be[h][b]    = q_be_q[b][0];
 
         if (ld_hit) begin
-          wr_valid = 1'b1;
-          wr_word  = ld_word_i[b];
-          wr_data  = ld_wdata_i[b];
-          wr_be    = ld_be_i[b];
+          wr_valid        = 1'b1;
+          wr_word         = ld_word_i[b];
+          ram_wdata[h][b] = ld_wdata_i[b];
+          ram_be[h][b]    = ld_be_i[b];
         end else if (st_hit) begin
           ram_req[h][b]  = 1'b1;
           ram_word[h][b] = st_word_i[b];
@@ -190,56 +163,38 @@ module mdr_tile_plane
         end else if (rt_hit) begin
           wr_valid = 1'b1;
         end else if (bp_hit) begin
-          wr_valid = 1'b1;
-          wr_word  = {wr_req_i.addr.qy, wr_req_i.addr.qx[3:2]};
-          wr_data  = wr_req_i.data;
-          wr_be    = wr_req_i.be;
-        end
-
-        // A write to a cleared quad carries the clear value in its other bytes
-        if (valid_q[h][b][wr_word]) begin
-          ram_wdata[h][b] = wr_data;
-          ram_wmask[h][b] = expand_be(wr_be);
-        end else begin
-          ram_wdata[h][b] = merge_bytes(clear_quad, wr_data, wr_be);
-          ram_wmask[h][b] = '1;
+          wr_valid        = 1'b1;
+          wr_word         = {wr_req_i.addr.qy, wr_req_i.addr.qx[3:2]};
+          ram_wdata[h][b] = wr_req_i.data;
+          ram_be[h][b]    = wr_req_i.be;
         end
 
         if (wr_valid) begin
-          ram_req[h][b]          = 1'b1;
-          ram_we[h][b]           = 1'b1;
-          ram_word[h][b]         = wr_word;
-          valid_d[h][b][wr_word] = 1'b1;
+          ram_req[h][b]  = 1'b1;
+          ram_we[h][b]   = 1'b1;
+          ram_word[h][b] = wr_word;
         end
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= valid_d;
-    end
-  end
-
   // BANKS
-  for (genvar h = 0; h < 2; h++) begin : g_half
-    for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-      mdr_ram_sp #(
-        .Words(BankWords),
-        .Width(QuadBits)
-      ) u_ram (
-        .clk_i  (clk_i),
-        .req_i  (ram_req[h][b]),
-        .we_i   (ram_we[h][b]),
-        .addr_i (ram_word[h][b]),
-        .wdata_i(ram_wdata[h][b]),
-        .wmask_i(ram_wmask[h][b]),
-        .rdata_o(ram_rdata[h][b])
-      );
-    end
-  end
+  mdr_plane_bank #(
+    .NumBanks (NumBanks),
+    .BankWords(BankWords),
+    .Width    (QuadBits)
+  ) u_bank (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .clear_value_i(clear_value_i),
+    .clear_rows_i (clear_rows_i),
+    .req_i        (ram_req),
+    .we_i         (ram_we),
+    .word_i       (ram_word),
+    .wdata_i      (ram_wdata),
+    .be_i         (ram_be),
+    .rdata_o      (ram_rdata)
+  );
 
   // QUEUE UPDATE
   always_comb begin
@@ -300,7 +255,6 @@ module mdr_tile_plane
   // holds every later one, because a read blocks retirement in its own bank.
   logic           rd_busy_q;
   mdr_quad_addr_t rd_addr_q;
-  logic           rd_base_valid_q;
   logic           rd_out_valid_q;
   quad_t          rd_out_data_q;
   quad_t          rd_merged;
@@ -317,8 +271,7 @@ module mdr_tile_plane
 
   always_ff @(posedge clk_i) begin
     if (rd_fire) begin
-      rd_addr_q       <= rd_req_i.addr;
-      rd_base_valid_q <= valid_q[rd_req_i.addr.half][rd_bank][rd_word];
+      rd_addr_q <= rd_req_i.addr;
     end
     if (rd_busy_q) begin
       rd_out_data_q <= rd_merged;
@@ -328,7 +281,7 @@ module mdr_tile_plane
   always_comb begin
     logic [1:0] bank;
     bank      = quad_bank(rd_addr_q.qx[1:0], rd_addr_q.qy[0]);
-    rd_merged = rd_base_valid_q ? ram_rdata[rd_addr_q.half][bank] : clear_quad;
+    rd_merged = ram_rdata[rd_addr_q.half][bank];
     for (int s = 0; s < QueueDepth; s++) begin
       if ((CountW'(s) < q_count_q[bank]) && (q_addr_q[bank][s] == rd_addr_q)) begin
         rd_merged = merge_bytes(rd_merged, q_data_q[bank][s], q_be_q[bank][s]);
@@ -340,19 +293,15 @@ module mdr_tile_plane
   assign rd_rsp_o.data       = rd_out_data_q;
 
   // STORE READ, STAGE 1
-  logic [NumBanks-1:0] st_base_valid_q;
-  logic                st_half_q;
+  logic st_half_q;
 
   always_ff @(posedge clk_i) begin
     st_half_q <= st_half_i;
-    for (int b = 0; b < NumBanks; b++) begin
-      st_base_valid_q[b] <= valid_q[st_half_i][b][st_word_i[b]];
-    end
   end
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
-      st_rdata_o[b] = st_base_valid_q[b] ? ram_rdata[st_half_q][b] : clear_quad;
+      st_rdata_o[b] = ram_rdata[st_half_q][b];
     end
   end
 

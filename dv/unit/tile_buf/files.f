@@ -1,6 +1,7 @@
 ../../../rtl/mdr_pkg.sv
 ../../../rtl/mdr_fifo.sv
 ../../../rtl/mdr_ram_sp.sv
+../../../rtl/mdr_plane_bank.sv
 ../../../rtl/mdr_depth_plane.sv
 ../../../rtl/mdr_tile_plane.sv
 ../../../rtl/mdr_tile_load.sv
