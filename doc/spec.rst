@@ -353,6 +353,8 @@ Each lane reads a quad at its head, tests it two cycles later when the data arri
 
 The late queue holds twice as many quads as the shading stage (128). The depth unit takes a late quad from the interpolator only with room in the queue, and it holds at most 15 late accesses of one position, so a further late quad of that position waits at the unit's input until the oldest is issued. The late lane never waits for the early lane, so a full late queue always drains through the late requests.
 
+Inside the tile buffer every write passes a register before it reaches a macro, so that no write port of the tile buffer reaches the macro data pins. Each bank of the depth plane has a write register of its own, which writes the bank in the next cycle without a read of it. A read never meets a new write of its bank, so the register is always free for the next one, and a read that finds a write of its quad in the register merges its bytes. The color plane queues every write in its bank's queue of two entries, which retires in a cycle without a read, store or load of the bank, and a read merges the queued writes of its quad in the same way. The ports therefore see each write at once, as if it had reached its bank in the cycle it was taken. The clear values are taken through a register as well and change only between passes.
+
 Color back end
 ~~~~~~~~~~~~~~
 

@@ -15,9 +15,10 @@ module mdr_plane_bank
   input  logic [31:0]                            clear_value_i,
   input  logic [1:0][NumRows-1:0]                clear_rows_i,   // quad rows to clear, per half
 
-  input  logic [1:0][NumBanks-1:0]               req_i,
-  input  logic [1:0][NumBanks-1:0]               we_i,
-  input  logic [1:0][NumBanks-1:0][WordW-1:0]    word_i,
+  input  logic [1:0][NumBanks-1:0]               rd_i,
+  input  logic [1:0][NumBanks-1:0][WordW-1:0]    rd_word_i,
+  input  logic [1:0][NumBanks-1:0]               wr_i,
+  input  logic [1:0][NumBanks-1:0][WordW-1:0]    wr_word_i,
   input  logic [1:0][NumBanks-1:0][Width-1:0]    wdata_i,
   input  logic [1:0][NumBanks-1:0][ByteW-1:0]    be_i,
 
@@ -43,15 +44,29 @@ module mdr_plane_bank
     return mask;
   endfunction
 
-  word_t clear_word;
+  // CLEAR VALUE
+  // The clear value is taken through a register, so that no path runs from the
+  // port to the macro data pins. It changes only between passes.
+  logic [31:0] clear_value_q;
+  word_t       clear_word;
 
-  assign clear_word = {(Width / 32){clear_value_i}};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_value_q <= '0;
+    end else begin
+      clear_value_q <= clear_value_i;
+    end
+  end
+
+  assign clear_word = {(Width / 32){clear_value_q}};
 
   // FAST-CLEAR BITS
   // A word whose bit is low reads as the clear value. A write sets the bit.
   logic [1:0][NumBanks-1:0][BankWords-1:0] valid_q;
   logic [1:0][NumBanks-1:0][BankWords-1:0] valid_d;
 
+  logic  [1:0][NumBanks-1:0] ram_req;
+  logic  [1:0][NumBanks-1:0][WordW-1:0] ram_word;
   word_t [1:0][NumBanks-1:0] ram_wdata;
   word_t [1:0][NumBanks-1:0] ram_wmask;
   word_t [1:0][NumBanks-1:0] ram_rdata;
@@ -70,8 +85,10 @@ module mdr_plane_bank
 
     for (int h = 0; h < 2; h++) begin
       for (int b = 0; b < NumBanks; b++) begin
-        // A write to a cleared quad carries the clear value in its other bytes
-        if (valid_q[h][b][word_i[h][b]]) begin
+        // A write to a cleared quad carries the clear value in its other bytes.
+        // The merge sees only the write's own word, so that the read port does
+        // not reach the data pins.
+        if (valid_q[h][b][wr_word_i[h][b]]) begin
           ram_wdata[h][b] = wdata_i[h][b];
           ram_wmask[h][b] = expand_be(be_i[h][b]);
         end else begin
@@ -79,9 +96,12 @@ module mdr_plane_bank
           ram_wmask[h][b] = '1;
         end
 
-        if (req_i[h][b] && we_i[h][b]) begin
-          valid_d[h][b][word_i[h][b]] = 1'b1;
+        if (wr_i[h][b]) begin
+          valid_d[h][b][wr_word_i[h][b]] = 1'b1;
         end
+
+        ram_req[h][b]  = rd_i[h][b] || wr_i[h][b];
+        ram_word[h][b] = wr_i[h][b] ? wr_word_i[h][b] : rd_word_i[h][b];
       end
     end
   end
@@ -104,17 +124,17 @@ module mdr_plane_bank
         .Width(Width)
       ) u_ram (
         .clk_i  (clk_i),
-        .req_i  (req_i[h][b]),
-        .we_i   (we_i[h][b]),
-        .addr_i (word_i[h][b]),
+        .req_i  (ram_req[h][b]),
+        .we_i   (wr_i[h][b]),
+        .addr_i (ram_word[h][b]),
         .wdata_i(ram_wdata[h][b]),
         .wmask_i(ram_wmask[h][b]),
         .rdata_o(ram_rdata[h][b])
       );
 
       always_ff @(posedge clk_i) begin
-        if (req_i[h][b] && !we_i[h][b]) begin
-          base_valid_q[h][b] <= valid_q[h][b][word_i[h][b]];
+        if (rd_i[h][b]) begin
+          base_valid_q[h][b] <= valid_q[h][b][rd_word_i[h][b]];
         end
       end
 
@@ -126,10 +146,12 @@ module mdr_plane_bank
 `ifndef SYNTHESIS
   for (genvar h = 0; h < 2; h++) begin : g_assert_half
     for (genvar b = 0; b < NumBanks; b++) begin : g_assert_bank
-      a_word_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
-        req_i[h][b] |-> !$isunknown({we_i[h][b], word_i[h][b]}));
-      a_be_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (req_i[h][b] && we_i[h][b]) |-> !$isunknown(be_i[h][b]));
+      a_one_access : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(rd_i[h][b] && wr_i[h][b]));
+      a_read_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rd_i[h][b] |-> !$isunknown(rd_word_i[h][b]));
+      a_write_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        wr_i[h][b] |-> !$isunknown({wr_word_i[h][b], be_i[h][b]}));
     end
   end
 `endif

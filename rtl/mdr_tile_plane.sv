@@ -64,6 +64,9 @@ module mdr_tile_plane
   // WRITE BUFFER
   // One queue per bank. A queue holds writes of both halves in order, so the
   // head retires whenever its own bank in its own half is not otherwise used.
+  // Every write passes the queue, because a write port wired on to the macro
+  // pins takes the hold buffers of the port on a path that also needs the
+  // whole cycle.
   mdr_quad_addr_t [NumBanks-1:0][QueueDepth-1:0] q_addr_q;
   quad_t          [NumBanks-1:0][QueueDepth-1:0] q_data_q;
   be_t            [NumBanks-1:0][QueueDepth-1:0] q_be_q;
@@ -75,7 +78,6 @@ module mdr_tile_plane
   logic       wr_fire;
 
   assign wr_bank        = quad_bank(wr_req_i.addr.qx[1:0], wr_req_i.addr.qy[0]);
-  logic [NumBanks-1:0] bypass;
 
   // A full queue still takes a write in a cycle in which its head retires
   assign wr_rsp_o.ready = port_en_q &&
@@ -96,13 +98,15 @@ module mdr_tile_plane
   // BANK ARBITRATION
   // Load and store own their half while they run, so the render side never
   // meets them, and the store gives way to a load write in the same bank.
-  // Within the render side a read wins over a buffered write.
-  logic  [1:0][NumBanks-1:0]            ram_req;
-  logic  [1:0][NumBanks-1:0]            ram_we;
-  logic  [1:0][NumBanks-1:0][WordW-1:0] ram_word;
-  quad_t [1:0][NumBanks-1:0]            ram_wdata;
-  be_t   [1:0][NumBanks-1:0]            ram_be;
-  quad_t [1:0][NumBanks-1:0]            ram_rdata;
+  // Within the render side a read wins over a buffered write. The write data
+  // is chosen by the load alone, so the render ports do not reach it.
+  logic  [1:0][NumBanks-1:0]            bank_rd;
+  logic  [1:0][NumBanks-1:0][WordW-1:0] bank_rd_word;
+  logic  [1:0][NumBanks-1:0]            bank_wr;
+  logic  [1:0][NumBanks-1:0][WordW-1:0] bank_wr_word;
+  quad_t [1:0][NumBanks-1:0]            bank_wdata;
+  be_t   [1:0][NumBanks-1:0]            bank_be;
+  quad_t [1:0][NumBanks-1:0]            bank_rdata;
   logic  [1:0][NumBanks-1:0]            ram_busy;
 
   always_comb begin
@@ -115,65 +119,38 @@ module mdr_tile_plane
     end
   end
 
-  // An arriving write goes straight to an idle bank when its queue is empty
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
-      q_pop[b]  = (q_count_q[b] != '0) && !ram_busy[q_addr_q[b][0].half][b];
-      bypass[b] = wr_req_i.valid && port_en_q && (wr_bank == b[1:0]) && (q_count_q[b] == '0) &&
-                  !ram_busy[wr_req_i.addr.half][b];
+      q_pop[b] = (q_count_q[b] != '0) && !ram_busy[q_addr_q[b][0].half][b];
     end
   end
 
   always_comb begin
     for (int h = 0; h < 2; h++) begin
       for (int b = 0; b < NumBanks; b++) begin
-        logic           ld_hit;
-        logic           st_hit;
-        logic           rd_hit;
-        logic           rt_hit;
-        logic           bp_hit;
-        logic           wr_valid;
-        logic [WordW-1:0] wr_word;
+        logic ld_hit;
+        logic st_hit;
+        logic rd_hit;
+        logic rt_hit;
 
         ld_hit = ld_en_i[b] && (ld_half_i == h[0]);
         st_hit = st_en_i[b] && (st_half_i == h[0]);
         rd_hit = rd_fire && (rd_bank == b[1:0]) && (rd_req_i.addr.half == h[0]);
         rt_hit = q_pop[b] && (q_addr_q[b][0].half == h[0]);
-        bp_hit = bypass[b] && (wr_req_i.addr.half == h[0]);
-
-        ram_req[h][b]   = 1'b0;
-        ram_we[h][b]    = 1'b0;
-        ram_word[h][b]  = '0;
-        wr_valid        = 1'b0;
-        wr_word         = {q_addr_q[b][0].qy, q_addr_q[b][0].qx[3:2]};
-        ram_wdata[h][b] = q_data_q[b][0];
-        ram_be[h][b]    = q_be_q[b][0];
 
         if (ld_hit) begin
-          wr_valid        = 1'b1;
-          wr_word         = ld_word_i[b];
-          ram_wdata[h][b] = ld_wdata_i[b];
-          ram_be[h][b]    = ld_be_i[b];
-        end else if (st_hit) begin
-          ram_req[h][b]  = 1'b1;
-          ram_word[h][b] = st_word_i[b];
-        end else if (rd_hit) begin
-          ram_req[h][b]  = 1'b1;
-          ram_word[h][b] = rd_word;
-        end else if (rt_hit) begin
-          wr_valid = 1'b1;
-        end else if (bp_hit) begin
-          wr_valid        = 1'b1;
-          wr_word         = {wr_req_i.addr.qy, wr_req_i.addr.qx[3:2]};
-          ram_wdata[h][b] = wr_req_i.data;
-          ram_be[h][b]    = wr_req_i.be;
+          bank_wr_word[h][b] = ld_word_i[b];
+          bank_wdata[h][b]   = ld_wdata_i[b];
+          bank_be[h][b]      = ld_be_i[b];
+        end else begin
+          bank_wr_word[h][b] = {q_addr_q[b][0].qy, q_addr_q[b][0].qx[3:2]};
+          bank_wdata[h][b]   = q_data_q[b][0];
+          bank_be[h][b]      = q_be_q[b][0];
         end
 
-        if (wr_valid) begin
-          ram_req[h][b]  = 1'b1;
-          ram_we[h][b]   = 1'b1;
-          ram_word[h][b] = wr_word;
-        end
+        bank_wr[h][b]      = ld_hit || rt_hit;
+        bank_rd[h][b]      = !ld_hit && (st_hit || rd_hit);
+        bank_rd_word[h][b] = st_hit ? st_word_i[b] : rd_word;
       end
     end
   end
@@ -188,19 +165,20 @@ module mdr_tile_plane
     .rst_ni       (rst_ni),
     .clear_value_i(clear_value_i),
     .clear_rows_i (clear_rows_i),
-    .req_i        (ram_req),
-    .we_i         (ram_we),
-    .word_i       (ram_word),
-    .wdata_i      (ram_wdata),
-    .be_i         (ram_be),
-    .rdata_o      (ram_rdata)
+    .rd_i         (bank_rd),
+    .rd_word_i    (bank_rd_word),
+    .wr_i         (bank_wr),
+    .wr_word_i    (bank_wr_word),
+    .wdata_i      (bank_wdata),
+    .be_i         (bank_be),
+    .rdata_o      (bank_rdata)
   );
 
   // QUEUE UPDATE
   always_comb begin
     q_push = '0;
     for (int b = 0; b < NumBanks; b++) begin
-      q_push[b] = wr_fire && (wr_bank == b[1:0]) && !bypass[b];
+      q_push[b] = wr_fire && (wr_bank == b[1:0]);
     end
   end
 
@@ -281,7 +259,7 @@ module mdr_tile_plane
   always_comb begin
     logic [1:0] bank;
     bank      = quad_bank(rd_addr_q.qx[1:0], rd_addr_q.qy[0]);
-    rd_merged = ram_rdata[rd_addr_q.half][bank];
+    rd_merged = bank_rdata[rd_addr_q.half][bank];
     for (int s = 0; s < QueueDepth; s++) begin
       if ((CountW'(s) < q_count_q[bank]) && (q_addr_q[bank][s] == rd_addr_q)) begin
         rd_merged = merge_bytes(rd_merged, q_data_q[bank][s], q_be_q[bank][s]);
@@ -301,7 +279,7 @@ module mdr_tile_plane
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
-      st_rdata_o[b] = ram_rdata[st_half_q][b];
+      st_rdata_o[b] = bank_rdata[st_half_q][b];
     end
   end
 
