@@ -20,7 +20,7 @@ foreach inst [$block getInsts] {
   }
   set name [$inst getName]
   set index {\\?\[([0-9]+)\\?\]}
-  if {[regexp "^u_(color|depth)_plane\\.g_half$index\\.g_bank$index\\..*g_col$index" \
+  if {[regexp "^u_(color|depth)_plane\\.u_bank\\.g_half$index\\.g_bank$index\\..*g_col$index" \
         $name -> plane half bank column]} {
     dict set rows "$plane $column" [expr {4 * $half + $bank}] $name
   } elseif {[string match "u_store.*" $name]} {
