@@ -28,7 +28,7 @@ mkdir -p "$out/flow"
 results=$out/flow/results/ihp-sg13g2/$top/base
 flow=(make -C "$out/flow" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/pnr/config.mk" WORK_HOME="$out/flow"
       OPENROAD_EXE="$(command -v laypnr)" PNR_TOP="$top" PNR_NETLIST="$out/synth/$top.v"
-      NUM_CORES="${PNR_CORES:-3}")
+      POST_DETAIL_ROUTE_TCL="$root/tools/pnr_route_repair.tcl" NUM_CORES="${PNR_CORES:-3}")
 start=$SECONDS
 "${flow[@]}" synth > "$out/flow.log" 2>&1 &&
   "${flow[@]}" -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish >> "$out/flow.log" 2>&1
