@@ -43,7 +43,9 @@ endif
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
 
 # TIMING REPAIR
+# The route step drops HOLD_SLACK_MARGIN, so the repair after routing reads this copy
 export HOLD_SLACK_MARGIN = 0.2
+export ROUTE_HOLD_MARGIN = $(HOLD_SLACK_MARGIN)
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/corners.tcl
