@@ -20,7 +20,7 @@ module mdr_depth_plane
   output mdr_tb_rd_rsp_t [Lanes-1:0] rd_rsp_o,
   input  mdr_tb_wr_req_t [Lanes-1:0] wr_req_i,
   output mdr_tb_wr_rsp_t [Lanes-1:0] wr_rsp_o,
-  output logic [1:0]                 pending_o,      // a write to the half lands in this cycle
+  output logic [1:0]                 pending_o,      // a write to the half is not yet in its bank
 
   output logic                       idle_o
 );
@@ -34,14 +34,6 @@ module mdr_depth_plane
       result[8*i+:8] = be[i] ? data[8*i+:8] : base[8*i+:8];
     end
     return result;
-  endfunction
-
-  function automatic quad_t expand_be(input be_t be);
-    quad_t mask;
-    for (int i = 0; i < ByteW; i++) begin
-      mask[8*i+:8] = {8{be[i]}};
-    end
-    return mask;
   endfunction
 
   // verilator lint_off UNUSEDSIGNAL
@@ -60,10 +52,7 @@ module mdr_depth_plane
     return (a.half == b.half) && (bank_of(a) == bank_of(b));
   endfunction
 
-  quad_t clear_quad;
-  logic  port_en_q;
-
-  assign clear_quad = {(QuadBits / 32){clear_value_i}};
+  logic port_en_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -106,116 +95,116 @@ module mdr_depth_plane
   assign wr_rsp_o[LaneLate].ready  = port_en_q;
   assign wr_rsp_o[LaneEarly].ready = port_en_q && !wr_blocked;
 
-  // FAST-CLEAR BITS
-  logic [1:0][NumBanks-1:0][BankWords-1:0] valid_q;
-  logic [1:0][NumBanks-1:0][BankWords-1:0] valid_d;
+  // WRITE REGISTERS
+  // Each bank takes its writes through a register of its own, so that the
+  // write ports reach only registers and the macro pins see no port. The
+  // register writes its bank in any cycle without a read of the bank. A read
+  // never shares a cycle with a new write of its bank, so the register is
+  // free again whenever the next write of its bank arrives, and a read that
+  // finds it full takes its bytes from it.
+  logic  [1:0][NumBanks-1:0]            slot_valid_q;
+  logic  [1:0][NumBanks-1:0][WordW-1:0] slot_word_q;
+  quad_t [1:0][NumBanks-1:0]            slot_data_q;
+  be_t   [1:0][NumBanks-1:0]            slot_be_q;
+  logic  [1:0][NumBanks-1:0]            slot_load;
+  logic  [1:0][NumBanks-1:0]            slot_take;
+  logic  [1:0][NumBanks-1:0]            slot_late;
 
   // BANK ACCESS
-  // At most one lane reaches a bank in a cycle.
-  logic  [1:0][NumBanks-1:0]            ram_req;
-  logic  [1:0][NumBanks-1:0]            ram_we;
-  logic  [1:0][NumBanks-1:0][WordW-1:0] ram_word;
-  quad_t [1:0][NumBanks-1:0]            ram_wdata;
-  quad_t [1:0][NumBanks-1:0]            ram_wmask;
-  quad_t [1:0][NumBanks-1:0]            ram_rdata;
+  logic  [1:0][NumBanks-1:0]            bank_rd;
+  logic  [1:0][NumBanks-1:0][WordW-1:0] bank_rd_word;
+  logic  [1:0][NumBanks-1:0]            bank_wr;
+  quad_t [1:0][NumBanks-1:0]            bank_rdata;
 
   always_comb begin
-    valid_d = valid_q;
-    for (int h = 0; h < 2; h++) begin
-      for (int b = 0; b < NumBanks; b++) begin
-        for (int w = 0; w < BankWords; w++) begin
-          if (clear_rows_i[h][w>>2]) begin
-            valid_d[h][b][w] = 1'b0;
-          end
-        end
-      end
-    end
-
     for (int h = 0; h < 2; h++) begin
       for (int b = 0; b < NumBanks; b++) begin
         logic [Lanes-1:0] rd_hit;
-        logic [Lanes-1:0] wr_hit;
-        logic [WordW-1:0] wr_word;
-        quad_t            wr_data;
-        be_t              wr_be;
+        logic [Lanes-1:0] wr_want;
 
         for (int l = 0; l < Lanes; l++) begin
-          rd_hit[l] = rd_fire[l] && (bank_of(rd_req_i[l].addr) == b[1:0]) &&
-                      (rd_req_i[l].addr.half == h[0]);
-          wr_hit[l] = wr_fire[l] && (bank_of(wr_req_i[l].addr) == b[1:0]) &&
-                      (wr_req_i[l].addr.half == h[0]);
+          rd_hit[l]  = rd_fire[l] && (bank_of(rd_req_i[l].addr) == b[1:0]) &&
+                       (rd_req_i[l].addr.half == h[0]);
+          wr_want[l] = wr_req_i[l].valid && (bank_of(wr_req_i[l].addr) == b[1:0]) &&
+                       (wr_req_i[l].addr.half == h[0]);
         end
 
-        if (wr_hit[LaneLate]) begin
-          wr_word = word_of(wr_req_i[LaneLate].addr);
-          wr_data = wr_req_i[LaneLate].data;
-          wr_be   = wr_req_i[LaneLate].be;
-        end else begin
-          wr_word = word_of(wr_req_i[LaneEarly].addr);
-          wr_data = wr_req_i[LaneEarly].data;
-          wr_be   = wr_req_i[LaneEarly].be;
-        end
+        bank_rd[h][b]      = rd_hit != '0;
+        bank_rd_word[h][b] = rd_hit[LaneLate] ? word_of(rd_req_i[LaneLate].addr) :
+                                                word_of(rd_req_i[LaneEarly].addr);
+        bank_wr[h][b]      = slot_valid_q[h][b] && !bank_rd[h][b];
 
-        ram_req[h][b] = (rd_hit != '0) || (wr_hit != '0);
-        ram_we[h][b]  = wr_hit != '0;
-        if (wr_hit != '0) begin
-          ram_word[h][b] = wr_word;
-        end else if (rd_hit[LaneLate]) begin
-          ram_word[h][b] = word_of(rd_req_i[LaneLate].addr);
-        end else begin
-          ram_word[h][b] = word_of(rd_req_i[LaneEarly].addr);
-        end
-
-        // A write to a cleared quad carries the clear value in its other bytes
-        if (valid_q[h][b][wr_word]) begin
-          ram_wdata[h][b] = wr_data;
-          ram_wmask[h][b] = expand_be(wr_be);
-        end else begin
-          ram_wdata[h][b] = merge_bytes(clear_quad, wr_data, wr_be);
-          ram_wmask[h][b] = '1;
-        end
-
-        if (ram_we[h][b]) begin
-          valid_d[h][b][wr_word] = 1'b1;
-        end
+        // The late lane's write wins the bank, as at the ready
+        slot_late[h][b] = wr_want[LaneLate];
+        slot_load[h][b] = wr_want != '0;
+        slot_take[h][b] = (wr_want[LaneLate] && wr_fire[LaneLate]) ||
+                          (wr_want[LaneEarly] && wr_fire[LaneEarly]);
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
+      slot_valid_q <= '0;
     end else begin
-      valid_q <= valid_d;
+      for (int h = 0; h < 2; h++) begin
+        for (int b = 0; b < NumBanks; b++) begin
+          if (slot_take[h][b]) begin
+            slot_valid_q[h][b] <= 1'b1;
+          end else if (bank_wr[h][b]) begin
+            slot_valid_q[h][b] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar h = 0; h < 2; h++) begin : g_slot_half
+    for (genvar b = 0; b < NumBanks; b++) begin : g_slot_bank
+      always_ff @(posedge clk_i) begin
+        if (slot_load[h][b]) begin
+          if (slot_late[h][b]) begin
+            slot_word_q[h][b] <= word_of(wr_req_i[LaneLate].addr);
+            slot_data_q[h][b] <= wr_req_i[LaneLate].data;
+            slot_be_q[h][b]   <= wr_req_i[LaneLate].be;
+          end else begin
+            slot_word_q[h][b] <= word_of(wr_req_i[LaneEarly].addr);
+            slot_data_q[h][b] <= wr_req_i[LaneEarly].data;
+            slot_be_q[h][b]   <= wr_req_i[LaneEarly].be;
+          end
+        end
+      end
     end
   end
 
   // BANKS
-  for (genvar h = 0; h < 2; h++) begin : g_half
-    for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-      mdr_ram_sp #(
-        .Words(BankWords),
-        .Width(QuadBits)
-      ) u_ram (
-        .clk_i  (clk_i),
-        .req_i  (ram_req[h][b]),
-        .we_i   (ram_we[h][b]),
-        .addr_i (ram_word[h][b]),
-        .wdata_i(ram_wdata[h][b]),
-        .wmask_i(ram_wmask[h][b]),
-        .rdata_o(ram_rdata[h][b])
-      );
-    end
-  end
+  mdr_plane_bank #(
+    .NumBanks (NumBanks),
+    .BankWords(BankWords),
+    .Width    (QuadBits)
+  ) u_bank (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .clear_value_i(clear_value_i),
+    .clear_rows_i (clear_rows_i),
+    .rd_i         (bank_rd),
+    .rd_word_i    (bank_rd_word),
+    .wr_i         (bank_wr),
+    .wr_word_i    (slot_word_q),
+    .wdata_i      (slot_data_q),
+    .be_i         (slot_be_q),
+    .rdata_o      (bank_rdata)
+  );
 
   // READ DATA
-  // The bank holds every write taken before the read, because a read never
-  // shares a cycle with a write of its bank. Data leaves from a register two
-  // cycles after the read.
+  // The bank and its write register hold every write taken before the read,
+  // because a read never shares a cycle with a new write of its bank. The
+  // register keeps its write through the cycle after such a read, when its
+  // bytes are merged. Data leaves from a register two cycles after the read.
   logic           [Lanes-1:0] rd_busy_q;
   logic           [Lanes-1:0] rd_out_valid_q;
   mdr_quad_addr_t [Lanes-1:0] rd_addr_q;
-  logic           [Lanes-1:0] rd_base_valid_q;
+  logic           [Lanes-1:0] rd_slot_hit_q;
   quad_t          [Lanes-1:0] rd_out_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -229,15 +218,27 @@ module mdr_depth_plane
   end
 
   for (genvar l = 0; l < Lanes; l++) begin : g_read
+    logic [1:0]       rd_bank;
+    logic             rd_half;
+    logic [1:0]       busy_bank;
+    logic             busy_half;
+    be_t              slot_be;
+
+    assign rd_bank   = bank_of(rd_req_i[l].addr);
+    assign rd_half   = rd_req_i[l].addr.half;
+    assign busy_bank = bank_of(rd_addr_q[l]);
+    assign busy_half = rd_addr_q[l].half;
+    assign slot_be   = rd_slot_hit_q[l] ? slot_be_q[busy_half][busy_bank] : '0;
+
     always_ff @(posedge clk_i) begin
       if (rd_fire[l]) begin
-        rd_addr_q[l]       <= rd_req_i[l].addr;
-        rd_base_valid_q[l] <= valid_q[rd_req_i[l].addr.half][bank_of(rd_req_i[l].addr)]
-                                     [word_of(rd_req_i[l].addr)];
+        rd_addr_q[l]     <= rd_req_i[l].addr;
+        rd_slot_hit_q[l] <= slot_valid_q[rd_half][rd_bank] &&
+                            (slot_word_q[rd_half][rd_bank] == word_of(rd_req_i[l].addr));
       end
       if (rd_busy_q[l]) begin
-        rd_out_data_q[l] <= rd_base_valid_q[l] ?
-                            ram_rdata[rd_addr_q[l].half][bank_of(rd_addr_q[l])] : clear_quad;
+        rd_out_data_q[l] <= merge_bytes(bank_rdata[busy_half][busy_bank],
+                                        slot_data_q[busy_half][busy_bank], slot_be);
       end
     end
 
@@ -245,6 +246,7 @@ module mdr_depth_plane
     assign rd_rsp_o[l].data       = rd_out_data_q[l];
   end
 
+  // A half is pending while a write to it waits at a port or in a register
   always_comb begin
     pending_o = '0;
     for (int l = 0; l < Lanes; l++) begin
@@ -252,9 +254,14 @@ module mdr_depth_plane
         pending_o[wr_req_i[l].addr.half] = 1'b1;
       end
     end
+    for (int h = 0; h < 2; h++) begin
+      if (slot_valid_q[h] != '0) begin
+        pending_o[h] = 1'b1;
+      end
+    end
   end
 
-  assign idle_o = (rd_busy_q == '0) && (rd_out_valid_q == '0);
+  assign idle_o = (rd_busy_q == '0) && (rd_out_valid_q == '0) && (slot_valid_q == '0);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -268,6 +275,14 @@ module mdr_depth_plane
   a_writes_apart : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (wr_fire[LaneEarly] && wr_fire[LaneLate]) |->
       !same_bank(wr_req_i[LaneEarly].addr, wr_req_i[LaneLate].addr));
+  for (genvar h = 0; h < 2; h++) begin : g_assert_half
+    for (genvar b = 0; b < NumBanks; b++) begin : g_assert_bank
+      a_slot_free : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        slot_take[h][b] |-> (!slot_valid_q[h][b] || bank_wr[h][b]));
+      a_slot_kept : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (slot_valid_q[h][b] && bank_rd[h][b]) |=> (slot_valid_q[h][b] && $stable(slot_data_q[h][b])));
+    end
+  end
   for (genvar l = 0; l < Lanes; l++) begin : g_assert_lane
     a_read_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
       (rd_req_i[l].valid && !rd_rsp_o[l].ready) |=> rd_req_i[l].valid && $stable(rd_req_i[l].addr));
