@@ -127,8 +127,8 @@ module mdr_tri_record
 
   // SLOTS
   // Slots are taken and given back in order. A record is claimed for the
-  // output as the one before leaves, and its slot is free again once all its
-  // rows are in the read registers.
+  // output as the one before moves into the output register, and its slot is
+  // free again once all its rows are in the read registers.
   logic [SlotW-1:0]  alloc_slot_q;
   logic [SlotW-1:0]  read_slot_q;
   logic [SlotW-1:0]  out_slot_q;
@@ -144,20 +144,26 @@ module mdr_tri_record
   logic              release_slot;
   logic              pop;
   logic [SlotW-1:0]  row_read_slot;
+  logic              rows_ready;   // the claimed record is complete at the row outputs
+  logic              out_load;
+  logic [1:0]        out_full_q;   // output registers holding a record
+  logic              out_wr_q;     // output register loaded next
+  logic              out_rd_q;     // output register offered
 
-  // The next record is claimed in the cycle the one before leaves, so that
-  // its rows reach the read registers in the next cycle. The pop reaches only
-  // the request pins of the row RAMs, and the read address comes from
-  // registers.
+  // The next record is claimed in the cycle the one before moves into the
+  // output register, so that it waits at the read registers while that one
+  // is offered. The pop reaches only the valid of the output register.
   assign head_ctrl     = ctrl_q[read_slot_q];
-  assign claim         = (!out_ctrl_q.done || pop) && head_ctrl.done;
+  assign claim         = (!out_ctrl_q.done || out_load) && head_ctrl.done;
   assign claim_rows    = claim && head_ctrl.present;
   assign row_read_slot = rows_busy_q ? out_slot_q : read_slot_q;
   assign release_slot  = (claim || rows_busy_q) && (row_wait == '0);
   assign rows_busy_q   = row_wait_q != '0;
 
-  assign rec_valid_o  = out_ctrl_q.done && !rows_busy_q;
+  assign rec_valid_o  = out_full_q[out_rd_q];
   assign pop          = rec_valid_o && rec_ready_i;
+  assign rows_ready   = out_ctrl_q.done && !rows_busy_q;
+  assign out_load     = rows_ready && !out_full_q[out_wr_q];
   assign room_o       = used_q != CountW'(Slots);
   assign alloc_slot_o = alloc_slot_q;
 
@@ -168,6 +174,9 @@ module mdr_tri_record
       out_slot_q   <= '0;
       used_q       <= '0;
       out_ctrl_q   <= '0;
+      out_full_q   <= '0;
+      out_wr_q     <= 1'b0;
+      out_rd_q     <= 1'b0;
       for (int slot = 0; slot < Slots; slot++) begin
         ctrl_q[slot] <= '0;
       end
@@ -200,18 +209,27 @@ module mdr_tri_record
         end
       end
 
+      if (out_load) begin
+        out_full_q[out_wr_q] <= 1'b1;
+        out_wr_q             <= !out_wr_q;
+      end
+      if (pop) begin
+        out_full_q[out_rd_q] <= 1'b0;
+        out_rd_q             <= !out_rd_q;
+      end
+
       if (claim) begin
         ctrl_q[read_slot_q].done <= 1'b0;
         read_slot_q              <= read_slot_q + 1'b1;
         out_slot_q               <= read_slot_q;
         out_ctrl_q               <= head_ctrl;
-      end else if (pop) begin
+      end else if (out_load) begin
         out_ctrl_q.done <= 1'b0;
       end
     end
   end
 
-  assign empty_o = (used_q == '0) && !out_ctrl_q.done;
+  assign empty_o = (used_q == '0) && !out_ctrl_q.done && (out_full_q == '0);
 
   // HEADER ROWS
   // The edges of a swapped triangle are those before the swap, reversed and
@@ -381,6 +399,13 @@ module mdr_tri_record
   assign row21 = plane.row21;
 
   // OUTPUT
+  // The record is registered between the row RAMs and the port, because the
+  // RAMs give their data late in the cycle. Each of the two registers loads
+  // only while it is empty, so that no ready reaches its enable, and the
+  // second one lets a record follow a pop in the next cycle.
+  mdr_setup_rec_t       rec_next;
+  mdr_setup_rec_t [1:0] rec_q;
+
   function automatic logic [RecLenW-1:0] record_len(input logic shade_ext, input logic flat,
                                                      input logic [3:0] attr_count);
     if (!shade_ext) begin
@@ -453,26 +478,36 @@ module mdr_tri_record
       end
     end
 
-    rec_o           = '0;
-    rec_o.prim_last = 1'b1;
-    rec_o.eop       = out_ctrl_q.eop;
-    rec_o.present   = out_ctrl_q.present;
+    rec_next           = '0;
+    rec_next.prim_last = 1'b1;
+    rec_next.eop       = out_ctrl_q.eop;
+    rec_next.present   = out_ctrl_q.present;
     if (out_ctrl_q.present) begin
-      rec_o.beat[0] = hdr;
-      rec_o.beat[1] = geom;
-      rec_o.beat[2] = zplane;
+      rec_next.beat[0] = hdr;
+      rec_next.beat[1] = geom;
+      rec_next.beat[2] = zplane;
       if (out_ctrl_q.shade_ext) begin
-        rec_o.beat[9:3] = (7*DataW)'(persp);
+        rec_next.beat[9:3] = (7*DataW)'(persp);
       end else if (!out_ctrl_q.flat) begin
-        rec_o.beat[4:3] = cplanes;
+        rec_next.beat[4:3] = cplanes;
       end
-      rec_o.edges[0]     = widen(out_ctrl_q.swap ? row5.edge_last : row4.edge_first);
-      rec_o.edges[1]     = widen(row4.edge_mid);
-      rec_o.edges[2]     = widen(out_ctrl_q.swap ? row4.edge_first : row5.edge_last);
-      rec_o.edge_en      = 4'b0111;
-      rec_o.conservative = out_ctrl_q.conservative;
+      rec_next.edges[0]     = widen(out_ctrl_q.swap ? row5.edge_last : row4.edge_first);
+      rec_next.edges[1]     = widen(row4.edge_mid);
+      rec_next.edges[2]     = widen(out_ctrl_q.swap ? row4.edge_first : row5.edge_last);
+      rec_next.edge_en      = 4'b0111;
+      rec_next.conservative = out_ctrl_q.conservative;
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned entry = 0; entry < 2; entry++) begin
+      if (out_load && (out_wr_q == 1'(entry))) begin
+        rec_q[entry] <= rec_next;
+      end
+    end
+  end
+
+  assign rec_o = rec_q[out_rd_q];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -490,6 +525,9 @@ module mdr_tri_record
     rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(rec_o));
   a_used_count : assert property (@(posedge clk_i) disable iff (!rst_ni)
     used_q <= CountW'(Slots));
+  // The output registers fill and empty in turn
+  a_out_turns : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (out_full_q == 2'b00) || (out_full_q == 2'b11) |-> out_wr_q == out_rd_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 

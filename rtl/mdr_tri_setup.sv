@@ -404,8 +404,20 @@ module mdr_tri_setup
     end
   end
 
+  // The entry of the numerator stages is chosen a cycle ahead, from the
+  // offsets before them, so that only a register selects the multiplier inputs.
+  logic [1:0] grad_entry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grad_entry_q <= '0;
+    end else begin
+      grad_entry_q <= tag_within(tok, tag, TNumer - 1, 4).slot[1:0];
+    end
+  end
+
   assign scale_in = plane_in_q[tag[TScale].slot[1:0]];
-  assign grad_in  = plane_in_q[tag_within(tok, tag, TNumer, 4).slot[1:0]];
+  assign grad_in  = plane_in_q[grad_entry_q];
 
   // RECIPROCAL OF AREA2
   logic        recip_valid;
@@ -543,6 +555,8 @@ module mdr_tri_setup
     tok_q[1] |-> tok_q[3:2] == '0 && !start);
   a_recip_on_time : assert property (@(posedge clk_i) disable iff (!rst_ni)
     recip_valid |-> tok[TRecipOut]);
+  a_grad_entry : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    grad_entry_q == tag_within(tok, tag, TNumer, 4).slot[1:0]);
   // The record keeps 21 bits of A and B and 40 of C
   function automatic logic edge_fits(input logic signed [21:0] a, input logic signed [21:0] b,
                                      input logic signed [47:0] c);
