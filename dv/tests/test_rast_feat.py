@@ -975,7 +975,7 @@ class test_feat_bus_errors(SysTest):
                            self.load, False, True)
 
 
-# 13. A PASS WHOSE FIRST TILE IS EMPTY
+# 14. A PASS WHOSE FIRST TILE IS EMPTY
 
 @pyuvm.test()
 class test_feat_empty_first_tile(RastTest):
@@ -1000,4 +1000,34 @@ class test_feat_empty_first_tile(RastTest):
         sc.begin_pass(PassLayout(width=96, height=64, target_base=TARGET_BASE + 0x60000, clear_color=0xFF000000))
         sc.set_state(DrawState(shade_ext=1, attr_count=2, msaa4=1, sample_pos=POS4))
         sc.draw(TOPO_TRIS, [ext_vertex(rng, rng.uniform(40, 96), rng.uniform(0, 64), 2) for _ in range(9)])
+        return close(sc)
+
+
+# 15. PERSPECTIVE CORRECTION OVER A WIDE RANGE OF 1/W
+
+@pyuvm.test()
+class test_feat_perspective_range(RastTest):
+    # Shaded triangles whose vertices' 1/w differ by up to 10^4 and 10^6, as in terrain that runs out to
+    # the horizon. Each attribute must stay within the vertex range and the error bound.
+    kill_rate = 16
+
+    def make_scene(self):
+        rng = random.Random(2117)
+        sc = one_pass(64, 64, clear_color=0xFF000000)
+        sc.set_state(DrawState(shade_ext=1, attr_count=4, msaa4=1, sample_pos=POS4))
+        corners = (((271, 15103), 85.69412231445312,
+                    (3.9921584129333496, -1.8931975364685059, -2.4040908813476562, -3.562096118927002)),
+                   ((2169, 5286), 14.13930892944336,
+                    (-1.0746424198150635, 2.5244932174682617, 2.085376262664795, -1.205405354499817)),
+                   ((1892, 8599), 0.001519746147096157,
+                    (1.186607003211975, -2.4816739559173584, -2.810137987136841, 3.107225179672241)))
+        sc.draw(TOPO_TRIS, [Vtx(0, 0, raw_xy=xy, rhw=rhw, attrs=attrs) for xy, rhw, attrs in corners])
+        for span, centroid in ((2, 0), (2, 1), (3, 0), (3, 1)):
+            sc.set_state(DrawState(shade_ext=1, attr_count=4, msaa4=1, sample_pos=POS4, centroid=centroid))
+            verts = []
+            for _ in range(8):
+                cx, cy = rng.uniform(0, 64), rng.uniform(0, 64)
+                verts += [Vtx(cx + rng.uniform(-20, 20), cy + rng.uniform(-20, 20), rhw=10 ** rng.uniform(-span, span),
+                              attrs=tuple(rng.uniform(-4, 4) for _ in range(4))) for _ in range(3)]
+            sc.draw(TOPO_TRIS, verts)
         return close(sc)
