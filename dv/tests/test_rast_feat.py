@@ -485,8 +485,8 @@ class test_feat_points_edges(RastTest):
 @pyuvm.test()
 class test_feat_target_sizes(RastTest):
     # 4096 wide, 4096 high, 4095 wide, 1x1 and 33x33 targets and the largest stride, with primitives on
-    # their far edges and clip rectangles out to 8191, then color loads of partial tiles, and passes with
-    # store off
+    # their far edges and clip rectangles out to 8191, bin tables and pools at other bases, then color loads
+    # of partial tiles, and passes with store off
     max_cycles = 400_000
 
     def make_scene(self):
@@ -499,6 +499,10 @@ class test_feat_target_sizes(RastTest):
             PassLayout(width=4096, height=8, target_base=0x300000, clear_color=0xFF302010, clip=far_clip),
             PassLayout(width=40, height=5, target_base=0x3B0000, stride=65472, clear_color=0xFF808080),
             PassLayout(width=4096, height=8, target_base=0x300000, store=0, clear_color=0xFF000000),
+            PassLayout(width=96, height=64, target_base=0x388000, bin_base=0x108FC0, pool_base=0x200FC0,
+                       pool_end=0x240000, clear_color=0xFF204060),
+            PassLayout(width=96, height=64, target_base=0x390000, bin_base=0x104000, pool_base=0x2FF000,
+                       pool_end=0x300000, clear_color=0xFF604020),
             PassLayout(width=8, height=4096, target_base=0x320000, clear_color=0xFF403020),
             PassLayout(width=1, height=1, target_base=0x360000, clear_color=0xFF000000),
             PassLayout(width=33, height=33, target_base=0x361000, clear_color=0xFF0000FF),
