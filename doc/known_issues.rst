@@ -15,6 +15,8 @@ Each row is a failing test, a missed target or a feature not yet built, with its
      - An anti-aliased line longer than about 27,000 pixels at 30 to 45 degrees from its major axis loses its pixels in the top tile row of the target, although it is binned to those tiles. A line of 28,300 pixels at 36 degrees through a 96x96 target misses 114 pixels in rows 0 to 31. The same line at 26,000 pixels, and aliased and wide lines of the same geometry, match the model.
    * - ``test_rast_feat.test_feat_empty_first_tile``
      - When tile 0 of a pass has no primitive, its window opens 31 cycles after the last binner write response, where the specification's gap bound for an empty tile is T_hand, 24 cycles (Gaps between windows). One triangle in tile 3 of a 64x64 target shows it on nominal memory. The image is right, and every later gap and window is within its bound.
+   * - ``test_rast_feat.test_feat_perspective_range``
+     - When the vertices' 1/w differ by about 10^5 or more, perspective-correct attributes on ``sh_out`` miss the bound of 2^-12 of the largest vertex value and leave the range of the vertex values (3.351 where the largest is 3.107). The setup record's planes are within 1.5e-6 relative of the exact planes, so the error comes after setup. The same triangle passes when the vertex with the small 1/w is v0, and a spread of 10^4 passes.
    * - ``test_rast_sys.test_sys_setup_rate_scattered``
      - 6.26 cycles a record against 4 for indexed strips of three constant-color triangles, each strip on a tile that the 15 strips before it did not touch. The binner keeps 3.96 cycles a record when every record misses its cache (``test_binner.test_rate_scattered_misses``), so the miss lies before it. Index and vertex reads take 3.58 beats a record on the 16-byte read port, and at each strip's restart setup waits for the first triangle's three vertices.
    * - setup rate on scattered triangle lists
