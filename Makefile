@@ -77,7 +77,8 @@ synth:
 # Units are laid out one by one from pnr/config.mk and pnr/mdr_unit.sdc, each at the
 # configuration named by its PNR_PARAMS entry (the product configuration without one).
 # A unit whose flow stops leaves reports missing, which the report reader fails on.
-PNR_UNITS := cmd_proc mem_arb binner depth color raster tile_buf interp
+PNR_UNITS := cmd_proc mem_arb draw_table prim_asm setup_route tri_setup line_setup binner tile_sched \
+  raster interp depth color tile_buf
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	python3 pnr/check_reports.py $(BUILD)/pnr $(PNR_UNITS)

@@ -39,6 +39,12 @@ ifeq ($(PNR_TOP),mdr_tile_buf)
 export CORE_UTILIZATION = 25
 endif
 
+# The setup router carries three primitive and three record buses (9,192 port bits) around
+# 6,800 cells, so its die is set by the pins: at 45 % the pin placer finds 1,700 places.
+ifeq ($(PNR_TOP),mdr_setup_route)
+export CORE_UTILIZATION = 1
+endif
+
 # Fill cells alone, because the decap cells break rule M1.b of the kit's DRC deck
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
 
