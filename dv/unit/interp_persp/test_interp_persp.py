@@ -215,3 +215,94 @@ async def test_fp_helpers(dut):
             g = int(got.value)
             assert fp_model.same(g, want), \
                 f"{name}({a:#010x}, {bb:#010x}, {value}, {frac}) = {g:#010x}, want {want if want == 'nan' else hex(want)}"
+
+
+# WIDE 1/W SPREADS
+# The triangle of the top-level perspective-range test, positions snapped to 1/16 pixel
+SPREAD_TRI = dict(X=(17, 136, 118), Y=(944, 330, 537),
+                  rhw=(85.69412231445312, 14.13930892944336, 0.001519746147096157),
+                  attrs=((3.9921584129333496, -1.8931975364685059, -2.4040908813476562, -3.562096118927002),
+                         (-1.0746424198150635, 2.5244932174682617, 2.085376262664795, -1.205405354499817),
+                         (1.186607003211975, -2.4816739559173584, -2.810137987136841, 3.107225179672241)))
+
+
+def vertex_orders():
+    """Three rotations of each winding."""
+    for order in ((0, 1, 2), (1, 2, 0), (2, 0, 1), (0, 2, 1), (2, 1, 0), (1, 0, 2)):
+        yield order
+
+
+def spread_stream(rnd, tris, sample_pos):
+    """The quads around each triangle in every tile its box meets, fully covered, 4x at the pixel centres."""
+    toks, beats, expect = [], [], []
+    draw = pack_draw(msaa4=1, centroid=0, shade_ext=1, sample_pos=sample_pos)
+    for n, (X, Y, rhw, attrs) in enumerate(tris):
+        tiles = {(tx, ty) for tx in range(min(X) // 512, max(X) // 512 + 1)
+                 for ty in range(min(Y) // 512, max(Y) // 512 + 1)}
+        for txy in sorted(tiles):
+            tile = pack_tile(*txy, n % 2)
+            toks += [RTOK.pack(kind=TOK_TILE_BEGIN, data=tile), RTOK.pack(kind=TOK_DRAW, data=draw)]
+            expect += [("tok", TOK_TILE_BEGIN, tile), ("tok", TOK_DRAW, draw)]
+            prim = Prim(rnd, txy, draw, ext=1, kind=0, nattr=len(attrs[0]), persp_kind="tri",
+                        verts=(list(X), list(Y)), values=(list(rhw), [list(a) for a in attrs]), seq=n)
+            toks.append(prim.token())
+            expect.append(("tok", 2, prim.info()))
+            beats += [(b, i == len(prim.beats) - 1) for i, b in enumerate(prim.beats)]
+            for qy in range(16):
+                for qx in range(16):
+                    centre = (512 * txy[0] + 32 * qx + 16, 512 * txy[1] + 32 * qy + 16)
+                    if prim.persp.near(*centre, margin=0.1):
+                        toks.append(prim.quad(qx, qy, 0xFFFF))
+                        expect.append(("quad", prim, qx, qy, 0xFFFF))
+            toks.append(RTOK.pack(kind=TOK_TILE_END, data=tile))
+            expect.append(("tok", TOK_TILE_END, tile))
+    return toks, beats, expect
+
+
+@cocotb.test()
+async def test_spread_orders(dut):
+    """A triangle with 1/w from 86 down to 0.0015, in every vertex order, pixels in and around it."""
+    tri = SPREAD_TRI
+    tris = []
+    for order in vertex_orders():
+        tris.append(tuple(tuple(tri[key][k] for k in order) for key in ("X", "Y", "rhw", "attrs")))
+    toks, beats, expect = spread_stream(random.Random(13), tris, 0xD6_6D_53_88)
+    env = Env(dut, 13)
+    await env.start()
+    await env.run(toks, beats, limit=100000)
+    check(dut, env, expect, margin=0.05)
+    assert env.checked >= 6 * 4 * 20
+
+
+def spread_triangles(rnd, count):
+    """Triangles with spreads of 10^4 to 10^7 in turn and the smallest 1/w at v0, v1 and v2 in turn."""
+    tris = []
+    for n in range(count):
+        spread = 10.0 ** (4 + n % 4)
+        while True:
+            x0, y0 = rnd.randrange(1024, 3072), rnd.randrange(1024, 3072)
+            size = rnd.choice([120, 300, 500])
+            X = [x0] + [x0 + rnd.randint(-size, size) for _ in range(2)]
+            Y = [y0] + [y0 + rnd.randint(-size, size) for _ in range(2)]
+            if (X[1] - X[0]) * (Y[2] - Y[0]) - (X[2] - X[0]) * (Y[1] - Y[0]) > 2000:
+                break
+        top = 10.0 ** rnd.uniform(-1, 3)
+        rhw = [top, top / 10.0 ** rnd.uniform(0, 1), top / spread]
+        small = (n // 4) % 3
+        rhw[2], rhw[small] = rhw[small], rhw[2]
+        attrs = [[rnd.uniform(-4, 4) for _ in range(4)] for _ in range(3)]
+        tris.append((X, Y, rhw, attrs))
+    return tris
+
+
+@cocotb.test()
+async def test_spread_random(dut):
+    """Random triangles with 1/w spreads of 10^4 to 10^7, the smallest 1/w at each vertex in turn."""
+    rnd = random.Random(14)
+    tris = spread_triangles(rnd, 24)
+    toks, beats, expect = spread_stream(rnd, tris, rnd.getrandbits(32))
+    env = Env(dut, 14)
+    await env.start()
+    await env.run(toks, beats, limit=400000)
+    check(dut, env, expect, margin=0.05)
+    assert env.checked >= 24 * 4 * 100
