@@ -16,7 +16,11 @@ Each row is a failing test, a missed target or a feature not yet built, with its
    * - ``test_rast_feat.test_feat_empty_first_tile``
      - When tile 0 of a pass has no primitive, its window opens 31 cycles after the last binner write response, where the specification's gap bound for an empty tile is T_hand, 24 cycles (Gaps between windows). One triangle in tile 3 of a 64x64 target shows it on nominal memory. The image is right, and every later gap and window is within its bound.
    * - ``test_rast_feat.test_feat_perspective_range``
-     - When the vertices' 1/w differ by about 10^5 or more, perspective-correct attributes on ``sh_out`` miss the bound of 2^-12 of the largest vertex value and leave the range of the vertex values (3.351 where the largest is 3.107). The setup record's planes are within 1.5e-6 relative of the exact planes, so the error comes after setup. The same triangle passes when the vertex with the small 1/w is v0, and a spread of 10^4 passes.
+     - When a vertex other than v0 has a 1/w far below the others (a spread of about 10^5 and more), attributes on ``sh_out`` at sample positions outside the triangle leave the range of the vertex values (3.351 where the largest is 3.107), and miss the bound of 2^-12 of the largest vertex value. The interpolator takes the clamp range from the binary32 planes evaluated at the vertices, and at such a vertex the planes cancel to a small value, so they do not hold its attribute values within the bound. Planes rounded once from double precision and evaluated exactly still miss the vertex values of this triangle by 5 times the bound. Inside the triangle the values are within 0.04 of the bound. A fix needs the smallest and largest vertex value of each attribute in the setup record, which would lengthen records of four attributes past the 6 beats that the tile bound allows. It has not been made.
+   * - ``test_interp_persp.test_spread_orders``
+     - The triangle of ``test_feat_perspective_range`` in all six vertex orders, in the interpolator alone. It fails by 5.5 times the bound, for the reason of that row, in the orders that do not put the small 1/w at v0.
+   * - ``test_interp_persp.test_spread_random``
+     - Triangles with vertex 1/w spreads of 10^4 to 10^7. It fails by up to 1973 times the bound at samples outside the triangle when the small 1/w is at v1 or v2, for the reason of the ``test_feat_perspective_range`` row. With the clamp taken from the true vertex values the same outputs are within 0.077 of the bound.
    * - ``test_rast_sys.test_sys_setup_rate_scattered``
      - 6.26 cycles a record against 4 for indexed strips of three constant-color triangles, each strip on a tile that the 15 strips before it did not touch. The binner keeps 3.96 cycles a record when every record misses its cache (``test_binner.test_rate_scattered_misses``), so the miss lies before it. Index and vertex reads take 3.58 beats a record on the 16-byte read port, and at each strip's restart setup waits for the first triangle's three vertices.
    * - setup rate on scattered triangle lists
