@@ -413,7 +413,7 @@ package mdr_pkg;
   typedef struct packed {
     logic [1:0]          kind;
     mdr_vertex_t [2:0]   v;
-    logic                strip_cont;  // line continues the previous line of a strip
+    logic                strip_cont;  // stipple count continues from the primitive before
     logic [DrawIdxW-1:0] draw_idx;
     mdr_draw_state_t     state;
     logic                eop;   // end of pass marker, no primitive

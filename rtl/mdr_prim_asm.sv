@@ -246,6 +246,7 @@ module mdr_prim_asm
   logic [2:0]            new_used;
   logic                  new_cont;
   logic                  new_eop;
+  logic                  run_cont_q;     // a triangle of this strip, fan or list has left
 
   assign vx_ready = info_valid && !abort_i && (!prim_valid_q || prim_ready_i || !emit);
   assign take     = vx_valid && vx_ready;
@@ -287,16 +288,19 @@ module mdr_prim_asm
         TopoTriList: begin
           emit     = (phase_q == 2'd2);
           new_used = 3'b111;
+          new_cont = run_cont_q;
         end
         TopoTriStrip: begin
           emit        = (held_q == 2'd2);
           new_slot[0] = odd_q ? prev_slot_q : older_slot_q;
           new_slot[1] = odd_q ? older_slot_q : prev_slot_q;
           new_used    = 3'b111;
+          new_cont    = run_cont_q;
         end
         TopoTriFan: begin
           emit     = (held_q == 2'd2);
           new_used = 3'b111;
+          new_cont = run_cont_q;
         end
         default: begin
           emit = 1'b0;
@@ -332,6 +336,23 @@ module mdr_prim_asm
           TopoTriList:  phase_q <= (phase_q == 2'd2) ? 2'd0 : phase_q + 1'b1;
           default:      phase_q <= '0;
         endcase
+      end
+    end
+  end
+
+  // Outline stipple run. The flag clears at the last vertex of each draw and
+  // at each restart index, never on a change of draw slot, because two draws
+  // can share one slot.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_cont_q <= 1'b0;
+    end else if (abort_i) begin
+      run_cont_q <= 1'b0;
+    end else if (take) begin
+      if (vx_last || vx_restart || vx_empty) begin
+        run_cont_q <= 1'b0;
+      end else if (emit) begin
+        run_cont_q <= 1'b1;
       end
     end
   end

@@ -143,13 +143,14 @@ def reference(draw, mem):
                 emit(PRIM_LINE, [seg[i], seg[i + 1]], int(i > 0))
         elif topo == TOPO_TRIS:
             for i in range(n // 3):
-                emit(PRIM_TRI, seg[3 * i:3 * i + 3])
+                emit(PRIM_TRI, seg[3 * i:3 * i + 3], int(i > 0))
         elif topo == TOPO_TRI_STRIP:
             for i in range(n - 2):
-                emit(PRIM_TRI, [seg[i], seg[i + 1], seg[i + 2]] if i % 2 == 0 else [seg[i + 1], seg[i], seg[i + 2]])
+                emit(PRIM_TRI, [seg[i], seg[i + 1], seg[i + 2]] if i % 2 == 0 else [seg[i + 1], seg[i], seg[i + 2]],
+                     int(i > 0))
         elif topo == TOPO_FAN:
             for i in range(n - 2):
-                emit(PRIM_TRI, [seg[0], seg[i + 1], seg[i + 2]])
+                emit(PRIM_TRI, [seg[0], seg[i + 1], seg[i + 2]], int(i > 0))
     return prims
 
 
