@@ -355,7 +355,7 @@ module mdr_line_front
   assign group_o     = group_q;
   assign prim_last_o = job_last;
   assign emit_o      = job_emit;
-  assign cont_o      = tri_mode ? edge_any_q : prim_i.strip_cont;
+  assign cont_o      = prim_i.strip_cont || (tri_mode && edge_any_q);
   assign point_o     = job_point;
   assign smooth_o    = !job_point && (prim_i.state.line_mode == LineSmooth);
   assign shade_ext_o = prim_i.state.shade_ext;

@@ -91,7 +91,10 @@ class LineSetupModel:
         return [self.line(v0, v1, state, point, s0, 1, prim["draw_idx"])]
 
     def outline(self, prim, state):
+        # A triangle that draws no edge passes the count on unchanged
         v = list(prim["v"])
+        s0 = self.stipple_next if prim["strip_cont"] else 0
+        self.stipple_next = s0
         if not all(inside(x) for x in v):
             self.rejects += 1
             return [{"present": 0, "prim_last": 1}]
@@ -108,7 +111,6 @@ class LineSetupModel:
         if not drawn:
             return [{"present": 0, "prim_last": 1}]
         tokens = []
-        s0 = 0
         for n, (va, vb) in enumerate(drawn):
             tokens.append(self.line(va, vb, state, False, s0, int(n == len(drawn) - 1), prim["draw_idx"]))
             s0 = (s0 + tokens[-1]["count"]) & 0xFFFF

@@ -332,3 +332,87 @@ async def test_tag_reuse_backpressure(dut):
     # A slow binner side holds the front end on a tag whose record has not left
     rng = random.Random(18)
     await run_stream(dut, 18, tag_reuse_stream(rng), ready_pct=30, valid_pct=100)
+
+
+# OUTLINE STIPPLE ACROSS TRIANGLES
+OUTLINE_STATE = {"fill": 2, "cull": 1, "front_cw": 0, "shade_ext": 0, "line_mode": 0, "attr_count": 4,
+                 "line_width": 0, "point_size": 0}
+FRONT_A = ((4.5, 4.5), (20.5, 4.5), (4.5, 12.5))      # edges of 16, 16 and 8 pixels
+FRONT_B = ((30.5, 4.5), (46.5, 4.5), (30.5, 12.5))
+FRONT_C = ((50.5, 20.5), (60.5, 20.5), (50.5, 27.5))  # edges of 10, 10 and 7 pixels
+BACK = ((4.5, 20.5), (4.5, 28.5), (20.5, 20.5))       # culled as a back face
+FAR = ((4.5, 4.5), (20000.5, 4.5), (4.5, 12.5))       # outside the guard band
+
+
+def outline_tri(corners, strip_cont, draw_idx=3, flags=(1, 1, 1)):
+    verts = [{"x": int(x * 256) & 0xFFFFFFFF, "y": int(y * 256) & 0xFFFFFFFF, "z": 0x400000, "edge_flag": flag,
+              "rhw": fbits(1.0), "attr": [fbits(1.0)] * 4 + [0] * 4} for (x, y), flag in zip(corners, flags)]
+    return {"kind": 2, "verts": verts, "strip_cont": strip_cont, "draw_idx": draw_idx, "state": dict(OUTLINE_STATE)}
+
+
+def strip_line(start, end, strip_cont, draw_idx=3):
+    verts = [{"x": int(x * 256) & 0xFFFFFFFF, "y": int(y * 256) & 0xFFFFFFFF, "z": 0, "edge_flag": 0,
+              "rhw": fbits(1.0), "attr": [fbits(1.0)] * 4 + [0] * 4} for x, y in (start, end)]
+    return {"kind": 1, "verts": verts, "strip_cont": strip_cont, "draw_idx": draw_idx,
+            "state": dict(OUTLINE_STATE)}
+
+
+def present_s0(prims):
+    tokens, _ = expected_tokens(prims)
+    return [t["s0"] for t in tokens if t["present"]]
+
+
+@cocotb.test()
+async def test_outline_stipple_carry(dut):
+    prims = [
+        # Two triangles of one draw
+        outline_tri(FRONT_A, 0),
+        outline_tri(FRONT_B, 1),
+        # Three, with a culled and a rejected one between
+        outline_tri(FRONT_A, 0),
+        outline_tri(BACK, 1),
+        outline_tri(FRONT_B, 1),
+        outline_tri(FAR, 1),
+        outline_tri(FRONT_C, 1),
+        # A strip leaves a count, then a draw on the same slot whose first triangles draw no edge
+        strip_line((2.5, 40.5), (30.5, 40.5), 0),
+        strip_line((30.5, 40.5), (50.5, 44.5), 1),
+        outline_tri(BACK, 0),
+        outline_tri(FRONT_A, 1, flags=(0, 0, 0)),
+        outline_tri(FRONT_B, 1),
+        # Edge flags of the first triangle leave out its second edge
+        outline_tri(FRONT_A, 0, flags=(1, 0, 1)),
+        outline_tri(FRONT_C, 1),
+        # A new draw on the same slot starts again at 0
+        outline_tri(FRONT_C, 0),
+    ]
+    want = [0, 16, 32, 40, 56, 72,
+            0, 16, 32, 40, 56, 72, 80, 90, 100,
+            0, 28,
+            0, 16, 32,
+            0, 16, 24, 34, 44,
+            0, 10, 20]
+    got = present_s0(prims)
+    assert got == want, f"model stipple starts {got} != {want}"
+    await run_stream(dut, 19, prims, ready_pct=70, valid_pct=90)
+
+
+def outline_runs(rng, count):
+    prims = make_stream(rng, count, kinds=(2,), far_pct=3)
+    run = None
+    for prim in prims:
+        if run is None or rng.randrange(5) == 0:
+            run = prim
+            continue
+        prim["strip_cont"] = 1
+        prim["state"] = run["state"]
+        prim["draw_idx"] = run["draw_idx"]
+        for v in prim["verts"]:
+            v["attr"] = v["attr"][:run["state"]["attr_count"]] + [0] * (8 - run["state"]["attr_count"])
+    return prims
+
+
+@cocotb.test()
+async def test_outline_stipple_runs(dut):
+    rng = random.Random(20)
+    await run_stream(dut, 20, outline_runs(rng, 200), ready_pct=60, valid_pct=80)
