@@ -9,8 +9,6 @@ Each row is a failing test, a missed target or a feature not yet built, with its
 
    * - item
      - reason
-   * - ``test_rast_feat.test_feat_outline_stipple``
-     - In outline mode the block starts the stipple count of each triangle's first edge at 0. The specification (Stipple) carries it on from the line before through the whole draw, and resets it only at the start of a draw and of each line list entry. Two outlined triangles in one draw show it: with pattern 0x00FF the second triangle's first eight pixels are drawn where the count of 40 leaves them out.
    * - ``test_rast_feat.test_feat_guard_band_lines``
      - An anti-aliased line longer than about 27,000 pixels at 30 to 45 degrees from its major axis loses its pixels in the top tile row of the target, although it is binned to those tiles. A line of 28,300 pixels at 36 degrees through a 96x96 target misses 114 pixels in rows 0 to 31. The same line at 26,000 pixels, and aliased and wide lines of the same geometry, match the model.
    * - ``test_rast_feat.test_feat_empty_first_tile``
