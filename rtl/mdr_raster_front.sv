@@ -256,12 +256,14 @@ module mdr_raster_front
   logic [LocW-1:0]        tile_px;
   logic [LocW-1:0]        tile_py;
 
+  // A band edge of a line in the guard band reaches pixel 18,432, past the signed range
+  // of LocW, so it is clamped to the target's far edge at 4096, which LocW holds.
   function automatic logic [LocW-1:0] to_pixel(input logic signed [ExtW-1:0] value);
     if (value < -ExtW'(1)) begin
       return '1;
     end
-    if (value > ExtW'(1 << CoordW)) begin
-      return LocW'(1 << CoordW);
+    if (value > ExtW'(1 << (CoordW - 1))) begin
+      return LocW'(1 << (CoordW - 1));
     end
     return LocW'(value);
   endfunction
@@ -283,8 +285,9 @@ module mdr_raster_front
     v1 = line_geom.x_major ? ExtW'(line_geom.y1) : ExtW'(line_geom.x1);
     minor_lo = (v0 < v1) ? v0 : v1;
     minor_hi = (v0 < v1) ? v1 : v0;
-    ext_lo = (((minor_lo <<< 1) - ExtW'(draw.line_width) - ExtW'(32)) >>> 5) + 1'b1;
-    ext_hi = ((minor_hi <<< 1) + ExtW'(draw.line_width) + ExtW'(31)) >>> 5;
+    // Every operand is signed, so the shifts stay arithmetic for an end above or left of the target
+    ext_lo = (((minor_lo <<< 1) - $signed(ExtW'(draw.line_width)) - ExtW'(32)) >>> 5) + ExtW'(1);
+    ext_hi = ((minor_hi <<< 1) + $signed(ExtW'(draw.line_width)) + ExtW'(31)) >>> 5;
     box_x0 = LocW'(hdr.xmin);
     box_x1 = LocW'(hdr.xmax) + 1'b1;
     box_y0 = LocW'(hdr.ymin);
