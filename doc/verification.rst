@@ -81,6 +81,8 @@ Test classes
      - ``test_rast_feat.test_feat_centroid_samples``, ``test_feat_outline_stipple``
    * - wide and anti-aliased lines through tile corners and out to the guard band, points at target and tile edges from size 0 to past the target
      - ``test_rast_feat.test_feat_lines_tile_corners``, ``test_feat_guard_band_lines``, ``test_feat_points_edges``
+   * - anti-aliased lines from guard band to guard band at 30 to 45 degrees, x- and y-major, in the four corner tiles of a 4096x4096 target
+     - ``test_raster.test_smooth_guard_band_corners`` (``make unit-raster``)
    * - targets 4096 wide and high, 4095 wide, 1x1 and 33x33
      - ``test_rast_feat.test_feat_target_sizes``
    * - strips and fans with restart, 32-bit indices and culling, index and vertex buffers across pages

@@ -525,6 +525,54 @@ async def test_smooth_lines(dut):
     dut._log.info(f'largest coverage error {bench.worst_smooth:.4f} of a pixel')
 
 
+def guard_line(centre, direction):
+    """Ends of the line through centre along direction, both out to the guard band."""
+    def reach(sign):
+        limits = []
+        for c, d in zip(centre, direction):
+            if d * sign > 0:
+                limits.append((GUARD - c) / abs(d))
+            elif d * sign < 0:
+                limits.append((GUARD + c) / abs(d))
+        return min(limits)
+
+    ends = []
+    for sign in (-1, 1):
+        t = sign * reach(sign)
+        end = (int(c + t * d) for c, d in zip(centre, direction))
+        ends.append(tuple(max(-GUARD, min(GUARD, v)) for v in end))
+    return ends
+
+
+@cocotb.test()
+async def test_smooth_guard_band_corners(dut):
+    """Anti-aliased lines across the guard band at 30 to 45 degrees, both majors, in the corner tiles."""
+    rng = random.Random(83)
+    last = TARGET // 32 - 1
+    tiles = []
+    for t, (tx, ty) in enumerate(((0, 0), (last, 0), (0, last), (last, last))):
+        width = (24, 5, 100, 40)[t]
+        draw = rm.pack_draw(line_mode=2, line_width=width, msaa4=t % 2)
+        prims = []
+        for x_major in (1, 0):
+            for step in range(6):
+                degrees = min(44.9, 30 + 3 * step + rng.uniform(0, 2))
+                along = rng.choice((-1, 1)) * math.cos(math.radians(degrees))
+                across = rng.choice((-1, 1)) * math.sin(math.radians(degrees))
+                direction = (along, across) if x_major else (across, along)
+                centre = (512 * tx + rng.randrange(512), 512 * ty + rng.randrange(512))
+                p0, p1 = guard_line(centre, direction)
+                prims.append(make_smooth(p0, p1, width, seq=len(prims)))
+        # Exactly 45 degrees, rising and falling
+        for slope in (1, -1):
+            centre = (512 * tx + 256, 512 * ty + 256)
+            p0, p1 = guard_line(centre, (1, slope))
+            prims.append(make_smooth(p0, p1, width, seq=len(prims)))
+        tiles.append((tx, ty, draw, prims))
+    bench, _ = await run_tiles(dut, tiles, ready_prob=0.8)
+    dut._log.info(f'largest coverage error {bench.worst_smooth:.4f} of a pixel')
+
+
 @cocotb.test()
 async def test_clip_rects(dut):
     """Inclusive and exclusive clip rectangles, with lines crossing their borders."""
