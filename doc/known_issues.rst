@@ -9,8 +9,6 @@ Each row is a failing test, a missed target or a feature not yet built, with its
 
    * - item
      - reason
-   * - ``test_rast_feat.test_feat_guard_band_lines``
-     - An anti-aliased line longer than about 27,000 pixels at 30 to 45 degrees from its major axis loses its pixels in the top tile row of the target, although it is binned to those tiles. A line of 28,300 pixels at 36 degrees through a 96x96 target misses 114 pixels in rows 0 to 31. The same line at 26,000 pixels, and aliased and wide lines of the same geometry, match the model.
    * - ``test_rast_feat.test_feat_empty_first_tile``
      - When tile 0 of a pass has no primitive, its window opens 31 cycles after the last binner write response, where the specification's gap bound for an empty tile is T_hand, 24 cycles (Gaps between windows). One triangle in tile 3 of a 64x64 target shows it on nominal memory. The image is right, and every later gap and window is within its bound.
    * - ``test_rast_feat.test_feat_perspective_range``
