@@ -26,7 +26,8 @@ grep "FLOW-040" "$out/synth.log"
 # The second call names the copied netlist and constraints as old, so that make does not run synthesis again.
 mkdir -p "$out/flow"
 results=$out/flow/results/ihp-sg13g2/$top/base
-flow=(make -C "$out/flow" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/pnr/config.mk" WORK_HOME="$out/flow"
+# The flow runs its stages in order: a parallel make of the layout list must not reach it.
+flow=(env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C "$out/flow" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/pnr/config.mk" WORK_HOME="$out/flow"
       OPENROAD_EXE="$(command -v laypnr)" PNR_TOP="$top" PNR_NETLIST="$out/synth/$top.v"
       POST_DETAIL_ROUTE_TCL="$root/tools/pnr_route_repair.tcl" NUM_CORES="${PNR_CORES:-3}")
 start=$SECONDS
