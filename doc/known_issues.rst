@@ -10,7 +10,7 @@ Each row is a failing test, a missed target or a feature not yet built, with its
    * - item
      - reason
    * - ``test_rast_feat.test_feat_empty_first_tile``
-     - When tile 0 of a pass has no primitive, its window opens 31 cycles after the last binner write response, where the specification's gap bound for an empty tile is T_hand, 24 cycles (Gaps between windows). One triangle in tile 3 of a 64x64 target shows it on nominal memory. The image is right, and every later gap and window is within its bound.
+     - When tile 0 of a pass has no primitive, its window opens 30 cycles after the last binner write response, where the specification's gap bound for an empty tile is T_hand, 24 cycles (Gaps between windows). The tile-bound monitor counts 31, because it stamps a memory response one cycle before the edge it happens at (conservative for every gap that starts at a bin write, store or load response). One triangle in tile 3 of a 64x64 target shows it on nominal memory. Six cycles pass before the scheduler's render start (the port slice, the arbiter, the bin writer's count and the registers of the binner and the command processor), eleven in the scheduler (the tile-state read, the walk's held tile, the tile ring, the tile-buffer begin and half readiness, the empty tile's marker through the list and record fetch, and the begin and end tokens), and thirteen in the rasterizer before the begin token leaves with the end token behind it. A trial that took five cycles out of the scheduler and one each out of the binner's end of geometry and the command processor's render start met the bound with no margin, and was not taken. The image is right, and every later gap and window is within its bound.
    * - ``test_rast_feat.test_feat_perspective_range``
      - When a vertex other than v0 has a 1/w far below the others (a spread of about 10^5 and more), attributes on ``sh_out`` at sample positions outside the triangle leave the range of the vertex values (3.351 where the largest is 3.107), and miss the bound of 2^-12 of the largest vertex value. The interpolator takes the clamp range from the binary32 planes evaluated at the vertices, and at such a vertex the planes cancel to a small value, so they do not hold its attribute values within the bound. Planes rounded once from double precision and evaluated exactly still miss the vertex values of this triangle by 5 times the bound. Inside the triangle the values are within 0.04 of the bound. A fix needs the smallest and largest vertex value of each attribute in the setup record, which would lengthen records of four attributes past the 6 beats that the tile bound allows. It has not been made.
    * - ``test_interp_persp.test_spread_orders``
