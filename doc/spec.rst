@@ -399,7 +399,7 @@ Perspective stage
 
 The perspective stage evaluates each plane once per quad at the quad's origin and reaches the four pixels by adding gradients scaled once per primitive by the pixel and sample offsets. It takes one reciprocal of ``rhw`` per pixel and multiplies it into each attribute, at one quad a clock with eight attributes, within the error bound above.
 
-The interpolator's head takes a token only against a credit of its token queue (four entries, behind two stages), and a quad of an external-shading draw also against one of its attribute queue (64 entries in RAM). So at most 64 such quads are between the head and the shading dispatch, and the head waits while all 64 are there. Depth and Gouraud color of a quad reach the token queue two cycles after the head takes it, and its attributes are written to the attribute queue eight cycles after. The queue's output is the read data of its RAM, so an entry is offered on the attribute stream two cycles after it is written at the earliest.
+The interpolator's head takes a token only against a credit of its token queue (four entries, behind two stages), and a quad of an external-shading draw also against one of its attribute queue (64 entries in RAM). So at most 64 such quads are between the head and the shading dispatch, and the head waits while all 64 are there. Depth and Gouraud color of a quad reach the token queue two cycles after the head takes it, and its attributes are written to the attribute queue eight cycles after. Read data of the RAM lands in a two-entry output queue in flops, so that no macro drives the attribute stream, and an entry is offered there three cycles after it is written at the earliest.
 
 Each plane is evaluated once per quad, at the centre of the quad's top-left pixel, as a fixed-point sum in a window whose top bounds every term: v0, the two gradient products and the lane offsets. The offset of that point from v0 is an exact integer, each gradient product is exact before it is aligned, and the window keeps 30 bits below its top, so the evaluation adds less error than the rounding of the setup's binary32 planes. The pixel and sample offsets of the four lanes are exact sums of the gradients on the grid of the larger gradient with two guard bits. Each lane is normalized once, to a 20-bit mantissa. The vertex values for the clamp come from the same stage: the primitive's own slot probes v1 and v0 and the slot behind it probes v2, so the head takes no token in the two cycles after an external-shading primitive.
 

@@ -368,22 +368,32 @@ module mdr_interp
   );
 
   // ATTRIBUTE QUEUE
-  // Two single-port RAM banks, even and odd entries. The output is the read
-  // data of the bank read last, which the RAM holds until that bank is read
-  // again, so the queue has no flops on its data. A write always wins its
-  // bank, and the read waits a cycle.
-  localparam int unsigned AttrPtrW = $clog2(AttrDepth);
-  localparam int unsigned AttrRows = AttrDepth / 2;
+  // Two single-port RAM banks, even and odd entries, then an output queue of
+  // two entries in flops. A write always wins its bank, and the read waits a
+  // cycle. Read data lands in the output queue the cycle after its read, so the
+  // RAM macros never drive the port and the output ready moves only the read
+  // request, never the enable of the output entries.
+  localparam int unsigned AttrPtrW  = $clog2(AttrDepth);
+  localparam int unsigned AttrRows  = AttrDepth / 2;
+  localparam int unsigned OutDepth  = 2;
+  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
 
-  logic [AttrPtrW-1:0] attr_wr_q;
-  logic [AttrPtrW-1:0] attr_rd_q;
-  logic [AttrPtrW:0]   attr_stored_q;   // written and not yet read
-  logic                attr_out_q;      // the output holds an entry
-  logic                attr_out_bank_q;
-  logic                attr_read;
+  logic [AttrPtrW-1:0]  attr_wr_q;
+  logic [AttrPtrW-1:0]  attr_rd_q;
+  logic [AttrPtrW:0]    attr_stored_q;   // written and not yet read
+  logic                 attr_ret_q;      // read data arrives now
+  logic                 attr_ret_bank_q;
+  logic                 attr_read;
+  logic                 attr_room;
+  logic                 out_in_ready;
+  logic [OutCountW-1:0] out_count;
   logic [1:0][$bits(mdr_attr_quad_t)-1:0] attr_rdata;
+  mdr_attr_quad_t       attr_ret_data;
 
-  assign attr_read = (attr_stored_q != '0) && (!attr_out_q || attr_pop) &&
+  // A read leaves room for its data, counting the entries on their way and the pop
+  assign attr_room = (OutCountW + 1)'(out_count) + (OutCountW + 1)'(attr_ret_q) <=
+                     (OutCountW + 1)'(OutDepth - 1) + (OutCountW + 1)'(attr_pop);
+  assign attr_read = (attr_stored_q != '0) && attr_room &&
                      !(persp_valid && (attr_wr_q[0] == attr_rd_q[0]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -391,22 +401,18 @@ module mdr_interp
       attr_wr_q       <= '0;
       attr_rd_q       <= '0;
       attr_stored_q   <= '0;
-      attr_out_q      <= 1'b0;
-      attr_out_bank_q <= 1'b0;
+      attr_ret_q      <= 1'b0;
+      attr_ret_bank_q <= 1'b0;
     end else begin
       if (persp_valid) begin
         attr_wr_q <= attr_wr_q + 1'b1;
       end
       if (attr_read) begin
         attr_rd_q       <= attr_rd_q + 1'b1;
-        attr_out_bank_q <= attr_rd_q[0];
+        attr_ret_bank_q <= attr_rd_q[0];
       end
+      attr_ret_q    <= attr_read;
       attr_stored_q <= attr_stored_q + (AttrPtrW + 1)'(persp_valid) - (AttrPtrW + 1)'(attr_read);
-      if (attr_read) begin
-        attr_out_q <= 1'b1;
-      end else if (attr_pop) begin
-        attr_out_q <= 1'b0;
-      end
     end
   end
 
@@ -433,8 +439,24 @@ module mdr_interp
     );
   end
 
-  assign attr_valid_o = attr_out_q;
-  assign attr_o       = mdr_attr_quad_t'(attr_rdata[attr_out_bank_q]);
+  assign attr_ret_data = mdr_attr_quad_t'(attr_rdata[attr_ret_bank_q]);
+
+  mdr_fifo #(
+    .data_t(mdr_attr_quad_t),
+    .Depth (OutDepth)
+  ) u_attr_out (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (attr_ret_q),
+    .in_ready_o (out_in_ready),
+    .in_data_i  (attr_ret_data),
+    .out_valid_o(attr_valid_o),
+    .out_ready_i(attr_ready_i),
+    .out_data_o (attr_o),
+    .count_o    (out_count)
+  );
+
   assign tok_pop  = out_valid_o && out_ready_i;
   assign attr_pop = attr_valid_o && attr_ready_i;
 
@@ -459,7 +481,9 @@ module mdr_interp
   a_tok_credits : assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(tok_cred_q) + 32'(tok_count) <= TokDepth);
   a_attr_credits : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(attr_cred_q) + 32'(attr_stored_q) + 32'(attr_out_q) <= AttrDepth);
+    32'(attr_cred_q) + 32'(attr_stored_q) + 32'(attr_ret_q) + 32'(out_count) <= AttrDepth);
+  a_attr_out_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    attr_ret_q |-> out_in_ready);
   a_slots_apart : assert property (@(posedge clk_i) disable iff (!rst_ni)
     beat_take && take_prim && in_has_beats |-> fill_slot_q != use_slot_q);
   a_held_untouched : assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -212,6 +212,7 @@ module mdr_interp_fixed
     logic signed [ZOffW-1:0]  zgx16;
     logic signed [ZOffW-1:0]  zgy16;
     logic [3:0][ZOffW-1:0]    z_samp;
+    logic signed [ZOffW-1:0]  z_pix [4]; // x step in bit 0, y step in bit 1
 
     // Plane values at the tile origin, with the rounding half folded in
     z_base_full = $signed({23'd0, z_z0_q, 1'b1, 15'd0}) + z_x_q + z_y_q;
@@ -223,22 +224,19 @@ module mdr_interp_fixed
       z_base_next = ZBaseW'(z_base_full);
     end
 
-    zgx16 = ZOffW'(z_gx_q) <<< 4;
-    zgy16 = ZOffW'(z_gy_q) <<< 4;
+    // The pixel steps are summed beside the sample products, to keep one adder on the path
+    zgx16     = ZOffW'(z_gx_q) <<< 4;
+    zgy16     = ZOffW'(z_gy_q) <<< 4;
+    z_pix[0]  = '0;
+    z_pix[1]  = zgx16;
+    z_pix[2]  = zgy16;
+    z_pix[3]  = zgx16 + zgy16;
     for (int s = 0; s < 4; s++) begin
       z_samp[s] = zpoint(z_gx_q, z_gy_q, point_x(sample_pos_i, s + 1),
                          point_y(sample_pos_i, s + 1));
     end
     for (int k = 0; k < 16; k++) begin
-      logic signed [ZOffW-1:0] off;
-      off = $signed(z_samp[msaa4_i ? k % 4 : 0]);
-      if ((k / 4) % 2 == 1) begin
-        off = off + zgx16;
-      end
-      if (k / 8 == 1) begin
-        off = off + zgy16;
-      end
-      z_off_next[k] = off;
+      z_off_next[k] = $signed(z_samp[msaa4_i ? k % 4 : 0]) + z_pix[k / 4];
     end
 
     for (int c = 0; c < 4; c++) begin
@@ -283,14 +281,17 @@ module mdr_interp_fixed
   // Anti-aliased coverage is passed on, not read
   mdr_quad_t                  s1_quad_data;
   // verilator lint_on UNUSEDSIGNAL
-  logic signed [ZBaseW-1:0]   z_step;
+  logic signed [ZBaseW-1:0]   z_step_x;
+  logic signed [ZBaseW-1:0]   z_step_y;
   logic [3:0][CBaseW-1:0]     c_step;
   logic [3:0][2:0]            point;
 
   assign s1_quad_data = mdr_quad_t'(s1_data_q[$bits(mdr_quad_t)-1:0]);
 
   always_comb begin
-    z_step = z_gx_q * $signed({1'b0, s1_quad_data.qx}) + z_gy_q * $signed({1'b0, s1_quad_data.qy});
+    // The two depth steps are added in stage 2, whose sum has room for a third term
+    z_step_x = z_gx_q * $signed({1'b0, s1_quad_data.qx});
+    z_step_y = z_gy_q * $signed({1'b0, s1_quad_data.qy});
     for (int c = 0; c < 4; c++) begin
       logic signed [CBaseW-1:0] step;
       step = $signed(c_gx_q[c]) * $signed({1'b0, s1_quad_data.qx}) +
@@ -316,7 +317,8 @@ module mdr_interp_fixed
   logic [2:0]               s2_kind_q;
   logic [RastPayloadW-1:0]  s2_data_q;
   logic                     s2_ext_q;
-  logic signed [ZBaseW-1:0] s2_z_step_q;
+  logic signed [ZBaseW-1:0] s2_z_step_x_q;
+  logic signed [ZBaseW-1:0] s2_z_step_y_q;
   logic [3:0][CBaseW-1:0]   s2_c_step_q;
   logic [3:0][2:0]          s2_point_q;
 
@@ -335,7 +337,8 @@ module mdr_interp_fixed
       s2_ext_q  <= s1_ext_q;
     end
     if (s1_valid_q && s1_quad) begin
-      s2_z_step_q <= z_step;
+      s2_z_step_x_q <= z_step_x;
+      s2_z_step_y_q <= z_step_y;
       s2_c_step_q <= c_step;
       s2_point_q  <= point;
     end
@@ -357,7 +360,7 @@ module mdr_interp_fixed
 
   always_comb begin
     logic signed [ZBaseW-1:0] qz;
-    qz         = z_base_q + (s2_z_step_q <<< 5);
+    qz         = z_base_q + (s2_z_step_x_q <<< 5) + (s2_z_step_y_q <<< 5);
     frag.ext   = s2_ext_q;
     frag.quad  = mdr_quad_t'(s2_data_q[$bits(mdr_quad_t)-1:0]);
     for (int k = 0; k < 16; k++) begin

@@ -272,27 +272,41 @@ module mdr_interp_persp
       for (int attr = 0; attr < MaxAttrs; attr++) begin
         logic [MantW+RcpW-1:0] product;
         logic [22:0]           frac;
-        top_t                  exp_r;
+        top_t                  exp_low;
+        top_t                  exp_high;
+        logic [7:0]            exp_field;
+        logic                  over;
+        logic                  under;
         logic                  neg;
-        product = attr_mant[attr][lane] * rcp_mant_q[lane];
-        neg     = attr_neg[attr][lane] ^ rcp_neg_out_q[lane];
-        exp_r   = $signed(attr_exp[attr][lane]) + $signed(rcp_exp_out_q[lane]) - top_t'(127);
+        product  = attr_mant[attr][lane] * rcp_mant_q[lane];
+        neg      = attr_neg[attr][lane] ^ rcp_neg_out_q[lane];
+
+        // Both exponents and their range checks are formed beside the product,
+        // which then only selects one
+        exp_low  = $signed(attr_exp[attr][lane]) + $signed(rcp_exp_out_q[lane]) - top_t'(127);
+        exp_high = exp_low + top_t'(1);
         if (product[MantW+RcpW-1]) begin
-          frac  = product[MantW+RcpW-2 -: 23];
-          exp_r = exp_r + top_t'(1);
+          frac      = product[MantW+RcpW-2 -: 23];
+          exp_field = exp_high[7:0];
+          over      = exp_high >= top_t'(255);
+          under     = exp_high <= top_t'(0);
         end else begin
-          frac  = product[MantW+RcpW-3 -: 23];
+          frac      = product[MantW+RcpW-3 -: 23];
+          exp_field = exp_low[7:0];
+          over      = exp_low >= top_t'(255);
+          under     = exp_low <= top_t'(0);
         end
+
         if (attr_nan[attr] || rcp_nan_out_q || (attr_zero[attr][lane] && rcp_inf_out_q[lane])) begin
           prod_q[lane][attr] <= FpQNaN;
         end else if (attr_zero[attr][lane]) begin
           prod_q[lane][attr] <= {neg, 31'd0};
-        end else if (rcp_inf_out_q[lane] || (exp_r >= top_t'(255))) begin
+        end else if (rcp_inf_out_q[lane] || over) begin
           prod_q[lane][attr] <= {neg, 8'hff, 23'd0};
-        end else if (exp_r <= top_t'(0)) begin
+        end else if (under) begin
           prod_q[lane][attr] <= {neg, 31'd0};
         end else begin
-          prod_q[lane][attr] <= {neg, exp_r[7:0], frac};
+          prod_q[lane][attr] <= {neg, exp_field, frac};
         end
       end
     end
