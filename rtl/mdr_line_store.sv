@@ -168,42 +168,64 @@ module mdr_line_store
   end
 
   // READ CONTROL
-  // The data of the record at the output is the read data of both RAMs, which
-  // hold it until their next read. Writes of later records do not disturb it.
+  // Each half of the record at the output is read from its RAM in a cycle
+  // without a write there, and lands in the output registers a cycle later, so
+  // the RAM macros never drive the port. A half may be read for the next record
+  // in the cycle that the output record is taken.
   logic [TagW:0]   alloc_q;      // records admitted and not yet taken
   logic [TagW:0]   complete_q;   // records with both halves written and not yet taken
-  logic [TagW-1:0] rd_tag_q;
-  logic            early_got_q;
+  logic [TagW-1:0] rd_tag_q;     // record at the output
+  logic            early_got_q;  // read for the record at the output
   logic            late_got_q;
+  logic            early_ret_q;  // read data lands now
+  logic            late_ret_q;
+  logic            early_have_q; // output registers hold the record
+  logic            late_have_q;
   control_t        control_q [Tags];
   control_t        out_control_q;
   logic            early_read;
   logic            late_read;
+  logic [TagW-1:0] early_addr;
+  logic [TagW-1:0] late_addr;
   logic            take;
 
   assign credit_o    = (alloc_q != (TagW + 1)'(Tags));
-  assign early_read  = (complete_q != '0) && !early_got_q && !early_valid_i;
-  assign late_read   = (complete_q != '0) && !late_got_q && !late_valid_i;
-  assign rec_valid_o = early_got_q && late_got_q;
+  assign rec_valid_o = early_have_q && late_have_q;
   assign take        = rec_valid_o && rec_ready_i;
+  assign early_read  = (complete_q > (TagW + 1)'(early_got_q)) && (!early_got_q || take) &&
+                       !early_valid_i;
+  assign late_read   = (complete_q > (TagW + 1)'(late_got_q)) && (!late_got_q || take) &&
+                       !late_valid_i;
+  assign early_addr  = rd_tag_q + TagW'(early_got_q);
+  assign late_addr   = rd_tag_q + TagW'(late_got_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alloc_q     <= '0;
-      complete_q  <= '0;
-      rd_tag_q    <= '0;
-      early_got_q <= 1'b0;
-      late_got_q  <= 1'b0;
+      alloc_q      <= '0;
+      complete_q   <= '0;
+      rd_tag_q     <= '0;
+      early_got_q  <= 1'b0;
+      late_got_q   <= 1'b0;
+      early_ret_q  <= 1'b0;
+      late_ret_q   <= 1'b0;
+      early_have_q <= 1'b0;
+      late_have_q  <= 1'b0;
     end else begin
-      alloc_q    <= alloc_q + (TagW + 1)'(admit_i) - (TagW + 1)'(take);
-      complete_q <= complete_q + (TagW + 1)'(late_valid_i && late_last_i) - (TagW + 1)'(take);
+      alloc_q     <= alloc_q + (TagW + 1)'(admit_i) - (TagW + 1)'(take);
+      complete_q  <= complete_q + (TagW + 1)'(late_valid_i && late_last_i) - (TagW + 1)'(take);
+      early_ret_q <= early_read;
+      late_ret_q  <= late_read;
       if (take) begin
-        rd_tag_q    <= rd_tag_q + 1'b1;
-        early_got_q <= 1'b0;
-        late_got_q  <= 1'b0;
+        rd_tag_q     <= rd_tag_q + 1'b1;
+        early_got_q  <= early_read;
+        late_got_q   <= late_read;
+        early_have_q <= 1'b0;
+        late_have_q  <= 1'b0;
       end else begin
-        early_got_q <= early_got_q || early_read;
-        late_got_q  <= late_got_q || late_read;
+        early_got_q  <= early_got_q || early_read;
+        late_got_q   <= late_got_q || late_read;
+        early_have_q <= early_have_q || early_ret_q;
+        late_have_q  <= late_have_q || late_ret_q;
       end
     end
   end
@@ -220,13 +242,15 @@ module mdr_line_store
       control_q[early_tag_i].neg        <= early_neg_i;
     end
     if (early_read) begin
-      out_control_q <= control_q[rd_tag_q];
+      out_control_q <= control_q[early_addr];
     end
   end
 
   // RAMS
   logic [$bits(early_t)-1:0] early_rdata;
   logic [$bits(late_t)-1:0]  late_rdata;
+  early_t                    out_early_q;
+  late_t                     out_late_q;
 
   mdr_ram_sp #(
     .Words(Tags),
@@ -235,7 +259,7 @@ module mdr_line_store
     .clk_i  (clk_i),
     .req_i  (early_valid_i || early_read),
     .we_i   (early_valid_i),
-    .addr_i (early_valid_i ? early_tag_i : rd_tag_q),
+    .addr_i (early_valid_i ? early_tag_i : early_addr),
     .wdata_i(early_wdata),
     .wmask_i(early_wmask),
     .rdata_o(early_rdata)
@@ -248,11 +272,21 @@ module mdr_line_store
     .clk_i  (clk_i),
     .req_i  (late_valid_i || late_read),
     .we_i   (late_valid_i),
-    .addr_i (late_valid_i ? late_tag_i : rd_tag_q),
+    .addr_i (late_valid_i ? late_tag_i : late_addr),
     .wdata_i(late_wdata),
     .wmask_i(late_wmask),
     .rdata_o(late_rdata)
   );
+
+  // OUTPUT REGISTERS
+  always_ff @(posedge clk_i) begin
+    if (early_ret_q) begin
+      out_early_q <= early_t'(early_rdata);
+    end
+    if (late_ret_q) begin
+      out_late_q <= late_t'(late_rdata);
+    end
+  end
 
   // RECORD
   early_t            early;
@@ -266,8 +300,8 @@ module mdr_line_store
   logic signed [21:0] cap_sign;
   logic [GradW-1:0]  grad_bits;
 
-  assign early     = early_t'(early_rdata);
-  assign late      = late_t'(late_rdata);
+  assign early     = out_early_q;
+  assign late      = out_late_q;
   assign grad_bits = late.grad;
 
   always_comb begin
@@ -351,7 +385,9 @@ module mdr_line_store
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_rec_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable({out_control_q, early_rdata, late_rdata}));
+    rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable({out_control_q, out_early_q, out_late_q}));
+  a_no_land_on_take : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    take |-> !early_ret_q && !late_ret_q);
   a_alloc_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_q <= (TagW + 1)'(Tags));
   a_admit_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
