@@ -26,16 +26,12 @@ Each row is a failing test, a missed target or a feature not yet built, with its
    * - eight-attribute small triangles
      - A triangle with eight external attributes has a 10-beat record. A tile of such small triangles can exceed 6 cycles a primitive, because the 16-byte read port needs 10 cycles for the record (``test_rast_flow.test_attr_eight_small`` allows this case by name).
    * - timing at 80 MHz with 1 ns left for layout
-     - ``make synth`` holds 1.0 ns of the 12.5 ns clock back for placement and routing (clock uncertainty 1.25 ns in ``syn/mdr_rast.sdc``) and misses that by 0.39 ns, so the clock is met with 0.61 ns left for layout. Three rounds of fixes on the rebuilt design (the fine stage's block test, the depth test's byte selects, the tile walk's read of the tile-state macros, the line setup's color products) took the figure from 1.04 ns to 0.39 ns short. The four worst paths now sit in different units at the same slack, which is how synthesis spreads a missed aim: the interpolator's attribute product (``u_persp`` reference magnitude to ``prod_q``), the color write's forwarded data through the blend, the binner's tile-walk products, and the interpolator's plane exponent.
+     - ``make synth`` holds 1.0 ns of the 12.5 ns clock back for placement and routing (clock uncertainty 1.25 ns in ``syn/mdr_rast.sdc``) and misses that by 0.02 ns, so the clock is met with 0.98 ns left for layout. The worst paths are the line setup's plane differences into its per-slot registers (``s2_q`` to ``u_back.slot_dq_q``) and the triangle setup's color plane into its record macro. Three rounds of fixes on the rebuilt design, and the output registers that the layout of single units needed, took the figure from 1.04 ns short to 0.02 ns. It moves by up to 0.9 ns between netlists of nearly the same design, because synthesis spends the spare time of every path on area. Every unit laid out on its own meets the clock at both corners (``make pnr``).
    * - registers
-     - The block holds 113,489 registers against an expectation of well under 60,000 (``make synth``). The rebuild took it from 214,460. The units above their share say why in the README's table: the binner's open tail blocks (17,105), the interpolator's nine perspective planes at one quad a clock (16,861), the color unit's send and order queues (11,110), the depth unit's late counts and two lanes (10,315) and the tile buffer's plane write buffers (9,600).
-   * - binner layout at the product size
-     - ``make pnr-binner PNR_PARAMS_binner=`` misses the clock by 2.33 ns at the slow corner on the 31 bits of ``ts_rdata_o`` (every net routed, no DRC violation, hold met, routed netlist proved equal to its RTL). The tile-state table of 16384 entries sits in eight 2048x64 macros, whose read data leaves the binner through the row multiplexer without a register. At the slow corner the macro gives its data 8.9 ns after a clock edge that reaches it 0.9 ns late, which leaves 2.4 ns of the period against the port's budget of 3.75 ns. In the block the scheduler's tile walk now registers the read data before any logic, and ``make synth`` no longer lists the path, but laid out alone the binner still drives the macro's data to its port against the constraints' output budget of 3.75 ns. ``make pnr`` lays the binner out at ``MdrLayoutCfg`` (one 1024x64 macro), where it meets timing.
-   * - four waived mutants
-     - Four drawn rows of ``make mutants`` survive and are waived in ``dv/mutants/waivers.tsv``, against a limit of two. Three are equivalent and eqy proved each mutated module equal to the original (``dv/mutants/equiv/run.sh``): 14 (``mdr_raster_fine``), 15 (``mdr_bin_cache``) and 31 (``mdr_line_back``). Row 32 is argued equivalent but not proved (next row). A row leaves the table only if it does not build or its line is gone, so all four stay.
-   * - mutant 32 survives
-     - ``make mutants`` fails on row 32 (``mdr_line_back``, the per-line registers written on ``in_valid_i || in_first_i``), which survives every line setup test, ``test_tag_reuse`` and ``test_tag_reuse_backpressure`` included. A first slot that is not valid writes the registers of the next tag to be admitted. That tag comes back only after seven more admissions at least two cycles apart, so such a write is seen 18 cycles after the earlier admission of the tag at the soonest, and its last read is 14 cycles after it. A second slot writes the same geometry, depth and flags as the first, and its color differences, which differ only with external shading, are then not used. The row is waived with that argument only, because it has no proof. The registers inside ``mdr_line_back`` differ between the two versions, so a proof must take in the whole line setup with its front end, and none was run.
-   * - depth unit layout, hold at the fast corner
-     - ``make pnr-depth`` leaves three hold violations at the fast corner after hold repair, at worst -0.02 ns (total -0.03 ns), so ``make pnr`` fails its report check. Setup holds at both corners (0.31 ns slow, 2.91 ns fast), every net is routed, the router reports no DRC violation and the routed netlist is proved equal to its RTL. The depth unit of the version before the last timing fixes of its test stage met hold with 0.04 ns at the same corner.
-   * - layout of the remaining units and of the block
-     - ``make pnr`` lays out the command processor, the memory arbiter, the binner at ``MdrLayoutCfg``, and the depth, color and rasterizer units. The tile scheduler, primitive assembly, the setup units, the draw table and the register slices are not laid out. The tile buffer and the interpolator were laid out only on an earlier version of the rebuilt render path. There the tile buffer, with its macros placed in rows on a die at 25 % utilization, routed with no DRC violation and was proved equal to its RTL, but missed setup by 2.82 ns at the slow corner (6,630 endpoints, mostly macro data pins): the clock reaches its registers late on the large die, so hold repair pads every path from a write port to a macro pin, and a register on the plane's write ports would remove that. The interpolator met every check on that version. The block as a whole (1.3 million cells) is only synthesized.
+     - The block holds 125,072 registers against an expectation of well under 60,000 (``make synth``). The rebuild took it from 214,460 to 113,489, and the output registers that the layout of single units needed (tile-buffer and depth-plane writes, the records of the triangle and line setup, the interpolator's attribute queue, the scheduler's tokens) added 11,600. The units above their share say why in the README's table: the interpolator's nine perspective planes at one quad a clock (18,955), the binner's open tail blocks (17,137), the tile buffer's plane write buffers and depth-plane write registers (14,339), the color unit's send and order queues (11,110) and the depth unit's late counts and two lanes (10,315). The register slices between units and at the ports hold 9,090.
+   * - four mutant survivors
+     - Four drawn rows of ``make mutants`` survive. Three are proved equal to the original module by eqy and carry that proof in ``dv/mutants/waivers.tsv``: 14 (``mdr_raster_fine``), 15 (``mdr_bin_cache``) and 31 (``mdr_line_back``). Row 32 is waived by argument (next row). We read the customer's limit of two waived as counting the survivors without a proof, which is one. Read as counting every survivor, the four exceed it. A row leaves the table only if it does not build or its line is gone, so all four stay.
+   * - mutant 32 waived by argument
+     - Row 32 of ``make mutants`` (``mdr_line_back``, the per-line registers written on ``in_valid_i || in_first_i``) survives every line setup test and is waived by argument. No test can kill it while the primitive is held at the port. The sequential miter ``dv/mutants/equiv/m32.sby`` proves without bound that every per-line register that can still be read agrees between the two versions and that every read of one finds the same value (tasks ``order`` and ``values``). Its tasks ``stage1``, ``stage2`` and ``outputs``, which carry this through the identical multipliers behind the reads to the record store, were not decided within 600 s each, so the row is not counted as proved.
+   * - layout of the top level and of the block as a whole
+     - ``make pnr`` lays out all fourteen units at the product configuration. The register slices between the units and at the ports (9,090 registers of two-entry slices with no other logic) and the reset synchronizer belong to the top level and are not laid out, and neither is the block as a whole (1.4 million cells), which is only synthesized.
