@@ -364,7 +364,7 @@ RGBA8, pixel (x, y) at ``base + y*stride + 4*x``, red in the lowest byte. Only p
 Fence record
 ~~~~~~~~~~~~
 
-16 bytes at the fence address: word 0 the fence value, word 1 the pass status (0 completed, 1 command error, 2 bus error, 3 host abort, 4 time limit, 5 ring error), word 2 ``LAST_TILE``, word 3 the number of setup records written in the pass (the count of sequence numbers used, whether or not a record was binned to any tile). A fence outside any pass writes status 0 and the values of the last pass.
+16 bytes at the fence address: word 0 the fence value, word 1 the pass status (0 completed, 1 command error, 2 bus error, 3 host abort, 4 time limit, 5 ring error), word 2 ``LAST_TILE``, word 3 the count of sequence numbers used in the pass, whether or not a record was binned to any tile. In a completed pass every sequence number has its record in memory. In a pass that stopped in its geometry phase, the records still in setup at the stop take sequence numbers but may not be written, so word 3 can exceed the records written. A fence outside any pass writes status 0 and the values of the last pass.
 
 Bin lists and records
 ~~~~~~~~~~~~~~~~~~~~~
