@@ -81,7 +81,7 @@ The bounding box of a line or point is the pixel box of its four corners, comput
 Stipple
 ~~~~~~~
 
-With ``stipple_en`` the pixel of a line at major-axis index k (``k = 0`` for the pixel column or row holding the start, counting toward the end) is drawn when bit ``((s0 + k) / f) mod 16`` of the pattern is set, with ``f = stipple_factor + 1``. ``s0`` is 0 at the start of each draw and of each line list entry. In a line strip and in outline mode ``s0`` of a line is ``s0`` of the line before plus that line's pixel count along its major axis. A restart index starts the count at 0 again, and a primitive dropped before its box is formed (a rejected line or triangle, a line of zero length, a zero-area or culled triangle, or one with no edge flag set) adds nothing to it. The division is by a small constant of the draw and is carried out by counting in hardware.
+With ``stipple_en`` the pixel of a line at major-axis index k (``k = 0`` for the pixel column or row holding the start, counting toward the end) is drawn when bit ``((s0 + k) / f) mod 16`` of the pattern is set, with ``f = stipple_factor + 1``. ``s0`` is 0 at the start of each draw and of each line list entry. In a line strip and in outline mode ``s0`` of a line is ``s0`` of the line before plus that line's pixel count along its major axis. A restart index starts the count at 0 again, and a primitive dropped before its box is formed (a rejected line or triangle, a line of zero length, a zero-area or culled triangle, or one with no edge flag set) adds nothing to it. ``s0`` is kept modulo 2^16, the width of its field in the setup record. The division is by a small constant of the draw and is carried out by counting in hardware.
 
 Anti-aliased lines
 ~~~~~~~~~~~~~~~~~~
