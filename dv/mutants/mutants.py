@@ -18,6 +18,7 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 FIELDS = ["id", "file", "line", "kind", "old", "new", "test"]
 WALL_LIMIT = 300  # seconds a mutant run may take
+ARGUED_LIMIT = 2  # survivors waived by argument alone
 
 # Unit of each RTL file prefix, and the unit test that exercises it
 UNIT_OF = [
@@ -201,20 +202,38 @@ def run(build, only=()):
             killed += 1
         elif verdict in ("survived", "no result", "time-out"):
             survivors.append(row["id"])
-    waived = waivers()
-    unexpected = [mutant for mutant in survivors if mutant not in waived]
-    print(f"killed {killed} of {len(outcomes)}; survivors {' '.join(survivors) or 'none'}; "
-          f"waived {' '.join(sorted(waived)) or 'none'}")
-    print(f"{killed} passed, {len(unexpected)} failed")
-    sys.exit(1 if unexpected else 0)
+    disposition = waivers()
+    unexpected = [mutant for mutant in survivors if mutant not in disposition]
+    equivalent = [mutant for mutant in survivors if disposition.get(mutant) == "proved"]
+    argued = [mutant for mutant in survivors if disposition.get(mutant) == "argued"]
+    print(f"killed {killed} of {len(outcomes)}; survivors {' '.join(survivors) or 'none'}")
+    print(f"proved equivalent {len(equivalent)} ({' '.join(equivalent) or 'none'}); "
+          f"waived by argument {len(argued)} ({' '.join(argued) or 'none'}) against a limit of {ARGUED_LIMIT}; "
+          f"not waived {len(unexpected)} ({' '.join(unexpected) or 'none'})")
+    over = max(0, len(argued) - ARGUED_LIMIT)
+    print(f"{killed} passed, {len(unexpected) + over} failed")
+    sys.exit(1 if unexpected or over else 0)
+
+
+def proved(result):
+    """A proof counts only when every step of its kept result passed and the run ended with status zero."""
+    path = ROOT / "dv" / "mutants" / result
+    if not result or not path.is_file():
+        return False
+    lines = path.read_text().splitlines()
+    done = [line for line in lines if "DONE (" in line]
+    return (bool(lines) and lines[-1].strip() == "exit 0" and bool(done)
+            and all("DONE (PASS, rc=0)" in line for line in done))
 
 
 def waivers():
+    """Disposition of each waived row: proved when its proof result passes, otherwise argued."""
     path = ROOT / "dv" / "mutants" / "waivers.tsv"
     if not path.exists():
-        return set()
+        return {}
     with path.open() as handle:
-        return {row["id"] for row in csv.DictReader(handle, delimiter="\t")}
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    return {row["id"]: "proved" if proved(row.get("proof") or "") else "argued" for row in rows}
 
 
 if __name__ == "__main__":
