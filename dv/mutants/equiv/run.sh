@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Proves a mutant of ../table.tsv equal to the original module with eqy.
+# Proves a mutant of ../table.tsv equivalent to the original, with eqy or with a SymbiYosys miter.
 # usage: run.sh BUILD_DIR ID...
 set -euo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
@@ -15,11 +15,18 @@ for id in "$@"; do
   mkdir -p "$work/src"
   cp "$root"/rtl/mdr_*.sv "$work/src/"
 
+  # A miter harness beside this script takes the mutated module under its own name
+  miter=0
+  if [ -f "$here/m$id.sby" ]; then
+    miter=1
+    cp "$here/m${id}_check.sv" "$work/src/"
+  fi
+
   # MUTATED COPY
-  python3 - "$root/dv/mutants/table.tsv" "$id" "$work/src" <<'PY'
+  python3 - "$root/dv/mutants/table.tsv" "$id" "$work/src" "$miter" <<'PY'
 import csv, sys
 from pathlib import Path
-table, wanted, src = sys.argv[1], sys.argv[2], Path(sys.argv[3])
+table, wanted, src, miter = sys.argv[1], sys.argv[2], Path(sys.argv[3]), sys.argv[4] == "1"
 row = next(r for r in csv.DictReader(open(table), delimiter="\t") if r["id"] == wanted)
 lines = (src / row["file"]).read_text().splitlines(keepends=True)
 number = int(row["line"])
@@ -30,18 +37,38 @@ if number > len(lines) or lines[number - 1].strip() != row["old"]:
     number = places[0]
 indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
 lines[number - 1] = indent + row["new"] + "\n"
+if miter:
+    module = Path(row["file"]).stem
+    header = [index for index, text in enumerate(lines) if text.rstrip() == f"module {module}"]
+    assert len(header) == 1, f"no single header of {module}"
+    lines[header[0]] = f"module {module}_mutant\n"
 (src / "mutant.sv").write_text("".join(lines))
 PY
 
   # PROOF
-  # eqy reads the design files from the folder it starts in. A proof still open
-  # after EQY_WALL seconds ends with the exit status 124 of timeout.
+  # Both tools read the design files from the folder they start in. A proof
+  # still open after the wall limit ends with the exit status 124 of timeout.
   status=0
-  (cd "$work/src" && timeout "${EQY_WALL:-300}" eqy -j "${EQY_JOBS:-$(nproc)}" -f -d "$work/eqy" "$here/m$id.eqy") > "$work/eqy.log" 2>&1 \
-    || status=$?
-  # The work folder that eqy names on each line is left out of the kept result
-  grep -E "designs equivalent|Failed to prove|Could not prove|DONE|ERROR|Keyboard interrupt" "$work/eqy.log" \
-    | sed -E 's/ \[[^]]*\]//' > "$here/m$id.result" || true
+  if [ "$miter" -eq 1 ]; then
+    # The tasks of a miter run one after the other, each with its own wall limit
+    tasks=$(awk '/^\[/ {section = $0; next} section == "[tasks]" && NF {print $1}' "$here/m$id.sby")
+    : > "$here/m$id.result"
+    for task in ${tasks:-""}; do
+      step=0
+      (cd "$work/src" && timeout "${SBY_WALL:-600}" sby -f -d "$work/sby_${task:-all}" "$here/m$id.sby" $task) \
+        > "$work/proof_${task:-all}.log" 2>&1 || step=$?
+      [ "$step" -eq 0 ] || status=$step
+      # The work folder that the tool names on each line is left out of the kept result
+      grep -E "summary|DONE|ERROR|Keyboard interrupt" "$work/proof_${task:-all}.log" \
+        | sed -E "s/ \[[^]]*\]/ ${task:+$task:}/" >> "$here/m$id.result" || true
+    done
+  else
+    (cd "$work/src" && timeout "${EQY_WALL:-300}" eqy -j "${EQY_JOBS:-$(nproc)}" -f -d "$work/eqy" "$here/m$id.eqy") \
+      > "$work/proof.log" 2>&1 || status=$?
+    # The work folder that eqy names on each line is left out of the kept result
+    grep -E "designs equivalent|Failed to prove|Could not prove|DONE|ERROR|Keyboard interrupt" "$work/proof.log" \
+      | sed -E 's/ \[[^]]*\]//' > "$here/m$id.result" || true
+  fi
   echo "exit $status" >> "$here/m$id.result"
   echo "m$id: exit $status"
 done
