@@ -39,6 +39,12 @@ ifeq ($(PNR_TOP),mdr_tile_buf)
 export CORE_UTILIZATION = 25
 endif
 
+# At 45 % global routing left the depth unit 5 gcell edges short of tracks between its
+# 16 macros, and detailed routing did not close its shorts in 64 iterations.
+ifeq ($(PNR_TOP),mdr_depth)
+export CORE_UTILIZATION = 40
+endif
+
 # The setup router carries three primitive and three record buses (9,192 port bits) around
 # 6,800 cells, so its die is set by the pins: at 45 % the pin placer finds 1,700 places.
 ifeq ($(PNR_TOP),mdr_setup_route)
