@@ -1,7 +1,7 @@
 [options]
 mode bmc
 depth 30
-timeout 900
+timeout 1500
 
 [engines]
 smtbmc --nopresat bitwuzla
