@@ -39,8 +39,8 @@ ifeq ($(PNR_TOP),mdr_tile_buf)
 export CORE_UTILIZATION = 25
 endif
 
-# At 45 % global routing left the depth unit 5 gcell edges short of tracks between its
-# 16 macros, and detailed routing did not close its shorts in 64 iterations.
+# At 45 % global routing left the depth unit 5 gcell edges short of tracks, and detailed
+# routing still had 20 to 40 violations after 57 iterations.
 ifeq ($(PNR_TOP),mdr_depth)
 export CORE_UTILIZATION = 40
 endif

@@ -55,25 +55,35 @@ CI runs `bash .ci/run`, which installs the Python packages of `dv/requirements.t
 
 ## Layout
 
-The block is far past 40,000 cells, so `make pnr` lays it out unit by unit. Each unit is synthesized on its own and then placed and routed by the stock OpenROAD flow for IHP SG13G2 with its SRAM macros, at the slow (1.08 V, 125 °C) and fast (1.32 V, -40 °C) corners. Every unit uses the same flow settings (`pnr/config.mk`) and constraints (`pnr/mdr_unit.sdc`): the 12.5 ns clock, and a maximum delay of 3.75 ns and a minimum delay of 0.5 ns on every other input and output, as if a register of the neighbouring unit sat behind each port. Hold repair keeps a margin of 0.2 ns, macros have a halo of 20 um, and a macro grid joins `VDD!`, `VDDARRAY!` and `VSS!` of each SRAM from its Metal4 pins by Metal5 stripes. `pnr/check_reports.py` reads the reports of every unit and fails on a missing report or section, an unparsed line, an unrouted net, a DRC violation of the router, negative setup or hold slack at either corner, or a routed netlist that was not proved equal to its RTL.
+The block is far past 40,000 cells, so `make pnr` lays it out unit by unit: each of its fourteen units at the product configuration. Each unit is synthesized on its own and then placed and routed by the stock OpenROAD flow for IHP SG13G2 with its SRAM macros, at the slow (1.08 V, 125 °C) and fast (1.32 V, -40 °C) corners. Every unit uses the same flow settings (`pnr/config.mk`) and constraints (`pnr/mdr_unit.sdc`): the 12.5 ns clock, and a maximum delay of 3.75 ns and a minimum delay of 0.5 ns on every other input and output, as if a register of the neighbouring unit sat behind each port. Hold repair keeps a margin of 0.2 ns, macros have a halo of 20 um, and a macro grid joins `VDD!`, `VDDARRAY!` and `VSS!` of each SRAM from its Metal4 pins by Metal5 stripes. After detailed routing the flow repairs setup and hold once more on extracted parasitics with the same margin, because the repair before routing times the clock tree on estimated wires. `pnr/check_reports.py` reads the reports of every unit and fails on a missing report or section, an unparsed line, an unrouted net, a DRC violation of the router, negative setup or hold slack at either corner, a max slew, capacitance or fanout violation, or a routed netlist that was not proved equal to its RTL.
 
-We lay out six units:
+Four units have settings of their own in `pnr/config.mk`:
 
-- the command processor, the memory arbiter, and the depth, color and rasterizer units of the render path at the product configuration,
-- the binner at `MdrLayoutCfg`, which keeps the product sizes but for a tile-state table of 1024 entries in one 1024x64 macro. The product table of 16384 entries takes eight 2048x64 macros, and at that size the binner misses the clock by 2.33 ns at the slow corner on the read of the table (`make pnr-binner PNR_PARAMS_binner=`, listed in the known issues).
+- the tile buffer places its 136 macros in rows (`pnr/mdr_tile_buf_macros.tcl`) on a die at 25 % utilization, because placed freely they left a quarter of the die short of vertical tracks,
+- the line setup places its 23 macros in two columns, each facing a channel of its own (`pnr/mdr_line_setup_macros.tcl`), because the macro placer stacked them against the die edges with the channels between them closed,
+- the depth unit is laid out at 40 % utilization, because at 45 % global routing left it 5 gcell edges short of tracks and detailed routing still had 20 to 40 violations after 57 iterations,
+- the setup router, 6,800 cells with 9,192 port bits, gets its die from its pins (1 % utilization), because at 45 % the pin placer finds only 1,700 places.
 
-The tile buffer and the interpolator are in the layout list too, but their figures come from a run on the render path of an earlier version of this rebuild, before the interpolator's perspective stage was rebuilt again: the tile buffer (136 macros placed in rows by `pnr/mdr_tile_buf_macros.tcl` on a die at 25 % utilization) routed with no DRC violation and proved equal to its RTL but missed setup by 2.82 ns at the slow corner, because hold repair on its large die pads the paths from its write ports to the macro pins; the interpolator met every check (setup 0.66 / 3.83 ns, hold 0.40 / 0.09 ns). Neither was laid out again on this version. The tile scheduler, primitive assembly, the setup units, the draw table, the register slices between units and the block as a whole are not laid out, and are listed in the known issues.
+Left out: the register slices between the units and at the block's ports (9,090 registers of two-entry slices, no other logic) and the reset synchronizer, which belong to the top level, and the block as a whole (1.4 million cells), which is only synthesized.
 
-| unit | configuration | cells after synthesis | cells after layout | die (mm2) | setup slack slow / fast (ns) | hold slack slow / fast (ns) | router DRC violations | routed netlist equal to RTL |
-|---|---|---|---|---|---|---|---|---|
-| `mdr_cmd_proc` | product | 20,647 | 29,439 | 0.88 | 3.46 / 6.42 | 0.25 / 0.20 | 0 | yes |
-| `mdr_mem_arb` | product | 11,158 | 16,088 | 0.47 | 3.04 / 4.03 | 0.31 / 0.19 | 0 | yes |
-| `mdr_binner` | `MdrLayoutCfg`, one macro | 96,886 | 129,991 | 4.23 | 0.36 / 2.93 | 0.28 / 0.15 | 0 | yes |
-| `mdr_depth` | product, 16 macros | 56,934 | 93,050 | 4.02 | 0.31 / 2.91 | 0.16 / -0.02 | 0 | yes |
-| `mdr_color` | product, 6 macros | 116,383 | 141,637 | 4.18 | 0.64 / 3.05 | 0.24 / 0.15 | 0 | yes |
-| `mdr_raster` | product | 185,275 | 211,140 | 5.02 | 0.59 / 3.80 | 0.27 / 0.17 | 0 | yes |
+| unit | cells after synthesis | cells after layout | SRAM macros | die (mm2) | setup slack slow / fast (ns) | hold slack slow / fast (ns) | router DRC violations | routed netlist equal to RTL | layout time (min) |
+|---|---|---|---|---|---|---|---|---|---|
+| `mdr_cmd_proc` | 20,647 | 29,825 | 0 | 0.88 | 3.55 / 6.45 | 0.40 / 0.21 | 0 | yes | 3 |
+| `mdr_mem_arb` | 11,158 | 16,258 | 0 | 0.47 | 3.11 / 4.07 | 0.31 / 0.21 | 0 | yes | 1 |
+| `mdr_draw_table` | 29 | 2,279 | 4 | 0.89 | 2.46 / 6.25 | 0.23 / 0.23 | 0 | yes | 1 |
+| `mdr_prim_asm` | 49,316 | 70,681 | 4 | 2.29 | 1.56 / 3.95 | 0.29 / 0.22 | 0 | yes | 5 |
+| `mdr_setup_route` | 6,812 | 9,154 | 0 | 5.66 | 3.34 / 4.17 | 0.66 / 0.20 | 0 | yes | 2 |
+| `mdr_tri_setup` | 188,866 | 225,705 | 23 | 7.55 | 0.79 / 5.61 | 0.50 / 0.22 | 0 | yes | 19 |
+| `mdr_line_setup` | 129,812 | 162,049 | 23 | 6.09 | 0.09 / 2.92 | 0.63 / 0.22 | 0 | yes | 14 |
+| `mdr_binner` | 97,682 | 143,313 | 8 | 12.50 | 0.87 / 3.16 | 0.64 / 0.21 | 0 | yes | 8 |
+| `mdr_tile_sched` | 16,193 | 28,558 | 8 | 1.60 | 1.47 / 3.46 | 0.48 / 0.21 | 0 | yes | 8 |
+| `mdr_raster` | 185,001 | 212,471 | 0 | 5.02 | 0.59 / 3.77 | 0.39 / 0.21 | 0 | yes | 10 |
+| `mdr_interp` | 342,883 | 394,603 | 32 | 12.69 | 0.68 / 3.83 | 0.66 / 0.20 | 0 | yes | 32 |
+| `mdr_depth` | 56,934 | 91,435 | 16 | 4.52 | 0.24 / 2.88 | 0.55 / 0.21 | 0 | yes | 4 |
+| `mdr_color` | 116,383 | 144,363 | 6 | 4.18 | 0.53 / 3.16 | 0.29 / 0.21 | 0 | yes | 11 |
+| `mdr_tile_buf` | 129,588 | 270,913 | 136 | 35.02 | 0.05 / 2.89 | 0.66 / 0.20 | 0 | yes | 44 |
 
-All figures are from `make pnr`, which took 30 minutes on 3 cores for the six units, and whose report check fails on the depth unit: three hold violations at the fast corner, at worst -0.02 ns, remain after hold repair (listed in the known issues). Every net is routed in all six. Cells after layout count the buffers of timing repair, most of them hold buffers. The routed netlist is proved equal to the synthesized netlist, and that one to the RTL, from a reset.
+All figures are from `make pnr` on this version, run up to six units at a time with two cores each (`PNR_CORES=2`), the depth unit's from `make pnr-depth` once its utilization was set, and the report check passes on all fourteen units. Cells after layout count the buffers of timing repair, most of them hold buffers. The routed netlist is proved equal to the synthesized netlist, and that one to the RTL, from a reset. The thinnest setup slack is the tile buffer's, 0.05 ns at the slow corner.
 
 `make gate` runs the full-size netlist of `make synth` in the simulator, with the kit's cell and SRAM models, from unknown start values. Every valid and ready output and `irq_o` is low in reset and known for the 64 cycles after it, and one frame of two triangles on a 64x64 target renders to the reference model's memory image.
 
@@ -84,39 +94,42 @@ Targets are the customer's. Each figure names the make target that measured it, 
 | target | measured | make target (test) |
 |---|---|---|
 | coverage, depth and Gouraud color bit for bit against the model | every memory image of every test matches | `make test` |
-| every tile within 64 + 6 per primitive + 1 per covered quad | met on every tile of every test (worst margin 6 cycles, 149 of 155) | `make test` |
-| a frame time that can be computed: the gap before every window and every render phase within the specification's bound | met before every window of every top-level test (worst margin 15 cycles, 135 of 150) and on every complete pass (worst margin 211 cycles, 1224 of 1435) | `make test` |
+| every tile within 64 + 6 per primitive + 1 per covered quad | met on every tile of every test (worst margin 4 cycles, 167 of 171) | `make test` |
+| a frame time that can be computed: the gap before every window and every render phase within the specification's bound | met on every complete pass (worst margin 88 cycles, 103 of 191) and before every window (worst margin 14 cycles, 136 of 150) but the first window of a pass whose first tile is empty, which opens 6 cycles late (listed in the known issues) | `make test` (`test_rast_feat.test_feat_empty_first_tile`) |
+| perspective-correct attributes within the specification's tolerance | met on every test but triangles whose vertices' 1/w differ by about 10^5 or more, where the clamp range misses the vertex values (listed in the known issues) | `make test` (`test_rast_feat.test_feat_perspective_range`, `test_interp_persp.test_spread_orders`, `test_spread_random`) |
 | 0.9 quads per clock, 4x, depth test and blending, from the first window open to the last color write | 0.984 at depth complexity 3 and 0.973 at depth complexity 1 with Gouraud bypass | `make test` (`test_rast_sys.test_sys_quads_per_clock`, `test_sys_quads_per_clock_depth1`) |
-| the same with external shading at 16 cycles | 0.971 at depth complexity 3 and 0.958 at depth complexity 1 | `make test` (`test_rast_sys.test_sys_quads_per_clock_shaded`, `test_sys_quads_per_clock_shaded_depth1`) |
+| the same with external shading at 16 cycles | 0.971 at depth complexity 3 and 0.957 at depth complexity 1 | `make test` (`test_rast_sys.test_sys_quads_per_clock_shaded`, `test_sys_quads_per_clock_shaded_depth1`) |
 | the same on 120 random 4x triangles with external shading, which do not cover their tiles | 0.842 (no target: the triangles leave most quads of a tile empty) | `make test` (`test_rast_flow.test_dense_msaa_blend`) |
 | a tile store that keeps pace with the render | 16 full tiles stored in 4361 cycles against 16 x 256 beats and a stated drain of 288 | `make test` (`test_tile_buf.test_store_keeps_pace`) |
 | a triangle every 4 cycles into the binner | 3.99 cycles on a strip inside one tile | `make test` (`test_rast_sys.test_sys_setup_rate_strip`) |
 | the same on scattered tiles | 3.96 cycles in the binner's own testbench when every record misses its cache; missed at the top, 6.26 cycles on indexed strips of three triangles on scattered tiles (listed in the known issues) | `make test` (`test_binner.test_rate_scattered_misses`, `test_rast_sys.test_sys_setup_rate_scattered`) |
 | anti-aliased line coverage within 1/16 of the exact area | largest error 0.0118 | `make test` (`test_raster.test_smooth_lines`) |
-| 90 % of lines and branches, every cover point of the test plan | 91.9 % of lines, 94.5 % of branches, all 12 cover points hit | `make coverage` |
+| 90 % of lines and branches, every cover point of the test plan | 92.7 % of lines, 96.4 % of branches, all 12 cover points hit | `make coverage` |
 | proofs of ordering and bin-chain integrity | 8 of 8 pass: two unbounded proofs, four bounded (depths in `formal/README.rst`) and two cover checks | `make formal` |
-| 30 mutants caught | 26 of 30 killed; 4 survivors waived against a limit of two, three proved equivalent by eqy and one argued equivalent without a proof (listed in the known issues) | `make mutants` |
-| 80 MHz at the slow corner, with 1 ns left for layout | the clock is met, with 0.61 ns of the 1 ns held back for layout left (1,326,516 cells, 113,489 registers); the full 1 ns is missed by 0.39 ns (listed in the known issues) | `make synth` |
-| 80 MHz after layout, slow and fast corners, every net routed, no router DRC violation | met by five of the six units laid out; the depth unit keeps three hold violations at the fast corner (worst -0.02 ns), and the binner at the product size misses setup by 2.33 ns (both listed) | `make pnr` |
-| routed netlists equal to their RTL | 6 of 6 proved | `make pnr` |
-| netlist from unknown start values: control outputs known, one frame | every control output known, the frame matches the model (fence at cycle 1706, 0 mismatching words) | `make gate` |
+| 30 mutants caught | 26 of 30 killed; of the 4 survivors, 3 are proved equivalent by eqy and 1 is waived by argument against a limit of two (listed in the known issues) | `make mutants` |
+| 80 MHz at the slow corner, with 1 ns left for layout | the clock is met, with 0.98 ns of the 1 ns held back for layout left (1,384,534 cells, 125,072 registers); the full 1 ns is missed by 0.02 ns (listed in the known issues) | `make synth` |
+| 80 MHz after layout, slow and fast corners, every net routed, no router DRC violation | met by all fourteen units, each laid out at the product configuration (thinnest setup slack 0.05 ns, hold 0.20 ns) | `make pnr` |
+| routed netlists equal to their RTL | 14 of 14 proved | `make pnr` |
+| netlist from unknown start values: control outputs known, one frame | every control output known, the frame matches the model (fence at cycle 1708, 0 mismatching words) | `make gate` |
 
-`make synth` ends its log with the cells, registers and area of each unit, counting each logic cell to the unit whose registers, macros or ports it feeds. The figures below are from that table. The register slices between units and at the ports hold another 8,600 registers.
+The top-level test `test_rast_feat` drives every blend factor, equation and logic operation, every depth and stencil function and operation, eight clip rectangles, outline stipple, lines and points at tile, target and guard-band edges, targets from 1x1 to 4096 pixels wide, passes without a store, a ring that wraps, a full draw-state table and read errors on every read client, each against the model.
+
+`make synth` ends its log with the cells, registers and area of each unit, counting each logic cell to the unit whose registers, macros or ports it feeds. The figures below are from that table. The register slices between units and at the ports hold another 9,090 registers.
 
 | unit | cells | registers | SRAM macros | share of area | where the registers are |
 |---|---|---|---|---|---|
-| `u_tile_buf` | 106,718 | 9,600 | 136 | 24.5 % | the write buffers of the color and depth planes and the store's staging and prefetch registers |
-| `u_binner` | 93,417 | 17,105 | 8 | 16.2 % | the open tail blocks of the bin cache and the tile walk of each record |
-| `u_interp` | 327,204 | 16,861 | 32 | 15.9 % | nine perspective planes for one quad a clock with eight attributes, and the depth and Gouraud stages |
-| `u_tri_setup` | 180,050 | 7,083 | 23 | 9.2 % | the difference ring and plane inputs of the perspective engine |
-| `u_line_setup` | 127,713 | 5,318 | 23 | 7.6 % | per-line and per-slot files waiting for the reciprocal |
-| `u_raster` | 179,821 | 9,400 | 0 | 6.2 % | the payload table, the edge and block queues and the anti-aliasing stages |
-| `u_color` | 114,062 | 11,110 | 6 | 5.3 % | the send queue of attributes for `sh_out`, the order queue and the blend and write stages |
-| `u_depth` | 50,662 | 10,315 | 16 | 5.0 % | the per-quad late counts (512 x 4 bits) and two lanes of read-modify-write stages |
-| `u_prim_asm` | 37,743 | 7,835 | 4 | 2.5 % | the vertex slot store |
-| `u_tile_sched` | 13,198 | 2,856 | 8 | 1.9 % | |
-| `u_cmd_proc` | 20,479 | 4,583 | 0 | 1.1 % | |
-| `u_mem_arb` | 13,705 | 2,301 | 0 | 0.7 % | |
-| whole block | 1,326,516 | 113,489 | 260 | 100 % | |
+| `u_tile_buf` | 136,846 | 14,339 | 136 | 25.2 % | the write buffers of the color plane, a write register for each depth-plane bank, and the store's staging and prefetch registers |
+| `u_interp` | 334,514 | 18,955 | 32 | 15.8 % | nine perspective planes for one quad a clock with eight attributes, the depth and Gouraud stages and the attribute output queue |
+| `u_binner` | 94,849 | 17,137 | 8 | 15.8 % | the open tail blocks of the bin cache and the tile walk of each record |
+| `u_tri_setup` | 191,998 | 9,903 | 23 | 9.6 % | the difference ring and plane inputs of the perspective engine, and two record output registers |
+| `u_line_setup` | 134,245 | 6,728 | 23 | 7.7 % | per-line and per-slot files waiting for the reciprocal, and the record output registers |
+| `u_raster` | 180,470 | 9,397 | 0 | 6.0 % | the payload table, the edge and block queues and the anti-aliasing stages |
+| `u_color` | 115,155 | 11,110 | 6 | 5.2 % | the send queue of attributes for `sh_out`, the order queue and the blend and write stages |
+| `u_depth` | 50,494 | 10,315 | 16 | 4.9 % | the per-quad late counts (512 x 4 bits) and two lanes of read-modify-write stages |
+| `u_prim_asm` | 37,611 | 7,836 | 4 | 2.4 % | the vertex slot store |
+| `u_tile_sched` | 14,792 | 3,348 | 8 | 1.9 % | |
+| `u_cmd_proc` | 20,538 | 4,581 | 0 | 1.1 % | |
+| `u_mem_arb` | 13,661 | 2,301 | 0 | 0.6 % | |
+| whole block | 1,384,534 | 125,072 | 260 | 100 % | |
 
-We expected well under 60,000 registers in all. The block holds 113,489, listed in the known issues with the units above their share.
+We expected well under 60,000 registers in all. The block holds 125,072, listed in the known issues with the units above their share.
