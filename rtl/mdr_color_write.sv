@@ -47,16 +47,6 @@ module mdr_color_write
     logic [ByteW-1:0]    be;
   } wr_entry_t;
 
-  function automatic logic [QuadBits-1:0] merge_bytes(input logic [QuadBits-1:0] base,
-                                                      input logic [QuadBits-1:0] data,
-                                                      input logic [ByteW-1:0] be);
-    logic [QuadBits-1:0] result;
-    for (int i = 0; i < ByteW; i++) begin
-      result[8*i +: 8] = be[i] ? data[8*i +: 8] : base[8*i +: 8];
-    end
-    return result;
-  endfunction
-
   logic active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -228,7 +218,7 @@ module mdr_color_write
     end
   end
 
-  assign dst = d_forward_q ? merge_bytes(d_stored_q, e_data, e_be) : d_stored_q;
+  assign dst = d_forward_q ? merge_quad_bytes(d_stored_q, e_data, e_be) : d_stored_q;
 
   mdr_color_blend u_blend (
     .clk_i  (clk_i),

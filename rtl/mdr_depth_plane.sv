@@ -28,14 +28,6 @@ module mdr_depth_plane
   typedef logic [QuadBits-1:0] quad_t;
   typedef logic [ByteW-1:0]    be_t;
 
-  function automatic quad_t merge_bytes(input quad_t base, input quad_t data, input be_t be);
-    quad_t result;
-    for (int i = 0; i < ByteW; i++) begin
-      result[8*i+:8] = be[i] ? data[8*i+:8] : base[8*i+:8];
-    end
-    return result;
-  endfunction
-
   // verilator lint_off UNUSEDSIGNAL
   // The half selects the RAM, the bank and word are taken from the position
   function automatic logic [1:0] bank_of(input mdr_quad_addr_t addr);
@@ -180,8 +172,7 @@ module mdr_depth_plane
   // BANKS
   mdr_plane_bank #(
     .NumBanks (NumBanks),
-    .BankWords(BankWords),
-    .Width    (QuadBits)
+    .BankWords(BankWords)
   ) u_bank (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -237,7 +228,7 @@ module mdr_depth_plane
                             (slot_word_q[rd_half][rd_bank] == word_of(rd_req_i[l].addr));
       end
       if (rd_busy_q[l]) begin
-        rd_out_data_q[l] <= merge_bytes(bank_rdata[busy_half][busy_bank],
+        rd_out_data_q[l] <= merge_quad_bytes(bank_rdata[busy_half][busy_bank],
                                         slot_data_q[busy_half][busy_bank], slot_be);
       end
     end

@@ -726,4 +726,15 @@ package mdr_pkg;
     return qx_low + {qy_low, 1'b0};
   endfunction
 
+  // Bytes of data whose select is set, laid over base
+  function automatic logic [QuadBits-1:0] merge_quad_bytes(input logic [QuadBits-1:0]   base,
+                                                           input logic [QuadBits-1:0]   data,
+                                                           input logic [QuadBits/8-1:0] be);
+    logic [QuadBits-1:0] result;
+    for (int i = 0; i < QuadBits / 8; i++) begin
+      result[8*i+:8] = be[i] ? data[8*i+:8] : base[8*i+:8];
+    end
+    return result;
+  endfunction
+
 endpackage

@@ -4,10 +4,9 @@ module mdr_plane_bank
 #(
   parameter int unsigned NumBanks  = 4,
   parameter int unsigned BankWords = 64,
-  parameter int unsigned Width     = QuadBits,
   parameter int unsigned NumRows   = 16,     // quad rows of a tile, cleared one by one
   localparam int unsigned WordW    = $clog2(BankWords),
-  localparam int unsigned ByteW    = Width / 8,
+  localparam int unsigned ByteW    = QuadBits / 8,
   localparam int unsigned RowWords = BankWords / NumRows
 ) (
   input  logic                                   clk_i,
@@ -19,22 +18,14 @@ module mdr_plane_bank
   input  logic [1:0][NumBanks-1:0][WordW-1:0]    rd_word_i,
   input  logic [1:0][NumBanks-1:0]               wr_i,
   input  logic [1:0][NumBanks-1:0][WordW-1:0]    wr_word_i,
-  input  logic [1:0][NumBanks-1:0][Width-1:0]    wdata_i,
+  input  logic [1:0][NumBanks-1:0][QuadBits-1:0]    wdata_i,
   input  logic [1:0][NumBanks-1:0][ByteW-1:0]    be_i,
 
-  output logic [1:0][NumBanks-1:0][Width-1:0]    rdata_o         // one cycle after a read
+  output logic [1:0][NumBanks-1:0][QuadBits-1:0]    rdata_o         // one cycle after a read
 );
 
-  typedef logic [Width-1:0] word_t;
+  typedef logic [QuadBits-1:0] word_t;
   typedef logic [ByteW-1:0] be_t;
-
-  function automatic word_t merge_bytes(input word_t base, input word_t data, input be_t be);
-    word_t result;
-    for (int i = 0; i < ByteW; i++) begin
-      result[8*i+:8] = be[i] ? data[8*i+:8] : base[8*i+:8];
-    end
-    return result;
-  endfunction
 
   function automatic word_t expand_be(input be_t be);
     word_t mask;
@@ -58,7 +49,7 @@ module mdr_plane_bank
     end
   end
 
-  assign clear_word = {(Width / 32){clear_value_q}};
+  assign clear_word = {(QuadBits / 32){clear_value_q}};
 
   // FAST-CLEAR BITS
   // A word whose bit is low reads as the clear value. A write sets the bit.
@@ -92,7 +83,7 @@ module mdr_plane_bank
           ram_wdata[h][b] = wdata_i[h][b];
           ram_wmask[h][b] = expand_be(be_i[h][b]);
         end else begin
-          ram_wdata[h][b] = merge_bytes(clear_word, wdata_i[h][b], be_i[h][b]);
+          ram_wdata[h][b] = merge_quad_bytes(clear_word, wdata_i[h][b], be_i[h][b]);
           ram_wmask[h][b] = '1;
         end
 
@@ -121,7 +112,7 @@ module mdr_plane_bank
     for (genvar b = 0; b < NumBanks; b++) begin : g_bank
       mdr_ram_sp #(
         .Words(BankWords),
-        .Width(Width)
+        .Width(QuadBits)
       ) u_ram (
         .clk_i  (clk_i),
         .req_i  (ram_req[h][b]),

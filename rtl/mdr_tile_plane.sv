@@ -42,14 +42,6 @@ module mdr_tile_plane
   typedef logic [ByteW-1:0]    be_t;
 
 
-  function automatic quad_t merge_bytes(input quad_t base, input quad_t data, input be_t be);
-    quad_t result;
-    for (int i = 0; i < ByteW; i++) begin
-      result[8*i+:8] = be[i] ? data[8*i+:8] : base[8*i+:8];
-    end
-    return result;
-  endfunction
-
   logic port_en_q;
 
   // PORT ENABLE
@@ -158,8 +150,7 @@ module mdr_tile_plane
   // BANKS
   mdr_plane_bank #(
     .NumBanks (NumBanks),
-    .BankWords(BankWords),
-    .Width    (QuadBits)
+    .BankWords(BankWords)
   ) u_bank (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -262,7 +253,7 @@ module mdr_tile_plane
     rd_merged = bank_rdata[rd_addr_q.half][bank];
     for (int s = 0; s < QueueDepth; s++) begin
       if ((CountW'(s) < q_count_q[bank]) && (q_addr_q[bank][s] == rd_addr_q)) begin
-        rd_merged = merge_bytes(rd_merged, q_data_q[bank][s], q_be_q[bank][s]);
+        rd_merged = merge_quad_bytes(rd_merged, q_data_q[bank][s], q_be_q[bank][s]);
       end
     end
   end
