@@ -3,13 +3,7 @@
 # routing could not take their nets out. Here each macro faces down onto a channel of its own,
 # open at both ends: the early half in the left column, the late half in the right one.
 
-set block [ord::get_db_block]
-set dbu [$block getDbUnitsPerMicron]
-set core [$block getCoreArea]
-set core_left   [expr {double([$core xMin]) / $dbu}]
-set core_bottom [expr {double([$core yMin]) / $dbu}]
-set core_width  [expr {double([$core dx]) / $dbu}]
-set core_height [expr {double([$core dy]) / $dbu}]
+source [file join [file dirname [info script]] core_geometry.tcl]
 
 # MACROS BY COLUMN
 set columns [dict create early {} late {}]

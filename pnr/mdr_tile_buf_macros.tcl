@@ -2,13 +2,7 @@
 # edge. The macros of one 64-bit slice share their data nets, so each slice gets a row: the
 # banks of half 0 face down onto a channel and those of half 1 face up onto it.
 
-set block [ord::get_db_block]
-set dbu [$block getDbUnitsPerMicron]
-set core [$block getCoreArea]
-set core_left   [expr {double([$core xMin]) / $dbu}]
-set core_bottom [expr {double([$core yMin]) / $dbu}]
-set core_width  [expr {double([$core dx]) / $dbu}]
-set core_height [expr {double([$core dy]) / $dbu}]
+source [file join [file dirname [info script]] core_geometry.tcl]
 
 # MACROS BY ROW AND SLOT
 # Slots 0 to 3 are the upper macros from left to right, slots 4 to 7 the lower ones.
