@@ -67,7 +67,7 @@ package mdr_pkg;
   localparam int unsigned DrawIdxW    = 8;
   localparam int unsigned SeqW        = 16;
   localparam int unsigned MaxAttrs    = 8;
-  localparam int unsigned MaxRecBeats = 10;
+  localparam int unsigned MaxRecBeats = 14;
   localparam int unsigned RecLenW     = 4;
   localparam int unsigned SamplesPerQuad = 16;
   localparam int unsigned QuadBits    = 512;  // 16 samples of 32 bits
@@ -425,7 +425,7 @@ package mdr_pkg;
     logic [RecLenW-1:0]  len;       // beats
     logic [3:0]          nplanes;   // perspective planes, 1/w first; 0 in Gouraud bypass
     logic                color_flat;
-    logic                rsvd_z;
+    logic                ranges;    // attribute ranges follow the perspective planes
     logic                front;
     logic [1:0]          kind;
   } mdr_rec_hdr_t;

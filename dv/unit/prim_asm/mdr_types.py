@@ -37,7 +37,7 @@ PRIM = Layout([("kind", 2), ("v", 3 * VERTEX.width), ("strip_cont", 1), ("draw_i
                ("state", STATE_W), ("eop", 1)])
 HDR = Layout([("aux", 40), ("rsvd", 3), ("ymax", 12), ("ymin", 12), ("xmax", 12), ("xmin", 12),
               ("seq", 16), ("draw_idx", 8), ("len", 4), ("nplanes", 4), ("color_flat", 1),
-              ("rsvd_z", 1), ("front", 1), ("kind", 2)])
+              ("ranges", 1), ("front", 1), ("kind", 2)])
 LINE_GEOM = Layout([("color", 32), ("rsvd", 2), ("x_major", 1), ("point", 1), ("half_width", 12),
                     ("y1", 20), ("x1", 20), ("y0", 20), ("x0", 20)])
 Z_PLANE = Layout([("rsvd", 24), ("gy", 40), ("gx", 40), ("z0", 24)])
