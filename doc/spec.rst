@@ -146,9 +146,9 @@ Outside the primitive (a conservative pixel whose centre lies outside it) the cl
 Perspective-correct attributes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With external shading, setup forms binary32 planes of ``q_i = a_i * rhw`` and of rhw (the vertex's 1/w) over subpixel positions relative to v0. The interpolator evaluates at the pixel centre, or centroid as above, ``a_i = q_i(X, Y) / rhw(X, Y)``, and clamps the result to the range of the primitive's vertex values of ``a_i``. The value sent on ``sh_out`` must lie within ``2^-12 * max(1, max |a_i|)`` of the exact perspective-correct value, computed in double precision from the snapped vertex positions and clamped the same way. Pixels with no covered sample carry any value.
+With external shading, setup forms binary32 planes of ``q_i = a_i * rhw`` and of rhw (the vertex's 1/w) over subpixel positions relative to the perspective reference vertex, the one with the smallest rhw (the lowest-numbered of equal ones), which the header names in ``persp_ref``. A plane is exact only at its reference, so the vertex where both planes are smallest is the one where they cannot cancel. The interpolator evaluates at the pixel centre, or centroid as above, ``a_i = q_i(X, Y) / rhw(X, Y)``, and clamps the result to the range of the primitive's vertex values of ``a_i``. The value sent on ``sh_out`` must lie within ``2^-12 * max(1, max |a_i|)`` of the exact perspective-correct value, computed in double precision from the snapped vertex positions and clamped the same way. Pixels with no covered sample carry any value.
 
-The range is ordered as binary32 with both zeros equal. A primitive whose vertex 1/w values spread widely carries its range in the record (the ``ranges`` header bit): setup sets it on a triangle or line with external shading when the biased exponents of its vertices' rhw differ by 8 or more. Without ``ranges`` the interpolator takes the vertex values from its own planes. At a vertex whose rhw lies far below the others', the planes of ``q_i`` and rhw both cancel to small values that binary32 gradients cannot hold to the bound, so the range read from them can be wrong there.
+The range is ordered as binary32 with both zeros equal. Without ``ranges`` in the header the interpolator takes the vertex values from its own planes. At a vertex other than the reference whose rhw lies far below the largest, the planes of ``q_i`` and rhw both cancel to small values that binary32 gradients cannot hold to the bound, so the range read from them can be wrong there. A triangle with external shading therefore carries its range in the record, with ``ranges`` set, when the biased exponent of its largest rhw exceeds that of its second smallest by 4 or more. A line's reference is the end with the smaller rhw, so a line never needs ``ranges``. Near such a second small vertex the planes also miss the bound on covered pixels, and ``ranges`` only keeps the values within the vertex range. Every rhw must be a positive normal binary32; for a primitive with any other rhw the attributes on ``sh_out`` carry any value, and coverage, depth and color are unaffected.
 
 Depth and stencil
 -----------------
@@ -194,9 +194,9 @@ A record is a sequence of 16-byte beats.
    * - 3, 4
      - Gouraud bypass with varying color: channel k (R, G, B, A) in bits ``64k+63:64k`` of the 256-bit pair: 7:0 ``C0``, 35:8 ``gx``, 63:36 ``gy``
    * - 3 on
-     - external shading: ``1 + attr_count`` planes of three binary32 (v0 value, d/dX, d/dY, low word first), 96 bits each, packed back to back across beats, rhw first, then with ``ranges`` the smallest and the largest vertex value of each attribute (two binary32, smallest first, attribute 0 first), packed on from the last plane word
+     - external shading: ``1 + attr_count`` planes of three binary32 (value at the perspective reference, d/dX, d/dY, low word first), 96 bits each, packed back to back across beats, rhw first, then with ``ranges`` the smallest and the largest vertex value of each attribute (two binary32, smallest first, attribute 0 first), packed on from the last plane word
 
-Header fields from bit 0: kind (2 bits: 0 triangle, 1 aliased or wide line or point, 2 anti-aliased line), front (1), ``ranges`` (1), ``color_flat`` (1), perspective plane count (4, 0 in bypass), length in beats (4), draw slot (8), sequence number (16), bounding box ``xmin``, ``xmax``, ``ymin``, ``ymax`` (12 bits each), reserved (3), and 40 bits of auxiliary data: the constant RGBA8 of a flat-colored triangle in bits 119:88, or a line's stipple start ``s0`` in bits 103:88. An anti-aliased line also holds its inverse length in bits 127:104: a 16-bit mantissa m in bits 119:104 (``2^15 <= m < 2^16``) and a shift s in bits 127:120, with ``1/sqrt(DX*DX + DY*DY)`` within 2^-15 relative of ``m * 2^-s``.
+Header fields from bit 0: kind (2 bits: 0 triangle, 1 aliased or wide line or point, 2 anti-aliased line), front (1), ``ranges`` (1), ``color_flat`` (1), perspective plane count (4, 0 in bypass), length in beats (4), draw slot (8), sequence number (16), bounding box ``xmin``, ``xmax``, ``ymin``, ``ymax`` (12 bits each), ``persp_ref`` (2 bits, 0 to 2, the perspective reference vertex, 0 without external shading), reserved (1), and 40 bits of auxiliary data: the constant RGBA8 of a flat-colored triangle in bits 119:88, or a line's stipple start ``s0`` in bits 103:88. An anti-aliased line also holds its inverse length in bits 127:104: a 16-bit mantissa m in bits 119:104 (``2^15 <= m < 2^16``) and a shift s in bits 127:120, with ``1/sqrt(DX*DX + DY*DY)`` within 2^-15 relative of ``m * 2^-s``.
 
 Geometry of a triangle: ``X0, Y0, X1, Y1, X2, Y2`` as 20-bit signed fields from bit 0. Geometry of a line or point: ``X0, Y0, X1, Y1`` (20 bits each), the half width or half size (12 bits), a point flag, an x-major flag, 2 reserved bits, and the constant RGBA8 of a flat-colored line or point in bits 127:96.
 
@@ -216,7 +216,7 @@ Each tile's render window opens when the rasterizer starts the tile, which is wh
 
 Stall cycles of the memory or shading stage beyond those nominal models are added to the allowance. For the shading stage these are the cycles in which ``sh_out`` is held off and the cycles in which the stage holds a quad past its nominal return time without presenting one. A window is also credited with the quads that a nominal stage would already have returned when the window opens, because the tile must wait for them to drain. These credits count whatever tile the quads belong to. Waits before the window opens and the tile store are outside the window and are bounded below.
 
-A triangle with five to eight external attributes has a record of 8 to 10 beats. The 16-byte read port carries it in 8 to 10 cycles, so a tile of small such triangles can exceed 6 cycles a primitive. The same holds for a primitive with two or more attributes and ``ranges``, whose record is 7 to 14 beats.
+A triangle with five to eight external attributes has a record of 8 to 10 beats. The 16-byte read port carries it in 8 to 10 cycles, so a tile of small such triangles can exceed 6 cycles a primitive. The same holds for a triangle with two or more attributes and ``ranges``, whose record is 7 to 14 beats.
 
 Gaps between windows
 ~~~~~~~~~~~~~~~~~~~~
@@ -407,7 +407,7 @@ The perspective stage evaluates each plane once per quad at the quad's origin an
 
 The interpolator's head takes a token only against a credit of its token queue (four entries, behind two stages), and a quad of an external-shading draw also against one of its attribute queue (64 entries in RAM). So at most 64 such quads are between the head and the shading dispatch, and the head waits while all 64 are there. Depth and Gouraud color of a quad reach the token queue two cycles after the head takes it, and its attributes are written to the attribute queue eight cycles after. Read data of the RAM lands in a two-entry output queue in flops, so that no macro drives the attribute stream, and an entry is offered there three cycles after it is written at the earliest.
 
-Each plane is evaluated once per quad, at the centre of the quad's top-left pixel, as a fixed-point sum in a window whose top bounds every term: v0, the two gradient products and the lane offsets. The offset of that point from v0 is an exact integer, each gradient product is exact before it is aligned, and the window keeps 30 bits below its top, so the evaluation adds less error than the rounding of the setup's binary32 planes. The pixel and sample offsets of the four lanes are exact sums of the gradients on the grid of the larger gradient with two guard bits. Each lane is normalized once, to a 20-bit mantissa. The vertex values for the clamp come from the same stage: the primitive's own slot probes v1 and v0 and the slot behind it probes v2, so the head takes no token in the two cycles after an external-shading primitive. A record with ``ranges`` gives the range instead, and the probes' values are not used.
+Each plane is evaluated once per quad, at the centre of the quad's top-left pixel, as a fixed-point sum in a window whose top bounds every term: v0, the two gradient products and the lane offsets. The offset of that point from the perspective reference vertex is an exact integer, each gradient product is exact before it is aligned, and the window keeps 30 bits below its top, so the evaluation adds less error than the rounding of the setup's binary32 planes. The pixel and sample offsets of the four lanes are exact sums of the gradients on the grid of the larger gradient with two guard bits. Each lane is normalized once, to a 20-bit mantissa. The vertex values for the clamp come from the same stage: the primitive's own slot probes v1 and v0 and the slot behind it probes v2, so the head takes no token in the two cycles after an external-shading primitive. A record with ``ranges`` gives the range instead, and the probes' values are not used.
 
 The reciprocal of ``rhw`` is a seed from a 128-entry table and one Newton-Raphson step, 18 bits with the leading one. The step never overshoots, so half of its largest shortfall (2^-17) is added back, and a mantissa of exactly one gives exactly one. For a mantissa just under two the estimate falls below one half, and its leading one is taken one bit lower. The product keeps 19 fraction bits of the attribute and 17 of the reciprocal. The largest error measured by the unit tests is 0.07 of the bound (``make unit-interp_persp``).
 

@@ -415,7 +415,8 @@ package mdr_pkg;
   // Beat 0
   typedef struct packed {
     logic [39:0]         aux;       // triangle: constant RGBA8 in 31:0; line: stipple start in 15:0, smooth line 1/length in 39:16
-    logic [2:0]          rsvd;
+    logic                rsvd;
+    logic [1:0]          persp_ref; // vertex the perspective planes are relative to
     logic [CoordW-2:0]   ymax;      // inclusive pixel bounding box, clipped to the target
     logic [CoordW-2:0]   ymin;
     logic [CoordW-2:0]   xmax;

@@ -35,7 +35,7 @@ DRAW = Layout([("topology", 3), ("index_type", 2), ("restart_en", 1), ("restart_
                ("count", 32), ("draw_idx", 8), ("state", STATE_W), ("eop", 1)])
 PRIM = Layout([("kind", 2), ("v", 3 * VERTEX.width), ("strip_cont", 1), ("draw_idx", 8),
                ("state", STATE_W), ("eop", 1)])
-HDR = Layout([("aux", 40), ("rsvd", 3), ("ymax", 12), ("ymin", 12), ("xmax", 12), ("xmin", 12),
+HDR = Layout([("aux", 40), ("rsvd", 1), ("persp_ref", 2), ("ymax", 12), ("ymin", 12), ("xmax", 12), ("xmin", 12),
               ("seq", 16), ("draw_idx", 8), ("len", 4), ("nplanes", 4), ("color_flat", 1),
               ("ranges", 1), ("front", 1), ("kind", 2)])
 LINE_GEOM = Layout([("color", 32), ("rsvd", 2), ("x_major", 1), ("point", 1), ("half_width", 12),
