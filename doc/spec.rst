@@ -342,9 +342,13 @@ The rasterizer is three pipelines, each with a queue at its tail.
 
 A block carries only its edge values at the block origin and its pixel mask. The fine stage forms the pixel multiples of the edge coefficients once, as the primitive token passes, and keeps them for the primitive's blocks.
 
-Tokens other than quads leave their payload (tile info, draw state or primitive data) in an eight-entry table when they are admitted, so at most eight of them are inside the rasterizer at a time. The smooth stages read a line's data there as its primitive token passes, and the output reads the payload of the token at the head of the output queue. The smooth stages divide the band area by the major-axis length as the header's inverse length times the secant of the line's angle, which a table gives from the cosine (the major-axis length times the inverse length).
+Tokens other than quads leave their payload (tile info, draw state or primitive data) in an eight-entry table when they are admitted, so at most eight of them are inside the rasterizer at a time, not counting the dropped copies of empty tiles that have already left. The smooth stages read a line's data there as its primitive token passes, and the output reads the payload of the token at the head of the output queue. The smooth stages divide the band area by the major-axis length as the header's inverse length times the secant of the line's angle, which a table gives from the cosine (the major-axis length times the inverse length).
 
-A tile-begin token is offered to the interpolator only once the item behind it is in the output queue, so a tile starts with its first token ready also when no tile precedes it. The rasterizer makes a draw-state token from the primitive token's own draw state ahead of the first primitive of each tile and ahead of every primitive whose draw slot differs from that of the tile's last draw-state token. A tile without primitives has no draw-state token. The scheduler's draw-state tokens are taken and dropped.
+A tile-begin token is offered to the interpolator only once the item behind it is in the output queue, so a tile starts with its first token ready also when no tile precedes it.
+
+An empty tile takes a short path when nothing admitted before it is still on its way out. When a tile-end token is admitted at most two cycles after its tile-begin token, and every token admitted before the begin is already in the output queue, the begin is written to the output queue in the cycle the end is admitted and the end in the next cycle. The begin is then offered two cycles after its end is admitted, against thirteen on the long path. Copies of the two tokens still run through the front end and the coarse, fine and quad-walk stages, which keeps their flow unchanged, and are dropped where the smooth stages take them. A tile with primitives always sends its begin token through every stage, so its window opens as before.
+
+The rasterizer makes a draw-state token from the primitive token's own draw state ahead of the first primitive of each tile and ahead of every primitive whose draw slot differs from that of the tile's last draw-state token. A tile without primitives has no draw-state token. The scheduler's draw-state tokens are taken and dropped.
 
 On abort the coarse stage drops the blocks it still holds, the fine stage, the quad walk and the last smooth stage drop blocks and quads, and a quad at the head of the output queue that has not yet been offered is dropped. Every other token goes out in order.
 

@@ -93,6 +93,8 @@ Test classes
      - ``test_rast_feat.test_feat_bus_errors``
    * - bin lists of 0 to 45 entries around a full block over longer stale lists, a pass whose first tile is empty
      - ``test_rast_feat.test_feat_ring_wrap``, ``test_feat_empty_first_tile``
+   * - empty tiles on the rasterizer's short path: alone and back to back, mixed with full tiles under input gaps and backpressure, ends that come too late for it, a nearly full output queue, abort
+     - ``test_raster.test_empty_tile_bypass``, ``test_empty_tiles_mixed``, ``test_empty_tile_late_end``, ``test_empty_tile_output_full``, ``test_empty_tiles_abort`` (``make unit-raster``)
    * - perspective-correct attributes with vertex 1/w differing by up to 10^4 and 10^6, with and without centroid, and by 10^4 to 10^7 with the smallest 1/w at each vertex in turn
      - ``test_rast_feat.test_feat_perspective_range``, ``test_interp_persp.test_spread_orders``, ``test_spread_random``
 

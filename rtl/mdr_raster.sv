@@ -131,6 +131,41 @@ module mdr_raster
     end
   end
 
+  // EMPTY TILES
+  // A tile end admitted at most two cycles behind its begin, when no token before the
+  // begin is still on its way to the output queue, bypasses the stages: the begin is
+  // written to the output queue in that cycle and the end in the next. Their copies run
+  // on and are dropped ahead of the smooth stages, so the front end and the coarse and
+  // fine stages keep their plain token flow.
+  localparam int unsigned LiveW = TokCountW + 1;
+
+  logic             bypass;
+  logic             bypass_room;
+  logic             tok_push;
+  logic [LiveW-1:0] live_q;        // admitted tokens not yet in the output queue
+  logic             after_prim_q;  // the last admitted token was a primitive
+  logic [1:0]       lone_q;        // age of a begin admitted with nothing ahead of it
+  logic             settled;
+
+  assign settled = (live_q == LiveW'(tok_push)) && !after_prim_q;
+  assign bypass  = admit && (admit_kind == TokTileEnd) && (lone_q != '0) && bypass_room;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q       <= '0;
+      after_prim_q <= 1'b0;
+      lone_q       <= '0;
+    end else begin
+      live_q <= live_q + LiveW'(admit) - LiveW'(tok_push) - (bypass ? LiveW'(2) : '0);
+      if (admit) begin
+        after_prim_q <= (admit_kind == TokPrim);
+        lone_q       <= {1'b0, (admit_kind == TokTileBegin) && settled};
+      end else begin
+        lone_q <= {lone_q[0], 1'b0};
+      end
+    end
+  end
+
   // FRONT END
   logic                             prim_valid;
   logic                             prim_pop;
@@ -339,23 +374,26 @@ module mdr_raster
     .TokDepth(TokDepth),
     .Depth   (OutDepth)
   ) u_smooth (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .abort_i    (abort_i),
-    .in_valid_i (walk_valid),
-    .in_kind_i  (walk_kind),
-    .in_qx_i    (walk_qx),
-    .in_qy_i    (walk_qy),
-    .in_cov_i   (walk_cov),
-    .tok_addr_o (tok_smooth_addr),
-    .tok_data_i (tok_q[tok_smooth_addr]),
-    .credit_o   (out_credit),
-    .out_valid_o(head_valid),
-    .out_more_o (head_more),
-    .out_pop_i  (head_pop),
-    .out_kind_o (head_kind),
-    .out_quad_o (head_quad),
-    .idle_o     (smooth_idle)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .abort_i      (abort_i),
+    .in_valid_i   (walk_valid),
+    .in_kind_i    (walk_kind),
+    .in_qx_i      (walk_qx),
+    .in_qy_i      (walk_qy),
+    .in_cov_i     (walk_cov),
+    .tok_addr_o   (tok_smooth_addr),
+    .tok_data_i   (tok_q[tok_smooth_addr]),
+    .credit_o     (out_credit),
+    .bypass_i     (bypass),
+    .bypass_room_o(bypass_room),
+    .tok_push_o   (tok_push),
+    .out_valid_o  (head_valid),
+    .out_more_o   (head_more),
+    .out_pop_i    (head_pop),
+    .out_kind_o   (head_kind),
+    .out_quad_o   (head_quad),
+    .idle_o       (smooth_idle)
   );
 
   // OUTPUT
@@ -428,6 +466,13 @@ module mdr_raster
     admit && (admit_kind == TokPrim) |-> draw_known_q && (in_hdr.draw_idx == draw_slot_q));
   a_admit_in_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
     admit |-> front_credit);
+  a_live_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    live_q <= LiveW'(TokDepth));
+  a_live_tokens : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    live_q <= LiveW'(tok_count));
+  // The bypassed begin is still in the front end, well ahead of the smooth stages
+  a_bypass_begin_inside : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bypass |-> !front_idle);
 `endif
 
 endmodule

@@ -20,6 +20,9 @@ module mdr_raster_smooth
   output logic [TokPtrW-1:0]        tok_addr_o,   // payload of the token in the first stage
   input  logic [RastPayloadW-1:0]   tok_data_i,
   output logic                      credit_o,
+  input  logic                      bypass_i,     // an empty tile's begin and end skip the stages
+  output logic                      bypass_room_o,
+  output logic                      tok_push_o,   // a token written to the output queue by the last stage
   output logic                      out_valid_o,
   output logic                      out_more_o,   // an item behind the head
   input  logic                      out_pop_i,
@@ -47,6 +50,7 @@ module mdr_raster_smooth
   localparam int unsigned SecIdxW = $clog2(SecSize);
   localparam int unsigned PtrW    = $clog2(Depth);
   localparam int unsigned CountW  = $clog2(Depth + 1);
+  localparam int unsigned DeadW   = 4;    // tokens of bypassed tiles still ahead of stage 1
   localparam logic [7:0]  FullCoverage = 8'd255;
 
   // The band is |t| <= w/2 with t the minor-axis distance from the line centre times
@@ -87,6 +91,7 @@ module mdr_raster_smooth
 
   // STAGE VALIDS
   logic [5:2] valid_q;
+  logic       dead_drop;
   quad_t      s1;
   quad_t      s2;
   quad_t      s3;
@@ -102,7 +107,23 @@ module mdr_raster_smooth
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[4:2], in_valid_i};
+      valid_q <= {valid_q[4:2], in_valid_i && !dead_drop};
+    end
+  end
+
+  // BYPASSED TILES
+  // A bypassed tile's begin and end tokens have already been written to the output
+  // queue. Their copies in the stages ahead are the oldest tokens there, so the next
+  // dead_q tokens to reach stage 1 are dropped.
+  logic [DeadW-1:0] dead_q;
+
+  assign dead_drop = in_valid_i && (in_kind_i != TokQuad) && (dead_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dead_q <= '0;
+    end else begin
+      dead_q <= dead_q + (bypass_i ? DeadW'(2) : '0) - DeadW'(dead_drop);
     end
   end
 
@@ -134,7 +155,7 @@ module mdr_raster_smooth
       line_width_q <= '0;
     end else if (s1_token) begin
       tok_ptr_q <= (tok_ptr_q == TokPtrW'(TokDepth - 1)) ? '0 : tok_ptr_q + 1'b1;
-      if (in_kind_i == TokTileBegin) begin
+      if ((in_kind_i == TokTileBegin) && !dead_drop) begin
         tile_tx_q <= tok_tile.tx;
         tile_ty_q <= tok_tile.ty;
       end
@@ -481,9 +502,13 @@ module mdr_raster_smooth
 
   // OUTPUT QUEUE
   // The last stage writes its item at the write pointer every cycle it holds one. A
-  // quad during abort is not counted.
+  // quad during abort is not counted. A bypassed tile writes its begin in the cycle of
+  // bypass_i and its end in the next, when the last stage is empty.
   entry_t            entry_q [Depth];
   entry_t            entry_next;
+  entry_t            bypass_entry;
+  logic              bypass_end_q;
+  logic              bypass_push;
   logic [PtrW-1:0]   wr_ptr;
   logic [PtrW-1:0]   rd_ptr;
   logic [CountW-1:0] count;
@@ -507,17 +532,33 @@ module mdr_raster_smooth
     end
   end
 
-  assign push        = valid_q[5] && !(abort_i && (s5.kind == TokQuad));
-  assign pop         = out_pop_i && out_valid_o;
-  assign reserved    = (CountW + 1)'(count) + (CountW + 1)'(in_valid_i) +
-                       (CountW + 1)'(valid_q[2]) + (CountW + 1)'(valid_q[3]) +
-                       (CountW + 1)'(valid_q[4]) + (CountW + 1)'(valid_q[5]);
-  assign credit_o    = reserved < (CountW + 1)'(Depth);
-  assign out_valid_o = !empty;
-  assign out_more_o  = (count > CountW'(1));
-  assign out_kind_o  = entry_q[rd_ptr].kind;
-  assign out_quad_o  = entry_q[rd_ptr].quad;
-  assign idle_o      = (valid_q == '0) && empty;
+  assign bypass_push       = bypass_i || bypass_end_q;
+  assign bypass_entry.kind = bypass_i ? 3'(TokTileBegin) : 3'(TokTileEnd);
+  assign bypass_entry.quad = '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bypass_end_q <= 1'b0;
+    end else begin
+      bypass_end_q <= bypass_i;
+    end
+  end
+
+  // The bypass room leaves a slot for an item the quad walk issues in the same cycle
+  assign push          = (valid_q[5] && !(abort_i && (s5.kind == TokQuad))) || bypass_push;
+  assign pop           = out_pop_i && out_valid_o;
+  assign reserved      = (CountW + 1)'(count) + (CountW + 1)'(in_valid_i) +
+                         (CountW + 1)'(valid_q[2]) + (CountW + 1)'(valid_q[3]) +
+                         (CountW + 1)'(valid_q[4]) + (CountW + 1)'(valid_q[5]) +
+                         (CountW + 1)'(bypass_end_q);
+  assign credit_o      = reserved < (CountW + 1)'(Depth);
+  assign bypass_room_o = (reserved + (CountW + 1)'(3)) <= (CountW + 1)'(Depth);
+  assign tok_push_o    = valid_q[5] && (s5.kind != TokQuad);
+  assign out_valid_o   = !empty;
+  assign out_more_o    = (count > CountW'(1));
+  assign out_kind_o    = entry_q[rd_ptr].kind;
+  assign out_quad_o    = entry_q[rd_ptr].quad;
+  assign idle_o        = (valid_q == '0) && empty && !bypass_end_q;
 
   mdr_ring_ptr #(
     .Depth(Depth)
@@ -537,6 +578,8 @@ module mdr_raster_smooth
   always_ff @(posedge clk_i) begin
     if (valid_q[5]) begin
       entry_q[wr_ptr] <= entry_next;
+    end else if (bypass_push) begin
+      entry_q[wr_ptr] <= bypass_entry;
     end
   end
 
@@ -546,6 +589,17 @@ module mdr_raster_smooth
     reserved <= (CountW + 1)'(Depth));
   a_pop_valid : assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_pop_i |-> out_valid_o);
+  a_bypass_free : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bypass_push |-> !valid_q[5]);
+  a_bypass_pair : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bypass_i |-> !bypass_end_q);
+  a_bypass_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bypass_i |-> bypass_room_o);
+  a_dead_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bypass_i |-> dead_q <= DeadW'(12));
+  // Dead tokens come in pairs, so an even count has a begin next and an odd one its end
+  a_dead_token : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dead_drop |-> (in_kind_i == (dead_q[0] ? 3'(TokTileEnd) : 3'(TokTileBegin))));
   a_width_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
     valid_q[3] && (s3.kind == TokQuad) |-> (s3_widths[0][0] <= 3'd4) && (s3_widths[3][3] <= 3'd4));
   a_secant_range : assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -200,12 +200,12 @@ class Bench:
                 raise AssertionError(f"token not taken in {HANDSHAKE_LIMIT} cycles")
         dut.tok_valid_i.value = 0
 
-    async def drain(self, expect_tokens, limit=20000):
+    async def drain(self, expect_tokens, limit=20000, settle=4):
         for _ in range(limit):
             await RisingEdge(self.dut.clk_i)
             if sum(1 for t in self.out if t['kind'] != TOK_QUAD) >= expect_tokens:
                 break
-        await ClockCycles(self.dut.clk_i, 4)
+        await ClockCycles(self.dut.clk_i, settle)
         await ReadOnly()
         assert int(self.dut.idle_o.value) == 1, 'not idle after the stream'
 
@@ -808,3 +808,207 @@ async def test_reset_mid_traffic(dut):
     await after.drain(len(expect))
     check_stream(after, expect, after.rects)
     after.stop()
+
+
+# EMPTY TILES
+
+async def send_timed(bench, toks, gaps=None):
+    """Sends the tokens and returns the cycle in which each one was taken."""
+    dut = bench.dut
+    taken = []
+    for i, tok in enumerate(toks):
+        if gaps is not None and gaps[i]:
+            dut.tok_valid_i.value = 0
+            await ClockCycles(dut.clk_i, gaps[i])
+        dut.tok_valid_i.value = 1
+        dut.tok_i.value = tok
+        for _ in range(HANDSHAKE_LIMIT):
+            await ReadOnly()
+            accepted = int(dut.tok_ready_o.value)
+            cycle = bench.cycle
+            await RisingEdge(dut.clk_i)
+            if accepted:
+                taken.append(cycle)
+                break
+        else:
+            raise AssertionError(f"token not taken in {HANDSHAKE_LIMIT} cycles")
+    dut.tok_valid_i.value = 0
+    return taken
+
+
+# The copies of a bypassed tile's tokens run on until the smooth stages drop them,
+# about ten cycles after the tile has left, and the rasterizer is not idle before.
+BYPASS_SETTLE = 16
+
+
+def empty_tiles(first, count, ty=3):
+    return [(first + t, ty, rm.pack_draw(), []) for t in range(count)]
+
+
+@cocotb.test()
+async def test_empty_tile_bypass(dut):
+    """An empty tile in an idle rasterizer: its begin is offered two cycles after its end is taken."""
+    start_clock(dut)
+    bench = Bench(dut)
+    await bench.start()
+    await ClockCycles(dut.clk_i, 5)
+    toks, expect, _ = build_stream(empty_tiles(7, 1))
+    taken = await send_timed(bench, toks)
+    await bench.drain(len(expect), settle=BYPASS_SETTLE)
+    check_stream(bench, expect, bench.rects)
+    delay = bench.begin_cycles[0] - taken[1]
+    dut._log.info(f'begin offered {delay} cycles after the end was taken')
+    assert delay <= 2, f'begin offered {delay} cycles after its end was taken'
+    assert bench.end_cycles[0] == bench.begin_cycles[0] + 1
+    bench.stop()
+
+    # Five empty tiles back to back, each begin two cycles after its own end
+    bench = Bench(dut)
+    await bench.start()
+    toks, expect, _ = build_stream(empty_tiles(20, 5))
+    taken = await send_timed(bench, toks)
+    await bench.drain(len(expect), settle=BYPASS_SETTLE)
+    check_stream(bench, expect, bench.rects)
+    for t in range(5):
+        delay = bench.begin_cycles[t] - taken[2 * t + 1]
+        assert delay <= 2, f'tile {t}: begin offered {delay} cycles after its end was taken'
+    bench.stop()
+
+
+@cocotb.test()
+async def test_empty_tiles_mixed(dut):
+    """Empty tiles before, between and after full ones, with gaps and backpressure: the stream stays in order."""
+    rng = random.Random(111)
+    start_clock(dut)
+    for seed, ready_prob in ((3, 1.0), (5, 0.6), (7, 0.2)):
+        tiles = []
+        for t in range(14):
+            tx, ty = t, 5
+            prims = []
+            if rng.random() < 0.4:
+                count = rng.randrange(1, 4)
+                prims = [make_tri([rand_vert(rng, tx, ty, rng.choice([100, 600])) for _ in range(3)],
+                                  seq=k) for k in range(count)]
+                prims = [p for p in prims if p is not None]
+            tiles.append((tx, ty, rm.pack_draw(), prims))
+        bench = Bench(dut, ready_prob=ready_prob, seed=seed)
+        await bench.start()
+        toks, expect, _ = build_stream(tiles)
+        gaps = [rng.choice([0, 0, 0, 1, 2, 3, 5]) for _ in toks]
+        await send_timed(bench, toks, gaps)
+        await bench.drain(len(expect), settle=BYPASS_SETTLE)
+        check_stream(bench, expect, bench.rects)
+        assert bench.begin_index == [ty * 128 + tx for tx, ty, _, _ in tiles]
+        bench.stop()
+
+
+@cocotb.test()
+async def test_empty_tile_late_end(dut):
+    """An end taken three or more cycles after its begin, or behind a full tile still in flight, goes the long way in order."""
+    rng = random.Random(121)
+    start_clock(dut)
+    bench = Bench(dut)
+    await bench.start()
+    toks, expect, _ = build_stream(empty_tiles(40, 3))
+    taken = await send_timed(bench, toks, [0, 3, 0, 6, 0, 12])
+    await bench.drain(len(expect), settle=BYPASS_SETTLE)
+    check_stream(bench, expect, bench.rects)
+    for t in range(3):
+        assert bench.begin_cycles[t] > taken[2 * t + 1], 'begin offered before its end was taken'
+    bench.stop()
+
+    # A full tile directly ahead of an empty one
+    tx, ty = 50, 2
+    prims = [make_tri([rand_vert(rng, tx, ty, 900) for _ in range(3)], seq=k) for k in range(3)]
+    tiles = [(tx, ty, rm.pack_draw(), [p for p in prims if p is not None])] + empty_tiles(51, 2, ty)
+    bench = Bench(dut, ready_prob=0.8, seed=31)
+    await bench.start()
+    toks, expect, _ = build_stream(tiles)
+    await send_timed(bench, toks)
+    await bench.drain(len(expect), settle=BYPASS_SETTLE)
+    check_stream(bench, expect, bench.rects)
+    bench.stop()
+
+
+@cocotb.test()
+async def test_empty_tiles_abort(dut):
+    """Abort while empty tiles bypass the stages and full ones drain: every token goes out in order."""
+    rng = random.Random(131)
+    start_clock(dut)
+    tiles = []
+    for t in range(10):
+        tx, ty = t, 7
+        prims = []
+        if t % 3 == 1:
+            prims = [make_tri([rand_vert(rng, tx, ty, 2000) for _ in range(3)], seq=k) for k in range(4)]
+            prims = [p for p in prims if p is not None]
+        tiles.append((tx, ty, rm.pack_draw(), prims))
+    bench = Bench(dut, ready_prob=0.5, seed=37)
+    await bench.start()
+    toks, expect, _ = build_stream(tiles)
+    send = cocotb.start_soon(send_timed(bench, toks))
+    await ClockCycles(dut.clk_i, 30)
+    dut.abort_i.value = 1
+    await send
+    await bench.drain(len(expect), settle=BYPASS_SETTLE)
+    check_stream(bench, expect, bench.rects, aborted=True)
+    await RisingEdge(dut.clk_i)
+    dut.abort_i.value = 0
+    bench.stop()
+
+
+@cocotb.test()
+async def test_empty_tile_output_full(dut):
+    """Empty tiles while the interpolator holds off: a bypass needs two free output entries and one for the quad walk."""
+    rng = random.Random(141)
+    depth = 8
+    draw = rm.pack_draw()
+    fields = rm.draw_fields(draw)
+    rects = [(0, 0, 0, 0)] * 8
+    tx, ty = 60, 1
+    start_clock(dut)
+    for quads in range(5):
+        # A tile of one triangle with the wanted number of covered quads fills the queue
+        prim = None
+        while prim is None:
+            cand = make_tri([rand_vert(rng, tx, ty, rng.choice([20, 40, 80])) for _ in range(3)])
+            if cand is not None and len(rm.quads(rm.coverage(cand, fields, rects, tx, ty))) == quads:
+                prim = cand
+        full = [(tx, ty, draw, [prim])]
+        filled = 4 + quads
+        bench = Bench(dut, ready_prob=0.0, seed=41 + quads)
+        await bench.start()
+        bypasses = []
+
+        async def count_bypasses():
+            while True:
+                await ReadOnly()
+                if int(dut.bypass.value):
+                    bypasses.append(bench.cycle)
+                await RisingEdge(dut.clk_i)
+
+        counter = cocotb.start_soon(count_bypasses())
+        toks, expect, _ = build_stream(full)
+        await send_timed(bench, toks)
+        await ClockCycles(dut.clk_i, 40)
+        assert not bypasses, 'a tile with a primitive bypassed the stages'
+
+        # Two empty tiles back to back against the entries left
+        toks_empty, expect_empty, _ = build_stream(empty_tiles(61, 2, ty))
+        send = cocotb.start_soon(send_timed(bench, toks_empty))
+        await ClockCycles(dut.clk_i, 40)
+        expected = 0
+        free = depth - filled
+        for _ in range(2):
+            if free >= 3:
+                expected += 1
+                free -= 2
+        dut._log.info(f'{filled} entries queued: {len(bypasses)} of 2 empty tiles bypassed')
+        assert len(bypasses) == expected, (f'{filled} entries queued: {len(bypasses)} bypasses, '
+                                           f'expected {expected}')
+        bench.ready_prob = 1.0
+        await send
+        await bench.drain(len(expect) + len(expect_empty), settle=BYPASS_SETTLE)
+        check_stream(bench, expect + expect_empty, bench.rects)
+        counter.cancel()
+        bench.stop()
