@@ -172,3 +172,8 @@ The architecture was reviewed before design work by reviewers who had no part in
      - high
      - The write history forgets every entry when a tile end leaves the color write stage, after all writes of the tile are accepted. The depth lanes push their history every cycle, so their entries age out long before a half is reused.
      - ``test_rast_sys.test_sys_color_load_turnover``
+   * - R4-6
+     - The short path of empty tiles is a second writer of the rasterizer's output queue. With the stages empty, 7 of the 8 entries full and the interpolator holding off, an empty tile's begin and end would be written into one free entry, so a tile token is lost and the tile never closes.
+     - high
+     - The short path is taken only when the output queue's credit count (its entries plus every item in the smooth stages) leaves room for both tokens and for one item that the quad walk may issue in the same cycle. Otherwise the tile goes through the stages on the normal credits.
+     - ``test_raster.test_empty_tile_output_full`` (4 to 8 entries queued, the interpolator held off)
