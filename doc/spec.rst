@@ -253,14 +253,22 @@ This gives 24 cycles for an empty tile and 154 cycles otherwise. A half is free 
 Render phase
 ~~~~~~~~~~~~
 
-The render phase of a pass runs from its first window open to the last write response of its tile stores, or to its last window close with store off. Number the tiles that the pass renders ``i = 0 .. N-1`` in walk order. Tile i has the allowance ``A_i = 64 + 6*p_i + q_i``, the gap bound ``G_i`` and ``S_i`` store beats (one for every 4 pixels of a row inside the target, 256 for a whole tile, 0 with store off). With ``O_0 = 0``::
+The render phase of a pass runs from its first window open to the last write response of its tile stores, or to its last window close with store off. Number the tiles that the pass renders ``i = 0 .. N-1`` in walk order. Tile i has the allowance ``A_i = 64 + 6*p_i + q_i``, the gap bound ``G_i`` and ``S_i`` beats (one for every 4 pixels of a row inside the target, 256 for a whole tile), which its store moves and, in a color-load pass, its load. With ``O_0 = 0``::
 
     C_i = O_i + A_i                                  window close
-    E_i = max(C_i, E_(i-1)) + T_hand + S_i + L       last store response (E_i = C_i with store off)
+    H_i = max(C_i, E_(i-1)) + T_hand                 store start (H_i = C_i + T_hand with store off)
+    E_i = H_i + S_i + L                              last store response (E_i = C_i with store off)
     F_i = E_(i-2)                                    half free (0 for i = 1)
     O_i = max(C_(i-1), F_i) + G_i                    window open
 
-In a color-load pass ``F_i = E_(i-2) + T_issue``, and ``F_1 = L + T_issue + S_1`` for the load of the second tile. The render phase takes at most ``E_(N-1)`` cycles, plus the memory stall cycles within it and the shading credits of its windows. When every store ends before the tile after next could open, the maxima fall away and the bound is the sum of the allowances and the gaps plus the store of the last tile, ``T_hand + S_(N-1) + L``. A pass of sparse tiles is bound by its stores instead, at ``T_hand + S + L`` a tile.
+The render phase takes at most ``E_(N-1)`` cycles, plus the memory stall cycles within it and the shading credits of its windows. When every store ends before the tile after next could open, the maxima fall away and the bound is the sum of the allowances and the gaps plus the store of the last tile, ``T_hand + S_(N-1) + L``. A pass of sparse tiles is bound by its stores instead, at ``T_hand + S + L`` a tile.
+
+In a color-load pass a half is free only once the new tile's load has its last read beat. A load is issued once the load before it has its last beat and the tile two before has begun its store, and it shares the 16-byte read port with the bin-block and record reads, which go first. The read port is therefore a chain of its own. Tile i has ``R_i = B_block*ceil(p_i/15) + b*p_i`` list beats, with b the longest record of the pass (at most ``B_rec``). While a load runs, the port can also carry the lists of the tile that renders and of the tile being loaded, and the first bin block and first record of each of up to three tiles after it, ``K = 3*(B_block + b)`` beats. The scheduler reads no further ahead. The first tile's load ends before its window opens, so with ``D_0 = 0``::
+
+    D_i = max(D_(i-1), H_(i-2) + R_(i-1)) + T_issue + L + S_i + R_i + K      last load beat
+    F_i = max(E_(i-2) + T_issue, D_i)                                         half free
+
+For ``i = 1`` the second term of ``D_1`` is ``R_0`` and ``F_1 = D_1``. Each load of a pass whose tiles hold many primitives takes at least ``T_issue + L + S + R + K`` cycles of the port, 470 for whole tiles of 20 primitives with records of 6 beats, where the windows and stores alone would allow ``max(A + G, T_hand + S + L)``, 358 cycles. For 16 such tiles the bound is 8,136 cycles, against 6,002 without the read-port chain, and ``test_rast_phase.test_phase_load_quads_4x`` measures 6,852.
 
 Setup rate
 ~~~~~~~~~~
