@@ -85,9 +85,9 @@ class PhaseTest(RastTest):
     async def scenario(self, env):
         passes = await env.run_frame(self.scene, max_cycles=self.max_cycles)
         if passes:
-            self.check_phase(env, passes[0])
+            self.check_render_phase(env, passes[0])
 
-    def check_phase(self, env, info):
+    def check_render_phase(self, env, info):
         bound = env.bound
         bound.finish()
         layout, tiles_x = info["layout"], info["tiles_x"]
