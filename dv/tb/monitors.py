@@ -2,6 +2,7 @@ from collections import namedtuple
 
 import cocotb
 from cocotb.triggers import RisingEdge
+from cocotb.utils import get_sim_time
 
 from axi_mem import sig_int
 from known_bound import KNOWN_OVER_BOUND
@@ -12,7 +13,7 @@ MEMORY_LATENCY = 40       # nominal memory model
 ISSUE = 16                # arbitration and registers around one read
 HANDOVER = 24             # passing a tile on, or starting a store
 BLOCK_BEATS = 4           # one 64-byte bin block
-RECORD_BEATS_MAX = 10     # longest setup record
+RECORD_BEATS_MAX = 14     # longest setup record, with attribute ranges
 
 # AXI IDS
 BINNER_ID, STORE_ID, LOAD_ID = 0, 2, 5
@@ -102,6 +103,7 @@ class TileBoundMonitor:
         self.phases = []
         self.finished = False
         self.cycle = 0
+        self.step_time = None      # simulation time of the edge that step() last counted
         self.reset_state()
         if self.available and autostart:
             cocotb.start_soon(self._run())
@@ -155,20 +157,29 @@ class TileBoundMonitor:
             return None
         return (y // TILE) * info["tiles_x"] + x // TILE
 
+    def edge_cycle(self):
+        """Number of the clock edge in progress.
+
+        The memory model's hooks can run before or after step() on the same edge, so the count is taken
+        one ahead until step() has seen this edge.
+        """
+        return self.cycle if self.step_time == get_sim_time() else self.cycle + 1
+
     def _on_memory(self, channel, aid, addr):
+        cycle = self.edge_cycle()
         if channel == "b" and aid == BINNER_ID:
-            self.binner_responses.append((self.epoch, self.cycle))
+            self.binner_responses.append((self.epoch, cycle))
         elif channel == "aw" and aid == STORE_ID:
             self.store_requests[self._key()] = self.store_requests.get(self._key(), 0) + 1
             self.store_bursts.append((self._key(), self._tile_of(addr)))
         elif channel == "b" and aid == STORE_ID:
-            self.store_responses.setdefault(self._key(), []).append(self.cycle)
+            self.store_responses.setdefault(self._key(), []).append(cycle)
             if self.store_bursts:
                 key, tile = self.store_bursts.pop(0)
                 if tile is not None:
-                    self.store_done.setdefault(key, {})[tile] = self.cycle
+                    self.store_done.setdefault(key, {})[tile] = cycle
         elif channel == "r" and aid == LOAD_ID:
-            self.load_beats.append((self.epoch, self.cycle, addr))
+            self.load_beats.append((self.epoch, cycle, addr))
 
     async def _run(self):
         while True:
@@ -178,6 +189,7 @@ class TileBoundMonitor:
     def step(self):
         d = self.dut
         self.cycle += 1
+        self.step_time = get_sim_time()
         self.memory_stalls.append(self.memory.stall_cycles)
         if not sig_int(self.rst, 1):
             if self._busy():
