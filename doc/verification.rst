@@ -15,12 +15,12 @@ The hardest units have their own testbenches (rasterizer, tile buffer, binner), 
 Render-time checks
 ------------------
 
-The tile-bound monitor reads the tile-window events of ``mdr_rast`` and the transfers on ``m_axi``. It checks each window against its allowance, each gap against ``G`` of the specification and each render phase against the recurrence there, using the model's p and q for every tile. A tile's half counts as free at the last write response of the store of the tile two before it, found by the store's burst addresses, and in a color-load pass at the last read beat of the tile's own load. The memory model counts its stall cycles. The shading-stage model counts its own and also runs a nominal stage beside it on the same ``sh_ret_ready``, so that the quads a nominal stage would already have returned when a window opens are known. We do not check the gap before the first window of a pass that wrote no bin list, since no binner response marks the end of its geometry phase, nor the render phase of a pass that was aborted or cut by a reset. The monitor takes a window whose tile index is not above the one before as the start of the next pass. A color-load pass renders only its binned tiles, so when two such passes follow each other the second must render a tile no higher than the last tile of the first, or its windows are counted to the first (``test_feat_target_sizes`` puts a primitive in tile 0 of each for this reason).
+The tile-bound monitor reads the tile-window events of ``mdr_rast`` and the transfers on ``m_axi``. It checks each window against its allowance, each gap against ``G`` of the specification and each render phase against the recurrence there, using the model's p and q for every tile. A tile's half counts as free at the last write response of the store of the tile two before it, found by the store's burst addresses, and in a color-load pass at the last read beat of the tile's own load. Each of these memory events is stamped with the clock edge at which its handshake takes place, whichever of the memory model and the monitor runs first on that edge. The gap tests check the stamps against a count of edges taken from the ``m_axi`` handshake signals at the falling edge. The memory model counts its stall cycles. The shading-stage model counts its own and also runs a nominal stage beside it on the same ``sh_ret_ready``, so that the quads a nominal stage would already have returned when a window opens are known. We do not check the gap before the first window of a pass that wrote no bin list, since no binner response marks the end of its geometry phase, nor the render phase of a pass that was aborted or cut by a reset. The monitor takes a window whose tile index is not above the one before as the start of the next pass. A color-load pass renders only its binned tiles, so when two such passes follow each other the second must render a tile no higher than the last tile of the first, or its windows are counted to the first (``test_feat_target_sizes`` puts a primitive in tile 0 of each for this reason).
 
 Frame time
 ----------
 
-The worst-case time of a frame follows from its bin counts and quad counts. For every tile of every pass the model gives p, the primitives binned to it, and q, the quads it covers, and no record is longer than 10 beats. Each tile then has its allowance ``64 + 6*p + q``, its gap bound ``G`` and, when stored, a store of ``S`` beats. The recurrence in the specification's render-phase bound turns these into the longest render phase, and the monitor compares it with the measured phase on every complete pass. Before the first window comes the geometry phase and a gap of at most ``G`` from the last binner write response. The geometry phase is bounded by the setup rate of 4 cycles a triangle for records of at most 3 beats with one tile, by the write port at one beat a cycle for larger records, and by the index and vertex reads. We measure it in the setup-rate tests but no check bounds it on every pass. The sum of the geometry phase, the first gap and the render phase is the frame time, with every memory stall beyond the nominal model added.
+The worst-case time of a frame follows from its bin counts and quad counts. For every tile of every pass the model gives p, the primitives binned to it, and q, the quads it covers, and no record is longer than 14 beats. Each tile then has its allowance ``64 + 6*p + q``, its gap bound ``G`` and, when stored, a store of ``S`` beats. The recurrence in the specification's render-phase bound turns these into the longest render phase, and the monitor compares it with the measured phase on every complete pass. Before the first window comes the geometry phase and a gap of at most ``G`` from the last binner write response. The geometry phase is bounded by the setup rate of 4 cycles a triangle for records of at most 3 beats with one tile, by the write port at one beat a cycle for larger records, and by the index and vertex reads. We measure it in the setup-rate tests but no check bounds it on every pass. The sum of the geometry phase, the first gap and the render phase is the frame time, with every memory stall beyond the nominal model added.
 
 Measured targets
 ----------------
@@ -93,6 +93,8 @@ Test classes
      - ``test_rast_feat.test_feat_bus_errors``
    * - bin lists of 0 to 45 entries around a full block over longer stale lists, a pass whose first tile is empty
      - ``test_rast_feat.test_feat_ring_wrap``, ``test_feat_empty_first_tile``
+   * - an empty first tile with store off, in 1x, 4x and mixed passes, in color-load passes, with tiles 0 and 1 empty, passes binned to no tile, a pass right behind the stores of another, and host aborts from 16 cycles before to 56 cycles after the end of the geometry phase
+     - ``test_rast_feat.test_feat_empty_first_tile_store_off``, ``test_feat_empty_first_tile_msaa``, ``test_feat_empty_first_tile_color_load``, ``test_feat_empty_first_two_tiles``, ``test_feat_empty_pass``, ``test_feat_empty_first_tile_after_stores``, ``test_feat_empty_first_tile_abort``
    * - perspective-correct attributes with vertex 1/w differing by up to 10^4 and 10^6, with and without centroid, and by 10^4 to 10^7 with the smallest 1/w at each vertex in turn
      - ``test_rast_feat.test_feat_perspective_range``, ``test_interp_persp.test_spread_orders``, ``test_spread_random``
 

@@ -5,11 +5,12 @@ import sys
 
 import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
 from axi_mem import sig_int  # noqa: E402
+from monitors import BINNER_ID, LOAD_ID, STORE_ID  # noqa: E402
 from env import RastTest  # noqa: E402
 from regs import (REG_CNT_CULL, REG_CNT_REJECT, REG_CTRL, REG_ERR_ADDR, REG_ERR_INFO, REG_IRQ_ENABLE,  # noqa: E402
                   REG_IRQ_STATUS, REG_PASS_COUNT, REG_RING_RPTR, REG_STATUS, REG_TIME_LIMIT)
@@ -17,8 +18,8 @@ from ring import (BIN_BASE, POOL_BASE, TARGET_BASE, TOPO_LINE_STRIP, TOPO_LINES,
                   TOPO_TRI_FAN, TOPO_TRI_STRIP, TOPO_TRIS, DrawState, PassLayout, Scene, Vtx)
 from stimulus import jittered_grid, raw_vertex  # noqa: E402
 from sys_env import (IRQ_BUS, IRQ_CMD, IRQ_FENCE, IRQ_PASS, IRQ_TIME, PASS_BUS_ERROR, PASS_CMD_ERROR,  # noqa: E402
-                     PASS_TIME_LIMIT, ST_IDLE, ST_PASS_ACTIVE, ST_RING_HALT, SysTest, command_offset,
-                     fill_background)
+                     PASS_HOST_ABORT, PASS_TIME_LIMIT, ST_IDLE, ST_PASS_ACTIVE, ST_RING_HALT, SysTest,
+                     command_offset, fill_background)
 
 POS4 = ((8, 8), (3, 5), (13, 6), (6, 13))
 CORNERS = ((0, 0), (15, 15), (15, 0), (0, 15))
@@ -1005,6 +1006,330 @@ class test_feat_empty_first_tile(RastTest):
         sc.set_state(DrawState(shade_ext=1, attr_count=2, msaa4=1, sample_pos=POS4))
         sc.draw(TOPO_TRIS, [ext_vertex(rng, rng.uniform(40, 96), rng.uniform(0, 64), 2) for _ in range(9)])
         return close(sc)
+
+
+class StampProbe:
+    """Binner and store write responses and tile-load read beats, each numbered by the clock edge of its
+    handshake, counted from the m_axi signals between rising edges."""
+
+    KINDS = (("binner", "b", BINNER_ID), ("store", "b", STORE_ID), ("load", "r", LOAD_ID))
+
+    def __init__(self, env):
+        self.env = env
+        self.cycles = {name: [] for name, _, _ in self.KINDS}
+        self.epoch = self.start = None
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut, bound = self.env.dut, self.env.bound
+
+        # Signals are read at the falling edge, half a period before the edge that samples them.
+        await FallingEdge(self.env.clk)
+        self.epoch, self.start = bound.epoch, bound.cycle
+        cycle = self.start
+        while True:
+            cycle += 1
+            if sig_int(dut.m_axi_bvalid) and sig_int(dut.m_axi_bready):
+                bid = sig_int(dut.m_axi_bid)
+                for name, channel, aid in self.KINDS:
+                    if channel == "b" and aid == bid:
+                        self.cycles[name].append(cycle)
+            if sig_int(dut.m_axi_rvalid) and sig_int(dut.m_axi_rready, 1) and sig_int(dut.m_axi_rid) == LOAD_ID:
+                self.cycles["load"].append(cycle)
+            await FallingEdge(self.env.clk)
+
+    async def check(self, kinds):
+        """Fails on a stamp of the tile-bound monitor that differs from the edge counted here, and on a kind
+        in kinds that never occurred."""
+        env, bound = self.env, self.env.bound
+        await FallingEdge(env.clk)
+        self.task.cancel()
+        if self.start is None or bound.epoch != self.epoch:
+            env._fail("stamp probe: not started, or a reset fell inside its span")
+            return
+        last = bound.cycle
+        stamped = dict(
+            binner=[c for e, c in bound.binner_responses if e == self.epoch],
+            store=[c for key, cycles in bound.store_responses.items() if key[0] == self.epoch for c in cycles],
+            load=[c for e, c, _ in bound.load_beats if e == self.epoch])
+        for name, _, _ in self.KINDS:
+            want = [c for c in self.cycles[name] if c <= last]
+            got = sorted(c for c in stamped[name] if self.start < c <= last)
+            if name in kinds and not want:
+                env._fail(f"stamp probe: no {name} handshake seen, its stamps were not checked")
+            elif got != want:
+                wrong = next((f"{g} against {w}" for g, w in zip(got, want) if g != w), f"{len(got)} against "
+                             f"{len(want)} events")
+                env._fail(f"stamp probe: {name} stamps differ from the handshake edges, first {wrong}")
+            else:
+                env.log.info(f"stamp probe: {len(want)} {name} stamps on their handshake edges")
+
+
+class GapTest(SysTest):
+    """Frames whose first tile is empty, with the monitor's event stamps checked against the ports."""
+
+    stamp_kinds = ("binner", "store")
+    max_cycles = 100_000
+
+    async def scenario(self, env):
+        probe = StampProbe(env)
+        await self.frames(env)
+        await probe.check(self.stamp_kinds)
+
+        # Every window must have had its gap checked, the first of each pass included.
+        bound = env.bound
+        bound.finish()
+        checked = {(key, tile) for key, tile, _, _ in bound.gaps}
+        missed = [(w["pass_index"], w["tile"]) for w in bound.windows
+                  if ((w["epoch"], w["pass_index"]), w["tile"]) not in checked]
+        if missed:
+            env._fail(f"gaps before the windows of (pass, tile) {missed[:6]} were not checked")
+
+    async def frames(self, env):
+        await env.run_frame(self.scene, max_cycles=self.max_cycles)
+
+
+def tile_triangle(rng, tx, ty, span=26.0):
+    """A Gouraud triangle inside tile (tx, ty), clear of its edges, within a square of span pixels."""
+    x0, y0 = 32 * tx + rng.uniform(3, 29 - span), 32 * ty + rng.uniform(3, 29 - span)
+    verts = [Vtx(x0 + rng.uniform(0, span), y0 + rng.uniform(0, span), z=rng.randrange(1 << 24), attrs=rgba(rng))
+             for _ in range(3)]
+    (ax, ay), (bx, by), (cx, cy) = ((v.x, v.y) for v in verts)
+    if abs((bx - ax) * (cy - ay) - (cx - ax) * (by - ay)) < span * span / 8:
+        return tile_triangle(rng, tx, ty, span)
+    return verts
+
+
+def tiles_pass(sc, rng, layout, tiles, msaa=0, shaded=False, span=26.0):
+    """One pass with two triangles in each listed tile and none elsewhere."""
+    tiles_x = -(-layout.width // 32)
+    sc.begin_pass(layout)
+    if shaded:
+        sc.set_state(DrawState(shade_ext=1, attr_count=2, msaa4=msaa, sample_pos=POS4))
+    else:
+        sc.set_state(DrawState(msaa4=msaa, sample_pos=POS4, depth_en=1, depth_func=1, depth_write=1))
+    verts = []
+    for t in tiles:
+        for _ in range(2):
+            tri = tile_triangle(rng, t % tiles_x, t // tiles_x, span)
+            verts += [ext_vertex(rng, v.x, v.y, 2, z=v.z) for v in tri] if shaded else tri
+    sc.draw(TOPO_TRIS, verts)
+    sc.end_pass()
+
+
+def corner_miss(rng):
+    """A triangle past the top-left corner of the target whose clipped box still meets tile 0. It takes a
+    sequence number and its record is written, but it is binned to no tile."""
+    return [Vtx(-20 - rng.uniform(0, 4), 10, attrs=rgba(rng)), Vtx(10, -20 - rng.uniform(0, 4), attrs=rgba(rng)),
+            Vtx(-20, -20, attrs=rgba(rng))]
+
+
+@pyuvm.test()
+class test_feat_empty_first_tile_store_off(GapTest):
+    # Tile 0 empty with store off, where the render phase ends at the last window close.
+    stamp_kinds = ("binner",)
+
+    def make_scene(self):
+        self.rng = random.Random(2118)
+        return Scene()
+
+    async def frames(self, env):
+        sc, rng = self.scene, self.rng
+        for tiles, msaa in (((3,), 0), ((1, 2), 1), ((1, 2, 3), 0)):
+            tiles_pass(sc, rng, PassLayout(width=64, height=64, store=0, clear_color=0xFF000000), tiles, msaa)
+            sc.fence(0x4100 + len(tiles))
+            await env.run_frame(sc, max_cycles=self.max_cycles)
+
+
+@pyuvm.test()
+class test_feat_empty_first_tile_msaa(GapTest):
+    # Tile 0 empty in 1x, 4x and mixed passes, with Gouraud bypass and external shading.
+    kill_rate = 16
+
+    def make_scene(self):
+        self.rng = random.Random(2119)
+        return Scene()
+
+    async def frames(self, env):
+        sc, rng = self.scene, self.rng
+        cases = (((3,), 0, False), ((3,), 1, False), ((1, 4, 5), 1, True), ((2, 3, 4), 0, True))
+        for k, (tiles, msaa, shaded) in enumerate(cases):
+            tiles_pass(sc, rng, PassLayout(width=96, height=64, target_base=TARGET_BASE + 0x20000 * k,
+                                           clear_color=0xFF000000 | rng.getrandbits(24)), tiles, msaa, shaded)
+            sc.fence(0x4200 + k)
+            await env.run_frame(sc, max_cycles=self.max_cycles)
+        sc.begin_pass(PassLayout(width=64, height=64, target_base=TARGET_BASE + 0xA0000, clear_color=0xFF000000))
+        for msaa in (0, 1, 0):
+            sc.set_state(DrawState(msaa4=msaa, sample_pos=POS4))
+            sc.draw(TOPO_TRIS, tile_triangle(rng, 1, 1) + tile_triangle(rng, 1, 0))
+        sc.end_pass()
+        sc.fence(0x4210)
+        await env.run_frame(sc, max_cycles=self.max_cycles)
+
+
+@pyuvm.test()
+class test_feat_empty_first_tile_color_load(GapTest):
+    # Color-load passes with tile 0 empty. Empty tiles are neither loaded nor stored, so the first window is
+    # of the first binned tile, and its gap is counted from the later of the last bin write response and
+    # its own load.
+    stamp_kinds = ("binner", "store", "load")
+
+    seed_base = 2120
+    span = 26.0
+    cases = ((PassLayout(width=96, height=64, target_base=TARGET_BASE, color_load=1), (1, 5)),
+             (PassLayout(width=77, height=45, target_base=TARGET_BASE + 0x40000, stride=384, color_load=1), (2,)))
+
+    def make_scene(self):
+        self.rng = random.Random(self.seed_base)
+        sc = Scene()
+        for k, (layout, _) in enumerate(self.cases):
+            fill_background(sc.mem, layout, self.seed_base + k)
+        return sc
+
+    async def frames(self, env):
+        # Each pass after the first renders a tile no higher than the last tile of the one before, so that the
+        # monitor sees the start of a new pass.
+        sc, rng = self.scene, self.rng
+        for k, (layout, tiles) in enumerate(self.cases):
+            tiles_pass(sc, rng, layout, tiles, msaa=k % 2, span=self.span)
+            sc.fence(0x4300 + k)
+            await env.run_frame(sc, max_cycles=self.max_cycles)
+
+
+@pyuvm.test()
+class test_feat_empty_first_tile_color_load_store_off(test_feat_empty_first_tile_color_load):
+    # Color-load passes with store off and tile 0 empty. Small triangles keep the windows short, so that the
+    # loads of whole tiles set the length of the render phase.
+    stamp_kinds = ("binner", "load")
+    seed_base = 2125
+    span = 6.0
+    cases = ((PassLayout(width=96, height=64, target_base=TARGET_BASE + 0x80000, color_load=1, store=0),
+              (1, 2, 4, 5)),
+             (PassLayout(width=96, height=64, target_base=TARGET_BASE + 0x80000, color_load=1, store=0), (0, 2)))
+
+
+@pyuvm.test()
+class test_feat_empty_first_two_tiles(GapTest):
+    # Tiles 0 and 1 both empty, so that two gaps of T_hand follow the last bin write response.
+    def make_scene(self):
+        self.rng = random.Random(2121)
+        return Scene()
+
+    async def frames(self, env):
+        sc, rng = self.scene, self.rng
+        cases = ((PassLayout(width=96, height=64, clear_color=0xFF000000), (2, 4), 0),
+                 (PassLayout(width=96, height=64, target_base=TARGET_BASE + 0x20000, clear_color=0xFF102030), (5,), 1),
+                 (PassLayout(width=128, height=32, target_base=TARGET_BASE + 0x40000, store=0), (2, 3), 1))
+        for k, (layout, tiles, msaa) in enumerate(cases):
+            tiles_pass(sc, rng, layout, tiles, msaa)
+            sc.fence(0x4400 + k)
+            await env.run_frame(sc, max_cycles=self.max_cycles)
+
+
+@pyuvm.test()
+class test_feat_empty_pass(GapTest):
+    # Passes whose records are binned to no tile, so that every tile is empty and every gap is T_hand.
+    def make_scene(self):
+        self.rng = random.Random(2122)
+        return Scene()
+
+    async def frames(self, env):
+        sc, rng = self.scene, self.rng
+        for k, layout in enumerate((PassLayout(width=64, height=64, clear_color=0xFF204060),
+                                    PassLayout(width=128, height=64, target_base=TARGET_BASE + 0x20000,
+                                               clear_color=0xFF000000),
+                                    PassLayout(width=64, height=64, target_base=TARGET_BASE + 0x40000, store=0))):
+            sc.begin_pass(layout)
+            sc.set_state(DrawState(msaa4=k % 2, sample_pos=POS4))
+            sc.draw(TOPO_TRIS, corner_miss(rng) + corner_miss(rng))
+            sc.end_pass()
+            sc.fence(0x4500 + k)
+            await env.run_frame(sc, max_cycles=self.max_cycles)
+            info = env.model.passes[-1]
+            if any(p for p, _ in info["tile_pq"]) or not info["records"]:
+                env._fail(f"pass {k}: the model bins {[p for p, _ in info['tile_pq']]} primitives to its tiles "
+                          f"from {len(info['records'])} records, expected records binned to no tile")
+
+
+@pyuvm.test()
+class test_feat_empty_first_tile_after_stores(GapTest):
+    # A pass of whole 4x tiles and, right behind it in the ring, a pass whose tile 0 is empty and whose
+    # geometry is short, so that it is ready while the stores of the first pass are still in flight.
+    def make_scene(self):
+        rng = random.Random(2123)
+        sc = Scene()
+        for k in range(3):
+            sc.begin_pass(PassLayout(width=128, height=64, target_base=TARGET_BASE + 0x40000 * k,
+                                     clear_color=0xFF000000))
+            sc.set_state(DrawState(msaa4=1, sample_pos=POS4, **SRC_ALPHA_OVER))
+            sc.draw(TOPO_TRIS, cover_all(128, 64, attrs=rgba(rng)) + cover_all(128, 64, attrs=rgba(rng)))
+            sc.end_pass()
+            tiles_pass(sc, rng, PassLayout(width=64, height=64, target_base=TARGET_BASE + 0x40000 * k + 0x20000,
+                                           clear_color=0xFF000000 | rng.getrandbits(24)), ((3,), (1, 2), (2,))[k],
+                       msaa=k % 2)
+        return close(sc)
+
+
+@pyuvm.test()
+class test_feat_empty_first_tile_abort(GapTest):
+    # Host aborts in the cycles around the start of the render phase of a pass whose tile 0 is empty. Each
+    # aborted pass must end with its fence reporting the abort, and a clean pass follows each.
+    offsets = (-16, -6, -2, 0, 2, 4, 8, 12, 16, 20, 24, 28, 32, 40, 56)
+    max_cycles = 400_000
+
+    def make_scene(self):
+        self.rng = random.Random(2124)
+        return Scene()
+
+    def pass_of(self, sc, k, clean):
+        layout = PassLayout(width=128, height=64, target_base=TARGET_BASE + 0x20000 * (k % 8),
+                            clear_color=0xFF000000 | (0x10101 * k) & 0xFFFFFF)
+        tiles_pass(sc, random.Random(2124), layout, (3, 6))
+        value = 0x4700 + k + (0x100 if clean else 0)
+        fence = (sc.fence_ptr, value)
+        sc.fence(value)
+        return fence
+
+    async def frames(self, env):
+        sc = self.scene
+        responses = []
+        env.memory.event_hooks.append(
+            lambda channel, aid, addr: responses.append(env.memory.cycle) if channel == "b" and aid == BINNER_ID
+            else None)
+
+        # the same pass without an abort gives the bin write responses and the first window open
+        offset = env.memory.cycle - env.bound.cycle
+        self.pass_of(sc, 0, True)
+        await env.run_frame(sc)
+        start = env.doorbell
+        writes = [c for c in responses if c > start]
+        opens = [w["open"] + offset for w in env.bound.windows if w["open"] + offset > start]
+        if not writes or not opens:
+            env._fail("no bin write response or window in the pass without an abort")
+            return
+        last_write, first_open = max(writes) - start, min(opens) - start
+        env.log.info(f"pass without an abort: {len(writes)} bin write responses, the last {last_write} cycles "
+                     f"after the doorbell, first window {first_open - last_write} cycles later")
+
+        for k, delta in enumerate(self.offsets, start=1):
+            env.model.abort_plan[env.model.begin_count] = PASS_HOST_ABORT
+            fence = self.pass_of(sc, k, False)
+            passes = await env.start_frame(sc)
+            start = env.doorbell
+            while env.memory.cycle < start + last_write + delta:
+                await RisingEdge(env.clk)
+            issued = env.memory.cycle
+            done = sum(1 for c in responses if c > start) == len(writes)
+            await env.wr(REG_CTRL, 3)
+            env.log.info(f"abort {delta:+d}: written from cycle {issued - start - last_write:+d} after the last "
+                         f"bin write response of the pass without an abort, geometry {'done' if done else 'running'}")
+            if not await env.wait_fence_or_fail(*fence, 20_000, f"abort at {delta:+d}"):
+                return
+            await env.check_abort(passes[0], fence, PASS_HOST_ABORT, 0, render=done)
+
+            # the next pass runs to its end
+            self.pass_of(sc, k, True)
+            await env.run_frame(sc)
 
 
 # 15. PERSPECTIVE CORRECTION OVER A WIDE RANGE OF 1/W
