@@ -93,8 +93,8 @@ Test classes
      - ``test_rast_feat.test_feat_bus_errors``
    * - bin lists of 0 to 45 entries around a full block over longer stale lists, a pass whose first tile is empty
      - ``test_rast_feat.test_feat_ring_wrap``, ``test_feat_empty_first_tile``
-   * - an empty first tile with store off, in 1x, 4x and mixed passes, in color-load passes, with tiles 0 and 1 empty, passes binned to no tile, a pass right behind the stores of another, and host aborts from 16 cycles before to 56 cycles after the end of the geometry phase
-     - ``test_rast_feat.test_feat_empty_first_tile_store_off``, ``test_feat_empty_first_tile_msaa``, ``test_feat_empty_first_tile_color_load``, ``test_feat_empty_first_two_tiles``, ``test_feat_empty_pass``, ``test_feat_empty_first_tile_after_stores``, ``test_feat_empty_first_tile_abort``
+   * - an empty first tile with store off, in 1x, 4x and mixed passes, in color-load passes with store on and off, with tiles 0 and 1 empty, passes binned to no tile, a pass right behind the stores of another, and host aborts from 16 cycles before to 56 cycles after the end of the geometry phase
+     - ``test_rast_feat.test_feat_empty_first_tile_store_off``, ``test_feat_empty_first_tile_msaa``, ``test_feat_empty_first_tile_color_load``, ``test_feat_empty_first_tile_color_load_store_off``, ``test_feat_empty_first_two_tiles``, ``test_feat_empty_pass``, ``test_feat_empty_first_tile_after_stores``, ``test_feat_empty_first_tile_abort``
    * - perspective-correct attributes with vertex 1/w differing by up to 10^4 and 10^6, with and without centroid, and by 10^4 to 10^7 with the smallest 1/w at each vertex in turn
      - ``test_rast_feat.test_feat_perspective_range``, ``test_interp_persp.test_spread_orders``, ``test_spread_random``
 
