@@ -6,14 +6,9 @@ from cocotb.utils import get_sim_time
 
 from axi_mem import sig_int
 from known_bound import KNOWN_OVER_BOUND
+from phase_bound import BLOCK_BEATS, HANDOVER, ISSUE, MEMORY_LATENCY, RECORD_BEATS_MAX, render_phase_bound
 
-# TERMS OF THE RENDER-TIME BOUND
 TILE = 32
-MEMORY_LATENCY = 40       # nominal memory model
-ISSUE = 16                # arbitration and registers around one read
-HANDOVER = 24             # passing a tile on, or starting a store
-BLOCK_BEATS = 4           # one 64-byte bin block
-RECORD_BEATS_MAX = 14     # longest setup record, with attribute ranges
 
 # AXI IDS
 BINNER_ID, STORE_ID, LOAD_ID = 0, 2, 5
@@ -42,29 +37,6 @@ def store_beats(layout, tiles_x, tile):
 def rendered_tiles(info):
     """Tiles that the pass renders: every tile, except the empty ones of a color-load pass."""
     return [t for t, bins in enumerate(info["bins"]) if bins or not info["layout"].color_load]
-
-
-def render_phase_bound(tiles, store, color_load):
-    """Latest end of a render phase after its first window opens.
-
-    tiles holds (allowance, gap bound, store beats) per rendered tile in walk order. A store ends with its
-    last write response, and only then is its half free for the tile after next.
-    """
-    close, done = [], []
-    for i, (allowance, gap, beats) in enumerate(tiles):
-        if i == 0:
-            start = 0
-        else:
-            free = done[i - 2] if i >= 2 else 0
-            if color_load:
-                free = free + ISSUE if i >= 2 else MEMORY_LATENCY + ISSUE + beats
-            start = max(close[i - 1], free) + gap
-        close.append(start + allowance)
-        if store:
-            done.append(max(close[i], done[i - 1] if i else 0) + HANDOVER + beats + MEMORY_LATENCY)
-        else:
-            done.append(close[i])
-    return done[-1] if tiles else 0
 
 
 class PassCounts(list):
@@ -319,7 +291,7 @@ class TileBoundMonitor:
         else:
             end = max(w["close"] for w in wins)
         terms = [(tile_allowance(w["p"], w["q"]) + w["shading"], gap_bound(w["p"]),
-                  store_beats(layout, tiles_x, w["tile"]) if layout.store else 0) for w in wins]
+                  store_beats(layout, tiles_x, w["tile"]), w["p"]) for w in wins]
         stall = self._memory_stalls(start, end)
         bound = render_phase_bound(terms, layout.store, layout.color_load) + stall
         self.phases.append((key, end - start, bound))

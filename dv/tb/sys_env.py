@@ -198,7 +198,7 @@ class SysEnv(Env):
                     problem = f"header length {(header >> 9) & 15}, entry length {length}"
                 elif (raddr & 0xFFF) + 16 * length > 4096:
                     problem = f"record of {length} beats straddles a 4 KB page"
-                elif rec.kind == "tri" and length != record_beats(rec):
+                elif rec.kind == "tri" and record_beats(rec) not in (None, length):
                     problem = f"length {length}, expected {record_beats(rec)}"
                 if problem:
                     bad += 1
@@ -208,10 +208,25 @@ class SysEnv(Env):
         return bad
 
 
+def rhw_exponent(rhw):
+    """Biased exponent of a positive normal binary32, or None for any other value."""
+    bits = struct.unpack("<I", struct.pack("<f", rhw))[0]
+    exponent = bits >> 23 & 0xFF
+    return exponent if (bits >> 31) == 0 and 0 < exponent < 0xFF else None
+
+
 def record_beats(rec):
+    """Beats of a triangle record, or None where the spec leaves it open (an rhw that is not positive normal)."""
     st = rec.state
     if st.shade_ext:
-        return 3 + -(-96 * (st.attr_count + 1) // 128)
+        n = st.attr_count
+        exponents = [rhw_exponent(v.rhw) for v in rec.verts]
+        if None in exponents:
+            return None
+        exponents.sort()
+        if exponents[2] - exponents[1] >= 4:
+            return 3 + -(-32 * (5 * n + 3) // 128)
+        return 3 + -(-96 * (n + 1) // 128)
     colors = {tuple(unorm8(b) for b in v.attr_bits[:4]) for v in rec.verts}
     return 3 if len(colors) == 1 else 5
 
