@@ -18,7 +18,7 @@ from ring import (FENCE_BASE, POOL_BASE, RING_BASE, TARGET_BASE, TOPO_LINES, TOP
 from stimulus import color, random_triangle  # noqa: E402
 from sys_env import (IRQ_BUS, IRQ_CMD, IRQ_POOL, IRQ_TIME, PASS_BUS_ERROR, PASS_CMD_ERROR,  # noqa: E402
                      PASS_HOST_ABORT, PASS_RING_ERROR, PASS_TIME_LIMIT, ST_POOL_STALL, ST_RING_HALT, SysTest,
-                     command_offset, fill_background)
+                     command_offset, fill_background, record_beats)
 
 POS4 = ((8, 8), (3, 5), (13, 6), (6, 13))
 EXT_BASE, EXT_END = 0x200000, 0x240000
@@ -790,19 +790,26 @@ class test_sys_reset_between_frames(SysTest):
 # 14. RECORD LENGTHS
 
 def spec_record(rec):
-    """Kind code, plane count, flat flag and length in beats of a record, from the record layout of the spec."""
+    """Kind code, plane count, flat flag, length in beats, ranges bit and perspective reference of a record,
+    from the record layout of the spec."""
     st = rec.state
     kind = {"tri": 0, "line": 1, "point": 1, "smooth": 2}[rec.kind]
     if st.shade_ext:
-        return kind, st.attr_count + 1, 0, 3 + -(-96 * (st.attr_count + 1) // 128)
+        rhw = [v.rhw for v in rec.verts]
+        ref = rhw.index(min(rhw))
+        length = record_beats(rec) if rec.kind == "tri" else 3 + -(-96 * (st.attr_count + 1) // 128)
+        if length is None:
+            return None
+        ranges = int(length != 3 + -(-96 * (st.attr_count + 1) // 128))
+        return kind, st.attr_count + 1, 0, length, ranges, ref
     flat = len({tuple(unorm8(b) for b in v.attr_bits[:4]) for v in rec.verts}) == 1
-    return kind, 0, int(flat), 3 if flat else 5
+    return kind, 0, int(flat), 3 if flat else 5, 0, 0
 
 
 @pyuvm.test()
 class test_sys_record_lengths(SysTest):
     # triangles, aliased, wide and anti-aliased lines and points, each flat, with varying color and with
-    # external shading of 0 to 8 attributes
+    # external shading of 0 to 8 attributes, triangles also with attribute ranges
     seed = 14
     kinds = (("tri", TOPO_TRIS, {}), ("line", TOPO_LINES, {}), ("wide", TOPO_LINES, dict(line_mode=1, line_width=40)),
              ("smooth", TOPO_LINES, dict(line_mode=2, line_width=24)), ("point", TOPO_POINTS, dict(point_size=40)))
@@ -820,12 +827,15 @@ class test_sys_record_lengths(SysTest):
                 sc.set_state(DrawState(shade_ext=shade_ext, attr_count=attr_count, depth_en=1, depth_func=7,
                                        depth_write=1, **extra))
                 verts = []
-                for _ in range(2):
+                for prim in range(2):
                     cx, cy = rng.uniform(6, 58), rng.uniform(6, 58)
                     for k in range(nverts):
                         x, y = cx + rng.uniform(-5, 5), cy + rng.uniform(-5, 5)
                         if shade_ext:
                             verts.append(ext_vertex(rng, x, y, attr_count, z=rng.randrange(1 << 24)))
+                            # the second triangle has two small 1/w, so its record carries ranges
+                            if topo == TOPO_TRIS and prim == 1 and k > 0:
+                                verts[-1].rhw /= 4096.0
                         else:
                             verts.append(Vtx(x, y, z=rng.randrange(1 << 24), attrs=color(1 if flat else 10 * k + 2)))
                 sc.draw(topo, verts)
@@ -858,12 +868,14 @@ class test_sys_record_lengths(SysTest):
         for rec in records:
             addr, length = placed[rec.seq]
             header = int.from_bytes(mem[addr:addr + 16], "little")
-            got = (header & 3, header >> 5 & 15, header >> 4 & 1, header >> 9 & 15)
+            got = (header & 3, header >> 5 & 15, header >> 4 & 1, header >> 9 & 15, header >> 3 & 1, header >> 85 & 3)
             want = spec_record(rec)
+            if want is None:
+                continue
             if length != want[3] or got != want:
                 env._fail(f"{rec.kind} record {rec.seq} ({'external, ' if rec.state.shade_ext else ''}"
                           f"{rec.state.attr_count} attributes): entry length {length}, header kind, planes, "
-                          f"flat and length {got}, expected {want}")
+                          f"flat, length, ranges and reference {got}, expected {want}")
             seen.add((rec.kind, rec.state.shade_ext, rec.state.attr_count, want[2]))
         env.log.info(f"{len(records)} records in {len(seen)} kinds and formats")
 
