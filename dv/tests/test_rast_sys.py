@@ -905,11 +905,15 @@ class test_sys_record_lengths(SysTest):
 class test_sys_setup_rate_strip(SysTest):
     # a strip of constant-color, depth-tested triangles inside tile 0
     seed = 19
+    record_beats = 3
+
+    def vertex_color(self, k):
+        return (0.2, 0.6, 1.0, 1.0)
 
     def make_scene(self):
         rng = random.Random(1019)
         count = 400
-        verts = [Vtx(0, 0, z=rng.randrange(1 << 24), attrs=(0.2, 0.6, 1.0, 1.0),
+        verts = [Vtx(0, 0, z=rng.randrange(1 << 24), attrs=self.vertex_color(k),
                      raw_xy=(16 * (32 + k), 16 * (4 * 16 if k % 2 == 0 else 28 * 16))) for k in range(count + 2)]
         layout = PassLayout(width=64, height=64, clear_color=0xFF000000)
         sc = Scene()
@@ -932,17 +936,28 @@ class test_sys_setup_rate_strip(SysTest):
         firsts = {}
         for c, a in beats:
             firsts.setdefault(a, c)
-        rec_starts = [firsts[a] for a in starts[::3]]
+        rec_starts = [firsts[a] for a in starts[::self.record_beats]]
         if n < 2 or len(rec_starts) < n:
             env._fail(f"{len(starts)} record beats written for {n} records")
         else:
             span = rec_starts[n - 1] - rec_starts[0]
             env.figure("setup_cycles_per_record", span / (n - 1), "cycles/record", 4,
-                       f"{n} triangles of a strip inside one tile, first record beats {span} cycles apart")
+                       f"{n} triangles of {self.record_beats}-beat records in a strip inside one tile, "
+                       f"first record beats {span} cycles apart")
             # a few cycles of slack for write arbitration over the whole strip
             if span > 4 * (n - 1) + 8:
                 env._fail(f"setup rate {span / (n - 1):.2f} cycles per triangle, the spec gives 4")
         env.check_bins(passes[0])
+
+
+@pyuvm.test()
+class test_sys_setup_rate_gouraud(test_sys_setup_rate_strip):
+    # the same strip with a color that varies at every vertex, so every record has its 5 beats
+    seed = 23
+    record_beats = 5
+
+    def vertex_color(self, k):
+        return ((k % 7) / 7.0, (k % 5) / 5.0, (k % 3) / 3.0, 1.0)
 
 
 @pyuvm.test()
