@@ -9,8 +9,6 @@ Each row is a failing test, a missed target or a feature not yet built, with its
 
    * - item
      - reason
-   * - ``test_rast_feat.test_feat_empty_first_tile``
-     - When tile 0 of a pass has no primitive, its window opens 30 cycles after the last binner write response, where the specification's gap bound for an empty tile is T_hand, 24 cycles (Gaps between windows). The tile-bound monitor counts 31, because it stamps a memory response one cycle before the edge it happens at (conservative for every gap that starts at a bin write, store or load response). One triangle in tile 3 of a 64x64 target shows it on nominal memory. Six cycles pass before the scheduler's render start (the port slice, the arbiter, the bin writer's count and the registers of the binner and the command processor), eleven in the scheduler (the tile-state read, the walk's held tile, the tile ring, the tile-buffer begin and half readiness, the empty tile's marker through the list and record fetch, and the begin and end tokens), and thirteen in the rasterizer before the begin token leaves with the end token behind it. A trial that took five cycles out of the scheduler and one each out of the binner's end of geometry and the command processor's render start met the bound with no margin, and was not taken. The image is right, and every later gap and window is within its bound.
    * - ``test_rast_feat.test_feat_perspective_range``
      - When a vertex other than v0 has a 1/w far below the others (a spread of about 10^5 and more), attributes on ``sh_out`` at sample positions outside the triangle leave the range of the vertex values (3.351 where the largest is 3.107), and miss the bound of 2^-12 of the largest vertex value. The interpolator takes the clamp range from the binary32 planes evaluated at the vertices, and at such a vertex the planes cancel to a small value, so they do not hold its attribute values within the bound. Planes rounded once from double precision and evaluated exactly still miss the vertex values of this triangle by 5 times the bound. Inside the triangle the values are within 0.04 of the bound. A fix needs the smallest and largest vertex value of each attribute in the setup record, which would lengthen records of four attributes past the 6 beats that the tile bound allows. It has not been made.
    * - ``test_interp_persp.test_spread_orders``
@@ -19,12 +17,14 @@ Each row is a failing test, a missed target or a feature not yet built, with its
      - Triangles with vertex 1/w spreads of 10^4 to 10^7. It fails by up to 1973 times the bound at samples outside the triangle when the small 1/w is at v1 or v2, for the reason of the ``test_feat_perspective_range`` row. With the clamp taken from the true vertex values the same outputs are within 0.077 of the bound.
    * - ``test_rast_sys.test_sys_setup_rate_scattered``
      - 6.26 cycles a record against 4 for indexed strips of three constant-color triangles, each strip on a tile that the 15 strips before it did not touch. The binner keeps 3.96 cycles a record when every record misses its cache (``test_binner.test_rate_scattered_misses``), so the miss lies before it. Index and vertex reads take 3.58 beats a record on the 16-byte read port, and at each strip's restart setup waits for the first triangle's three vertices.
+   * - ``test_rast_sys.test_sys_setup_rate_gouraud``
+     - 5.27 cycles a record against the customer's 4 for a strip of Gouraud-shaded triangles inside one tile. A triangle with a varying color has a 5-beat record (header, geometry, depth plane and two beats of color planes), and the binner writes records at one beat a cycle on the 128-bit port, beside the bin-list writes. The same holds for every record longer than 4 beats: triangles with external shading (4 to 14 beats), anti-aliased lines and lines or points with attributes. The measured case of 3-beat constant-color records takes 3.99 cycles (``test_rast_sys.test_sys_setup_rate_strip``).
    * - setup rate on scattered triangle lists
      - ``test_rast_flow.test_setup_rate`` reports 5.95 cycles per record for a triangle list spread over 16 tiles with separate 32-byte vertices. The binner keeps 4 cycles a record on such tiles (``test_binner.test_rate_scattered_tiles``), so the 16-byte read port sets the pace, at 6 cycles for the vertices of a triangle. The measured case of the requirement, a strip inside one tile, takes 3.99 cycles (``test_rast_sys.test_sys_setup_rate_strip``).
    * - early access after a late access on the same quad
      - An early depth access to a quad with a late access outstanding waits for it instead of being demoted (design review R2-5). The wait is up to one shading round trip where late and early draws meet on a quad.
-   * - eight-attribute small triangles
-     - A triangle with eight external attributes has a 10-beat record. A tile of such small triangles can exceed 6 cycles a primitive, because the 16-byte read port needs 10 cycles for the record (``test_rast_flow.test_attr_eight_small`` allows this case by name).
+   * - small triangles with long records
+     - A triangle with five to eight external attributes has an 8- to 10-beat record, and one with two or more attributes and attribute ranges a 7- to 14-beat record. A tile of such small triangles can exceed 6 cycles a primitive, because the 16-byte read port needs a cycle for every beat of the record (``test_rast_flow.test_attr_eight_small`` allows this case by name).
    * - timing at 80 MHz with 1 ns left for layout
      - ``make synth`` holds 1.0 ns of the 12.5 ns clock back for placement and routing (clock uncertainty 1.25 ns in ``syn/mdr_rast.sdc``) and misses that by 0.02 ns, so the clock is met with 0.98 ns left for layout. The worst paths are the line setup's plane differences into its per-slot registers (``s2_q`` to ``u_back.slot_dq_q``) and the triangle setup's color plane into its record macro. Three rounds of fixes on the rebuilt design, and the output registers that the layout of single units needed, took the figure from 1.04 ns short to 0.02 ns. It moves by up to 0.9 ns between netlists of nearly the same design, because synthesis spends the spare time of every path on area. Every unit laid out on its own meets the clock at both corners (``make pnr``).
    * - registers
