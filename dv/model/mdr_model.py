@@ -820,7 +820,7 @@ class Model:
                                    for p in range(4)])
                 info["quads"].append(dict(tile=t, x=int(px[i]), y=int(py[j]), cov=bits, draw=rec.slot,
                                           seq=rec.seq, front=rec.front, attrs=av,
-                                          bound=getattr(rec, "attr_bound", 1.0)))
+                                          bound=getattr(rec, "attr_bound", None)))
 
     def _attr_ref(self, rec, ex, ey):
         """Perspective-correct attributes in double precision, clamped to the vertex range."""
@@ -843,7 +843,7 @@ class Model:
         w = sum(lam[k] * rhw[k] for k in range(len(lam)))
         out = []
         lo, hi = vals.min(axis=0), vals.max(axis=0)
-        rec.attr_bound = float(max(1.0, np.abs(vals).max()))
+        rec.attr_bound = np.maximum(1.0, np.abs(vals).max(axis=0))
         for i in range(n):
             q = sum(lam[k] * rhw[k] * vals[k, i] for k in range(len(lam)))
             out.append(np.clip(q / w, lo[i], hi[i]))

@@ -67,13 +67,13 @@ class QuadScoreboard:
             if quad[name] != exp[name]:
                 self._error(f"{where}: {name} {quad[name]:#x}, expected {exp[name]:#x}" + history)
         if exp["attrs"] is not None:
-            tol = 2.0 ** -12 * exp["bound"]
             for p in range(4):
                 if not (exp["cov"] >> (4 * p)) & 15:
                     continue
                 for i in range(exp["attrs"].shape[1]):
                     got = bits_f32(quad["attr"] >> (256 * p + 32 * i))
                     want = exp["attrs"][p, i]
+                    tol = 2.0 ** -12 * exp["bound"][i]
                     if not abs(got - want) <= tol:
                         self._error(f"{where}: pixel {p} attribute {i} = {got!r}, expected {want!r} within {tol:.3g}")
 
