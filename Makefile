@@ -18,7 +18,8 @@ TOP_TESTS := \
   test_rast_flow \
   test_rast_sys \
   test_rast_order \
-  test_rast_feat
+  test_rast_feat \
+  test_rast_persp
 
 .PHONY: all lint elab test test-model test-units test-top coverage formal mutants synth pnr gate clean
 

@@ -1,0 +1,346 @@
+import math
+import os
+import random
+import re
+import struct
+import sys
+
+import pyuvm
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+
+from env import RastTest  # noqa: E402
+from ring import TOPO_LINE_STRIP, TOPO_LINES, TOPO_TRIS, DrawState, PassLayout, Scene, Vtx  # noqa: E402
+
+POS4 = ((8, 8), (3, 5), (13, 6), (6, 13))
+CORNERS = ((0, 0), (15, 15), (15, 0), (0, 15))
+ERROR_LINE = re.compile(r"sh_out quad seq (\d+) at \((\d+), (\d+)\): pixel (\d) attribute (\d+) = (\S+), "
+                        r"expected (?:np\.float64\()?([^)\s]+)\)? within (\S+)")
+
+
+# STIMULUS
+
+def one_pass(width, height, **layout):
+    sc = Scene()
+    sc.begin_pass(PassLayout(width=width, height=height, **layout))
+    return sc
+
+
+def close(sc, value=0x9E55):
+    sc.end_pass()
+    sc.fence(value)
+    return sc
+
+
+def f32(value):
+    return struct.unpack("<f", struct.pack("<f", value))[0]
+
+
+def exponent(value):
+    return struct.unpack("<I", struct.pack("<f", value))[0] >> 23 & 0xFF
+
+
+def binade(rng, biased, edge=None):
+    """A binary32 in the binade of the biased exponent, at its low or high end or anywhere in it."""
+    if edge == "low":
+        mantissa = 1.0
+    elif edge == "high":
+        mantissa = 2.0 - 2.0 ** -23
+    else:
+        mantissa = rng.uniform(1.0, 2.0)
+    return f32(math.ldexp(mantissa, biased - 127))
+
+
+def spread_rhw(rng, small, decades):
+    """Vertex 1/w with the vertices in small a factor 10^decades below the others."""
+    big = 10 ** rng.uniform(-0.5, 1.0)
+    low = big / 10 ** decades
+    return [f32(low * rng.uniform(1.0, 1.5) if k in small else big * rng.uniform(0.7, 1.4)) for k in range(3)]
+
+
+def attributes(rng, n, kind="mixed"):
+    """n binary32 attribute values of one vertex."""
+    out = []
+    for i in range(n):
+        pick = i % 4 if kind == "mixed" else 0
+        if pick == 0:
+            out.append(rng.uniform(-4, 4))
+        elif pick == 1:
+            out.append(rng.uniform(-300, 300))
+        elif pick == 2:
+            out.append(rng.uniform(0, 1))
+        else:
+            out.append(rng.choice((-1, 1)) * 10 ** rng.uniform(-6, 6))
+    return tuple(out)
+
+
+def triangle_at(rng, width, height, size_lo, size_hi):
+    """Three corners in pixels, at least a few pixels of area, around a random centre."""
+    while True:
+        cx, cy = rng.uniform(0, width), rng.uniform(0, height)
+        size = rng.uniform(size_lo, size_hi)
+        pts = [(cx + rng.uniform(-size, size), cy + rng.uniform(-size, size)) for _ in range(3)]
+        (x0, y0), (x1, y1), (x2, y2) = pts
+        if abs((x1 - x0) * (y2 - y0) - (x2 - x0) * (y1 - y0)) >= 16:
+            return pts
+
+
+def spread_triangles(rng, count, width, height, n, decades_lo, decades_hi, size=(10, 40), kind="mixed"):
+    """Triangles whose small 1/w sits at each vertex in turn and then at two vertices."""
+    placements = ((0,), (1,), (2,), (0, 1), (1, 2), (0, 2))
+    verts = []
+    for k in range(count):
+        pts = triangle_at(rng, width, height, *size)
+        rhw = spread_rhw(rng, placements[k % len(placements)], rng.uniform(decades_lo, decades_hi))
+        verts += [Vtx(x, y, rhw=w, attrs=attributes(rng, n, kind)) for (x, y), w in zip(pts, rhw)]
+    return verts
+
+
+def states(n, **extra):
+    """A 1x draw and a 4x draw with centroid, both with external shading."""
+    return (DrawState(shade_ext=1, attr_count=n, **extra),
+            DrawState(shade_ext=1, attr_count=n, msaa4=1, centroid=1, sample_pos=CORNERS, **extra))
+
+
+# BASE TEST
+
+class PerspTest(RastTest):
+    """Runs one frame and lists the primitive of every attribute mismatch beside the error."""
+
+    kill_rate = 8
+
+    async def scenario(self, env):
+        await super().scenario(env)
+        self.describe(env)
+
+    def describe(self, env):
+        if not env.model or not env.model.passes:
+            return
+        records = env.model.passes[-1]["records"]
+        shown = set()
+        for msg in env.quads.errors:
+            m = ERROR_LINE.search(msg)
+            if not m:
+                continue
+            seq = int(m.group(1))
+            if seq in shown or seq >= len(records) or len(shown) >= 6:
+                continue
+            shown.add(seq)
+            rec = records[seq]
+            st = rec.state
+            env.log.info(f"case seq {seq}: {rec.kind}, fill {st.fill}, msaa4 {st.msaa4}, centroid {st.centroid}, "
+                         f"line_mode {st.line_mode}, attr_count {st.attr_count}")
+            for k, v in enumerate(rec.verts):
+                env.log.info(f"case seq {seq} v{k}: raw ({v.x}, {v.y}) snapped ({v.X}, {v.Y}) rhw {v.rhw!r} "
+                             f"exponent {exponent(v.rhw)} attrs {[round(a, 9) for a in v.attrs]}")
+
+
+# 1. SPREAD 1/W, SMALL AT EACH VERTEX AND AT TWO
+
+@pyuvm.test()
+class test_persp_spread_orders(PerspTest):
+    # 10^0 to 10^7 between the vertices, four attributes, 1x and 4x with centroid
+    def make_scene(self):
+        rng = random.Random(3101)
+        sc = one_pass(96, 96, clear_color=0xFF102030)
+        for st in states(4):
+            for lo, hi in ((0, 2), (2, 4), (4, 6), (6, 7)):
+                sc.set_state(st)
+                sc.draw(TOPO_TRIS, spread_triangles(rng, 6, 96, 96, 4, lo, hi))
+        return close(sc)
+
+
+# 2. SPREADS AROUND THE RECORD'S THRESHOLD
+
+@pyuvm.test()
+class test_persp_threshold(PerspTest):
+    # biased exponents of the vertices' 1/w differing by 7, 8 and 9, at the ends of their binades
+    def make_scene(self):
+        rng = random.Random(3102)
+        sc = one_pass(64, 64, clear_color=0xFF000000)
+        edges = (("low", "high"), ("high", "low"), (None, None), ("low", "low"), ("high", "high"))
+        for st in states(3):
+            sc.set_state(st)
+            verts = []
+            for k in range(18):
+                diff = (7, 8, 9)[k % 3]
+                low_edge, high_edge = edges[(k // 3) % len(edges)]
+                top = rng.randrange(124, 131)
+                high = binade(rng, top, high_edge)
+                low = binade(rng, top - diff, low_edge)
+                middle = binade(rng, rng.randrange(top - diff, top + 1))
+                rhw = [high, low, middle]
+                rng.shuffle(rhw)
+                assert max(map(exponent, rhw)) - min(map(exponent, rhw)) == diff
+                pts = triangle_at(rng, 64, 64, 10, 28)
+                verts += [Vtx(x, y, rhw=w, attrs=attributes(rng, 3)) for (x, y), w in zip(pts, rhw)]
+            sc.draw(TOPO_TRIS, verts)
+        return close(sc)
+
+
+# 3. A ZERO 1/W AT ONE VERTEX
+
+@pyuvm.test()
+class test_persp_zero_rhw(PerspTest):
+    # the spec puts no lower limit on 1/w, so one vertex at +0 is a legal widest spread
+    def make_scene(self):
+        rng = random.Random(3103)
+        sc = one_pass(64, 64, clear_color=0xFF000000)
+        for st in states(4):
+            sc.set_state(st)
+            verts = []
+            for k in range(9):
+                pts = triangle_at(rng, 64, 64, 12, 30)
+                rhw = [f32(10 ** rng.uniform(-1, 1)) for _ in range(3)]
+                rhw[k % 3] = 0.0
+                verts += [Vtx(x, y, rhw=w, attrs=attributes(rng, 4)) for (x, y), w in zip(pts, rhw)]
+            sc.draw(TOPO_TRIS, verts)
+        return close(sc)
+
+
+# 4. ONE TO EIGHT ATTRIBUTES
+
+@pyuvm.test()
+class test_persp_attr_counts(PerspTest):
+    # every attribute count with spread 1/w, the last attributes at wide magnitudes
+    def make_scene(self):
+        rng = random.Random(3104)
+        sc = one_pass(128, 64, clear_color=0xFF000000)
+        for n in range(1, 9):
+            for st in states(n):
+                sc.set_state(st)
+                sc.draw(TOPO_TRIS, spread_triangles(rng, 3, 128, 64, n, 2.5, 7))
+        return close(sc)
+
+
+# 5. ATTRIBUTE OVERFLOW AND UNDERFLOW
+
+def min_max_vertices(rng, n, reverse):
+    """One vertex at the low end of every attribute and two at the high end, or the reverse."""
+    lows, highs = [], []
+    for i in range(n):
+        scale = (1.0, 1e4, 1e-4, 1e30)[i % 4]
+        lo = -scale * rng.uniform(0.5, 1.0)
+        hi = scale * rng.uniform(0.5, 1.0)
+        if i % 4 == 2:
+            lo = -0.0 if reverse else 0.0
+        lows.append(lo)
+        highs.append(hi)
+    one, two = (highs, lows) if reverse else (lows, highs)
+    return [tuple(one), tuple(two), tuple(two)]
+
+
+@pyuvm.test()
+class test_persp_overflow(PerspTest):
+    # the minimum at one vertex and the maximum at two, then the reverse, each with the small 1/w on
+    # the lone vertex and on the pair, in fill and conservative mode so that centres past the edges
+    # extrapolate out of the range
+    def make_scene(self):
+        rng = random.Random(3105)
+        sc = one_pass(96, 96, clear_color=0xFF000000)
+        for fill in (0, 1):
+            for st in states(4, fill=fill):
+                sc.set_state(st)
+                verts = []
+                for k in range(8):
+                    reverse = k % 2
+                    small = (0,) if k % 4 < 2 else (1, 2)
+                    pts = triangle_at(rng, 96, 96, 8, 36)
+                    rhw = spread_rhw(rng, small, rng.uniform(0, 7))
+                    values = min_max_vertices(rng, 4, reverse)
+                    verts += [Vtx(x, y, rhw=w, attrs=a) for (x, y), w, a in zip(pts, rhw, values)]
+                sc.draw(TOPO_TRIS, verts)
+        return close(sc)
+
+
+# 6. CONSERVATIVE MODE
+
+@pyuvm.test()
+class test_persp_conservative(PerspTest):
+    # every pixel touched is covered, so centres outside the triangle carry clamped values
+    def make_scene(self):
+        rng = random.Random(3106)
+        sc = one_pass(64, 64, clear_color=0xFF000000)
+        for st in states(4, fill=1):
+            sc.set_state(st)
+            sc.draw(TOPO_TRIS, spread_triangles(rng, 12, 64, 64, 4, 0, 7, size=(3, 24)))
+        return close(sc)
+
+
+# 7. THIN TRIANGLES
+
+@pyuvm.test()
+class test_persp_thin(PerspTest):
+    # slivers a pixel or less across and up to 60 pixels long, the small 1/w at the tip or on the base
+    def make_scene(self):
+        rng = random.Random(3107)
+        sc = one_pass(64, 64, clear_color=0xFF000000)
+        placements = ((0,), (1,), (2,), (1, 2))
+        for st in states(4):
+            sc.set_state(st)
+            verts = []
+            for k in range(12):
+                angle = rng.uniform(0, 2 * math.pi)
+                length = rng.uniform(20, 60)
+                cx, cy = rng.uniform(10, 54), rng.uniform(10, 54)
+                dx, dy = math.cos(angle) * length / 2, math.sin(angle) * length / 2
+                base = rng.uniform(0.3, 1.5)
+                nx, ny = -math.sin(angle) * base / 2, math.cos(angle) * base / 2
+                pts = [(cx - dx, cy - dy), (cx + dx + nx, cy + dy + ny), (cx + dx - nx, cy + dy - ny)]
+                rhw = spread_rhw(rng, placements[k % 4], rng.uniform(2, 7))
+                verts += [Vtx(x, y, rhw=w, attrs=attributes(rng, 4)) for (x, y), w in zip(pts, rhw)]
+            sc.draw(TOPO_TRIS, verts)
+        return close(sc)
+
+
+# 8. LINES
+
+@pyuvm.test()
+class test_persp_lines(PerspTest):
+    # aliased, wide and anti-aliased lines whose ends' 1/w differ by up to 10^7, 1x and 4x
+    def make_scene(self):
+        rng = random.Random(3108)
+        sc = one_pass(64, 64, clear_color=0xFF000000)
+        for mode, width in ((0, 16), (1, 40), (2, 24)):
+            for st in states(4, line_mode=mode, line_width=width):
+                sc.set_state(st)
+                verts = []
+                for k in range(10):
+                    angle = rng.uniform(0, 2 * math.pi)
+                    length = rng.uniform(12, 50)
+                    cx, cy = rng.uniform(8, 56), rng.uniform(8, 56)
+                    dx, dy = math.cos(angle) * length / 2, math.sin(angle) * length / 2
+                    big = 10 ** rng.uniform(-0.5, 1.0)
+                    rhw = [f32(big), f32(big / 10 ** rng.uniform(0, 7))]
+                    if k % 2:
+                        rhw.reverse()
+                    verts += [Vtx(cx - dx, cy - dy, rhw=rhw[0], attrs=attributes(rng, 4)),
+                              Vtx(cx + dx, cy + dy, rhw=rhw[1], attrs=attributes(rng, 4))]
+                sc.draw(TOPO_LINES, verts)
+        # a strip whose 1/w falls by a decade a segment
+        sc.set_state(DrawState(shade_ext=1, attr_count=2, line_mode=1, line_width=32))
+        sc.draw(TOPO_LINE_STRIP, [Vtx(4 + 7 * k, 6 + 50 * (k % 2), rhw=f32(10.0 ** -k), attrs=attributes(rng, 2))
+                                  for k in range(8)])
+        return close(sc)
+
+
+# 9. A TILE OF SMALL TRIANGLES WITH RANGES
+
+@pyuvm.test()
+class test_persp_small_tile(PerspTest):
+    # three attributes and 1/w spread past the threshold, so every record carries its ranges
+    kill_rate = 0
+
+    def make_scene(self):
+        rng = random.Random(3109)
+        sc = one_pass(64, 64, clear_color=0xFF000000)
+        sc.set_state(DrawState(shade_ext=1, attr_count=3, msaa4=1, sample_pos=POS4))
+        verts = []
+        for k in range(48):
+            cx, cy = rng.uniform(2, 30), rng.uniform(2, 30)
+            pts = [(cx, cy), (cx + rng.uniform(1.5, 3), cy + rng.uniform(-0.5, 0.5)),
+                   (cx + rng.uniform(-0.5, 0.5), cy + rng.uniform(1.5, 3))]
+            rhw = spread_rhw(rng, ((0,), (1,), (2,))[k % 3], rng.uniform(3, 6))
+            verts += [Vtx(x, y, rhw=w, attrs=attributes(rng, 3)) for (x, y), w in zip(pts, rhw)]
+        sc.draw(TOPO_TRIS, verts)
+        return close(sc)
