@@ -202,11 +202,11 @@ class test_persp_zero_rhw(PerspTest):
 
 @pyuvm.test()
 class test_persp_attr_counts(PerspTest):
-    # every attribute count with spread 1/w, the last attributes at wide magnitudes
+    # every attribute count with spread 1/w, the last attributes at wide magnitudes, and none at all
     def make_scene(self):
         rng = random.Random(3104)
         sc = one_pass(128, 64, clear_color=0xFF000000)
-        for n in range(1, 9):
+        for n in range(9):
             for st in states(n):
                 sc.set_state(st)
                 sc.draw(TOPO_TRIS, spread_triangles(rng, 3, 128, 64, n, 2.5, 7))
