@@ -10,7 +10,7 @@ import pyuvm
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
 from env import RastTest  # noqa: E402
-from ring import TOPO_LINE_STRIP, TOPO_LINES, TOPO_TRIS, DrawState, PassLayout, Scene, Vtx  # noqa: E402
+from ring import TOPO_LINE_STRIP, TOPO_LINES, TOPO_POINTS, TOPO_TRIS, DrawState, PassLayout, Scene, Vtx  # noqa: E402
 
 POS4 = ((8, 8), (3, 5), (13, 6), (6, 13))
 CORNERS = ((0, 0), (15, 15), (15, 0), (0, 15))
@@ -343,4 +343,48 @@ class test_persp_small_tile(PerspTest):
             rhw = spread_rhw(rng, ((0,), (1,), (2,))[k % 3], rng.uniform(3, 6))
             verts += [Vtx(x, y, rhw=w, attrs=attributes(rng, 3)) for (x, y), w in zip(pts, rhw)]
         sc.draw(TOPO_TRIS, verts)
+        return close(sc)
+
+
+# 10. OUTLINE EDGES AND POINTS
+
+@pyuvm.test()
+class test_persp_outline_points(PerspTest):
+    # each outline edge carries the range of its own two vertices, and points carry none
+    def make_scene(self):
+        rng = random.Random(3110)
+        sc = one_pass(64, 64, clear_color=0xFF000000)
+        for mode, width in ((0, 16), (1, 32), (2, 24)):
+            sc.set_state(DrawState(shade_ext=1, attr_count=4, fill=2, line_mode=mode, line_width=width))
+            verts = spread_triangles(rng, 6, 64, 64, 4, 0, 7, size=(10, 30))
+            for v in verts:
+                v.edge = int(rng.random() < 0.8)
+            sc.draw(TOPO_TRIS, verts)
+        for st in states(3, point_size=40):
+            sc.set_state(st)
+            sc.draw(TOPO_POINTS, [Vtx(rng.uniform(2, 62), rng.uniform(2, 62), rhw=f32(10 ** rng.uniform(-7, 1)),
+                                      attrs=attributes(rng, 3)) for _ in range(12)])
+        return close(sc)
+
+
+# 11. SUBNORMAL AND SIGNED-ZERO ATTRIBUTES
+
+@pyuvm.test()
+class test_persp_subnormal(PerspTest):
+    # range ends at subnormal values and at both zeros, which order as zero
+    def make_scene(self):
+        rng = random.Random(3111)
+        sc = one_pass(64, 64, clear_color=0xFF000000)
+        tiny = (1e-40, -1e-40, 1.4e-45, -1.4e-45, 0.0, -0.0, 1.2e-38, -1.2e-38)
+        for st in states(4, fill=1) + states(4):
+            sc.set_state(st)
+            verts = []
+            for k in range(6):
+                pts = triangle_at(rng, 64, 64, 8, 28)
+                rhw = spread_rhw(rng, ((0,), (1, 2), (2,))[k % 3], rng.uniform(0, 7))
+                for (x, y), w in zip(pts, rhw):
+                    attrs = (rng.choice(tiny), rng.choice(tiny), rng.choice(tiny) + rng.choice((0.0, 0.5)),
+                             rng.uniform(-2, 2))
+                    verts.append(Vtx(x, y, rhw=w, attrs=attrs))
+            sc.draw(TOPO_TRIS, verts)
         return close(sc)
