@@ -328,7 +328,8 @@ class test_persp_lines(PerspTest):
 
 @pyuvm.test()
 class test_persp_small_tile(PerspTest):
-    # three attributes and 1/w spread past the threshold, so every record carries its ranges
+    # 64 triangles of one or two quads with three attributes and 1/w spread past the threshold, so that
+    # every record carries its ranges
     kill_rate = 0
 
     def make_scene(self):
@@ -336,10 +337,10 @@ class test_persp_small_tile(PerspTest):
         sc = one_pass(64, 64, clear_color=0xFF000000)
         sc.set_state(DrawState(shade_ext=1, attr_count=3, msaa4=1, sample_pos=POS4))
         verts = []
-        for k in range(48):
-            cx, cy = rng.uniform(2, 30), rng.uniform(2, 30)
-            pts = [(cx, cy), (cx + rng.uniform(1.5, 3), cy + rng.uniform(-0.5, 0.5)),
-                   (cx + rng.uniform(-0.5, 0.5), cy + rng.uniform(1.5, 3))]
+        for k in range(64):
+            cx, cy = rng.uniform(2, 29), rng.uniform(2, 29)
+            pts = [(cx, cy), (cx + rng.uniform(1, 2), cy + rng.uniform(-0.3, 0.3)),
+                   (cx + rng.uniform(-0.3, 0.3), cy + rng.uniform(1, 2))]
             rhw = spread_rhw(rng, ((0,), (1,), (2,))[k % 3], rng.uniform(3, 6))
             verts += [Vtx(x, y, rhw=w, attrs=attributes(rng, 3)) for (x, y), w in zip(pts, rhw)]
         sc.draw(TOPO_TRIS, verts)
