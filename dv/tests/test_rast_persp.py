@@ -147,6 +147,12 @@ class test_persp_spread_orders(PerspTest):
             for lo, hi in ((0, 2), (2, 4), (4, 6), (6, 7)):
                 sc.set_state(st)
                 sc.draw(TOPO_TRIS, spread_triangles(rng, 6, 96, 96, 4, lo, hi))
+
+        # second round on its own seed, so that the draws above keep their triangles
+        more = random.Random(3201)
+        for st in states(4):
+            sc.set_state(st)
+            sc.draw(TOPO_TRIS, spread_triangles(more, 24, 96, 96, 4, 0, 7))
         return close(sc)
 
 
@@ -156,25 +162,25 @@ class test_persp_spread_orders(PerspTest):
 class test_persp_threshold(PerspTest):
     # biased exponents of the vertices' 1/w differing by 7, 8 and 9, at the ends of their binades
     def make_scene(self):
-        rng = random.Random(3102)
         sc = one_pass(64, 64, clear_color=0xFF000000)
         edges = (("low", "high"), ("high", "low"), (None, None), ("low", "low"), ("high", "high"))
-        for st in states(3):
-            sc.set_state(st)
-            verts = []
-            for k in range(18):
-                diff = (7, 8, 9)[k % 3]
-                low_edge, high_edge = edges[(k // 3) % len(edges)]
-                top = rng.randrange(124, 131)
-                high = binade(rng, top, high_edge)
-                low = binade(rng, top - diff, low_edge)
-                middle = binade(rng, rng.randrange(top - diff, top + 1))
-                rhw = [high, low, middle]
-                rng.shuffle(rhw)
-                assert max(map(exponent, rhw)) - min(map(exponent, rhw)) == diff
-                pts = triangle_at(rng, 64, 64, 10, 28)
-                verts += [Vtx(x, y, rhw=w, attrs=attributes(rng, 3)) for (x, y), w in zip(pts, rhw)]
-            sc.draw(TOPO_TRIS, verts)
+        for rng in (random.Random(3102), random.Random(3202)):
+            for st in states(3):
+                sc.set_state(st)
+                verts = []
+                for k in range(18):
+                    diff = (7, 8, 9)[k % 3]
+                    low_edge, high_edge = edges[(k // 3) % len(edges)]
+                    top = rng.randrange(124, 131)
+                    high = binade(rng, top, high_edge)
+                    low = binade(rng, top - diff, low_edge)
+                    middle = binade(rng, rng.randrange(top - diff, top + 1))
+                    rhw = [high, low, middle]
+                    rng.shuffle(rhw)
+                    assert max(map(exponent, rhw)) - min(map(exponent, rhw)) == diff
+                    pts = triangle_at(rng, 64, 64, 10, 28)
+                    verts += [Vtx(x, y, rhw=w, attrs=attributes(rng, 3)) for (x, y), w in zip(pts, rhw)]
+                sc.draw(TOPO_TRIS, verts)
         return close(sc)
 
 
@@ -184,17 +190,17 @@ class test_persp_threshold(PerspTest):
 class test_persp_zero_rhw(PerspTest):
     # the spec puts no lower limit on 1/w, so one vertex at +0 is a legal widest spread
     def make_scene(self):
-        rng = random.Random(3103)
         sc = one_pass(64, 64, clear_color=0xFF000000)
-        for st in states(4):
-            sc.set_state(st)
-            verts = []
-            for k in range(9):
-                pts = triangle_at(rng, 64, 64, 12, 30)
-                rhw = [f32(10 ** rng.uniform(-1, 1)) for _ in range(3)]
-                rhw[k % 3] = 0.0
-                verts += [Vtx(x, y, rhw=w, attrs=attributes(rng, 4)) for (x, y), w in zip(pts, rhw)]
-            sc.draw(TOPO_TRIS, verts)
+        for rng in (random.Random(3103), random.Random(3203)):
+            for st in states(4):
+                sc.set_state(st)
+                verts = []
+                for k in range(9):
+                    pts = triangle_at(rng, 64, 64, 12, 30)
+                    rhw = [f32(10 ** rng.uniform(-1, 1)) for _ in range(3)]
+                    rhw[k % 3] = 0.0
+                    verts += [Vtx(x, y, rhw=w, attrs=attributes(rng, 4)) for (x, y), w in zip(pts, rhw)]
+                sc.draw(TOPO_TRIS, verts)
         return close(sc)
 
 
@@ -264,6 +270,11 @@ class test_persp_conservative(PerspTest):
         for st in states(4, fill=1):
             sc.set_state(st)
             sc.draw(TOPO_TRIS, spread_triangles(rng, 12, 64, 64, 4, 0, 7, size=(3, 24)))
+
+        more = random.Random(3206)
+        for st in states(4, fill=1):
+            sc.set_state(st)
+            sc.draw(TOPO_TRIS, spread_triangles(more, 12, 64, 64, 4, 0, 7, size=(3, 24)))
         return close(sc)
 
 
@@ -273,23 +284,23 @@ class test_persp_conservative(PerspTest):
 class test_persp_thin(PerspTest):
     # slivers a pixel or less across and up to 60 pixels long, the small 1/w at the tip or on the base
     def make_scene(self):
-        rng = random.Random(3107)
         sc = one_pass(64, 64, clear_color=0xFF000000)
-        placements = ((0,), (1,), (2,), (1, 2))
-        for st in states(4):
-            sc.set_state(st)
-            verts = []
-            for k in range(12):
-                angle = rng.uniform(0, 2 * math.pi)
-                length = rng.uniform(20, 60)
-                cx, cy = rng.uniform(10, 54), rng.uniform(10, 54)
-                dx, dy = math.cos(angle) * length / 2, math.sin(angle) * length / 2
-                base = rng.uniform(0.3, 1.5)
-                nx, ny = -math.sin(angle) * base / 2, math.cos(angle) * base / 2
-                pts = [(cx - dx, cy - dy), (cx + dx + nx, cy + dy + ny), (cx + dx - nx, cy + dy - ny)]
-                rhw = spread_rhw(rng, placements[k % 4], rng.uniform(2, 7))
-                verts += [Vtx(x, y, rhw=w, attrs=attributes(rng, 4)) for (x, y), w in zip(pts, rhw)]
-            sc.draw(TOPO_TRIS, verts)
+        for rng in (random.Random(3107), random.Random(3207)):
+            placements = ((0,), (1,), (2,), (1, 2))
+            for st in states(4):
+                sc.set_state(st)
+                verts = []
+                for k in range(12):
+                    angle = rng.uniform(0, 2 * math.pi)
+                    length = rng.uniform(20, 60)
+                    cx, cy = rng.uniform(10, 54), rng.uniform(10, 54)
+                    dx, dy = math.cos(angle) * length / 2, math.sin(angle) * length / 2
+                    base = rng.uniform(0.3, 1.5)
+                    nx, ny = -math.sin(angle) * base / 2, math.cos(angle) * base / 2
+                    pts = [(cx - dx, cy - dy), (cx + dx + nx, cy + dy + ny), (cx + dx - nx, cy + dy - ny)]
+                    rhw = spread_rhw(rng, placements[k % 4], rng.uniform(2, 7))
+                    verts += [Vtx(x, y, rhw=w, attrs=attributes(rng, 4)) for (x, y), w in zip(pts, rhw)]
+                sc.draw(TOPO_TRIS, verts)
         return close(sc)
 
 
