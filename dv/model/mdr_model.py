@@ -802,7 +802,9 @@ class Model:
 
     def _sh_quads(self, info, rec, t, px, py, cov, ex, ey):
         st = rec.state
-        attrs = self._attr_ref(rec, ex, ey) if st.attr_count else None
+        # a primitive with an rhw that is not a positive normal binary32 may send any attribute values
+        rhw_normal = all(2.0 ** -126 <= v.rhw <= 3.4028234663852886e38 for v in rec.verts)
+        attrs = self._attr_ref(rec, ex, ey) if st.attr_count and rhw_normal else None
         ny, nx = cov.shape[:2]
         for j in range(0, ny, 2):
             for i in range(0, nx, 2):

@@ -160,27 +160,46 @@ class test_persp_spread_orders(PerspTest):
 
 @pyuvm.test()
 class test_persp_threshold(PerspTest):
-    # biased exponents of the vertices' 1/w differing by 7, 8 and 9, at the ends of their binades
+    # biased exponents of the largest and the smallest 1/w 7, 8 and 9 apart, then of the largest and the
+    # second smallest 3, 4 and 5 apart around the rule for ranges, at the ends of their binades
     def make_scene(self):
         sc = one_pass(64, 64, clear_color=0xFF000000)
         edges = (("low", "high"), ("high", "low"), (None, None), ("low", "low"), ("high", "high"))
-        for rng in (random.Random(3102), random.Random(3202)):
-            for st in states(3):
-                sc.set_state(st)
-                verts = []
-                for k in range(18):
-                    diff = (7, 8, 9)[k % 3]
-                    low_edge, high_edge = edges[(k // 3) % len(edges)]
-                    top = rng.randrange(124, 131)
-                    high = binade(rng, top, high_edge)
-                    low = binade(rng, top - diff, low_edge)
-                    middle = binade(rng, rng.randrange(top - diff, top + 1))
-                    rhw = [high, low, middle]
-                    rng.shuffle(rhw)
-                    assert max(map(exponent, rhw)) - min(map(exponent, rhw)) == diff
-                    pts = triangle_at(rng, 64, 64, 10, 28)
-                    verts += [Vtx(x, y, rhw=w, attrs=attributes(rng, 3)) for (x, y), w in zip(pts, rhw)]
-                sc.draw(TOPO_TRIS, verts)
+        rng = random.Random(3102)
+        for st in states(3):
+            sc.set_state(st)
+            verts = []
+            for k in range(18):
+                diff = (7, 8, 9)[k % 3]
+                low_edge, high_edge = edges[(k // 3) % len(edges)]
+                top = rng.randrange(124, 131)
+                high = binade(rng, top, high_edge)
+                low = binade(rng, top - diff, low_edge)
+                middle = binade(rng, rng.randrange(top - diff, top + 1))
+                rhw = [high, low, middle]
+                rng.shuffle(rhw)
+                assert max(map(exponent, rhw)) - min(map(exponent, rhw)) == diff
+                pts = triangle_at(rng, 64, 64, 10, 28)
+                verts += [Vtx(x, y, rhw=w, attrs=attributes(rng, 3)) for (x, y), w in zip(pts, rhw)]
+            sc.draw(TOPO_TRIS, verts)
+
+        rng = random.Random(3202)
+        for st in states(3):
+            sc.set_state(st)
+            verts = []
+            for k in range(24):
+                diff = (3, 4, 5)[k % 3]
+                low_edge, high_edge = edges[(k // 3) % len(edges)]
+                top = rng.randrange(124, 131)
+                high = binade(rng, top, high_edge)
+                second = binade(rng, top - diff, low_edge)
+                smallest = binade(rng, top - diff - rng.choice((0, 0, 1, 4, 12, 20)))
+                rhw = [high, second, smallest]
+                rng.shuffle(rhw)
+                assert sorted(map(exponent, rhw))[2] - sorted(map(exponent, rhw))[1] == diff
+                pts = triangle_at(rng, 64, 64, 10, 28)
+                verts += [Vtx(x, y, rhw=w, attrs=attributes(rng, 3)) for (x, y), w in zip(pts, rhw)]
+            sc.draw(TOPO_TRIS, verts)
         return close(sc)
 
 
@@ -188,17 +207,18 @@ class test_persp_threshold(PerspTest):
 
 @pyuvm.test()
 class test_persp_zero_rhw(PerspTest):
-    # the spec puts no lower limit on 1/w, so one vertex at +0 is a legal widest spread
+    # one vertex at 1/w of +0, then subnormal, negative, infinite and NaN, whose attributes carry any value
+    # while coverage, the image and the bound must still hold
     def make_scene(self):
         sc = one_pass(64, 64, clear_color=0xFF000000)
-        for rng in (random.Random(3103), random.Random(3203)):
+        for turn, rng in enumerate((random.Random(3103), random.Random(3203))):
             for st in states(4):
                 sc.set_state(st)
                 verts = []
                 for k in range(9):
                     pts = triangle_at(rng, 64, 64, 12, 30)
                     rhw = [f32(10 ** rng.uniform(-1, 1)) for _ in range(3)]
-                    rhw[k % 3] = 0.0
+                    rhw[k % 3] = (1e-40, -0.75, math.inf, math.nan)[k % 4] if turn else 0.0
                     verts += [Vtx(x, y, rhw=w, attrs=attributes(rng, 4)) for (x, y), w in zip(pts, rhw)]
                 sc.draw(TOPO_TRIS, verts)
         return close(sc)
