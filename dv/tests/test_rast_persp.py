@@ -359,8 +359,8 @@ class test_persp_lines(PerspTest):
 
 @pyuvm.test()
 class test_persp_small_tile(PerspTest):
-    # 64 triangles of one or two quads with three attributes and 1/w spread past the threshold, so that
-    # every record carries its ranges
+    # 64 triangles of one or two quads with three attributes and one small 1/w in tile 0, and as many
+    # with two small 1/w in tile 1, where every record carries its ranges
     kill_rate = 0
 
     def make_scene(self):
@@ -374,6 +374,16 @@ class test_persp_small_tile(PerspTest):
                    (cx + rng.uniform(-0.3, 0.3), cy + rng.uniform(1, 2))]
             rhw = spread_rhw(rng, ((0,), (1,), (2,))[k % 3], rng.uniform(3, 6))
             verts += [Vtx(x, y, rhw=w, attrs=attributes(rng, 3)) for (x, y), w in zip(pts, rhw)]
+        sc.draw(TOPO_TRIS, verts)
+
+        more = random.Random(3209)
+        verts = []
+        for k in range(64):
+            cx, cy = more.uniform(34, 61), more.uniform(2, 29)
+            pts = [(cx, cy), (cx + more.uniform(1, 2), cy + more.uniform(-0.3, 0.3)),
+                   (cx + more.uniform(-0.3, 0.3), cy + more.uniform(1, 2))]
+            rhw = spread_rhw(more, ((0, 1), (1, 2), (0, 2))[k % 3], more.uniform(2, 6))
+            verts += [Vtx(x, y, rhw=w, attrs=attributes(more, 3)) for (x, y), w in zip(pts, rhw)]
         sc.draw(TOPO_TRIS, verts)
         return close(sc)
 
