@@ -430,3 +430,50 @@ class test_persp_subnormal(PerspTest):
                     verts.append(Vtx(x, y, rhw=w, attrs=attrs))
             sc.draw(TOPO_TRIS, verts)
         return close(sc)
+
+
+# 12. TIES OF THE SMALLEST 1/W AND BOTH WINDINGS
+
+@pyuvm.test()
+class test_persp_ties(PerspTest):
+    # equal 1/w at two or three vertices, the smallest tied or not, clockwise and counter-clockwise, so
+    # that the reference vertex is chosen among equals before and after setup swaps v1 and v2
+    def make_scene(self):
+        rng = random.Random(3112)
+        sc = one_pass(64, 64, clear_color=0xFF000000)
+        patterns = ((0, 0, 0), (0, 0, 1), (0, 1, 0), (1, 0, 0), (1, 1, 0), (1, 0, 1), (0, 1, 1))
+        for st in states(4):
+            sc.set_state(st)
+            verts = []
+            for k in range(28):
+                low = f32(10 ** rng.uniform(-6, -1))
+                high = f32(10 ** rng.uniform(0, 1))
+                rhw = [(low, high)[b] for b in patterns[k % len(patterns)]]
+                pts = triangle_at(rng, 64, 64, 8, 26)
+                if k % 2:
+                    pts = [pts[0], pts[2], pts[1]]
+                verts += [Vtx(x, y, rhw=w, attrs=attributes(rng, 4)) for (x, y), w in zip(pts, rhw)]
+            sc.draw(TOPO_TRIS, verts)
+        return close(sc)
+
+
+# 13. 1/W AT THE ENDS OF THE BINARY32 RANGE
+
+@pyuvm.test()
+class test_persp_extreme_rhw(PerspTest):
+    # the same spreads scaled by 2^-100 to 2^110, since only the ratios of the vertices' 1/w matter, with
+    # attributes small enough that no product a_i * rhw leaves the binary32 range
+    def make_scene(self):
+        rng = random.Random(3113)
+        sc = one_pass(64, 64, clear_color=0xFF000000)
+        for st in states(4):
+            sc.set_state(st)
+            verts = []
+            for k in range(24):
+                scale = 2.0 ** rng.choice((-100, -80, -60, -20, 20, 60, 100, 110))
+                pts = triangle_at(rng, 64, 64, 8, 28)
+                rhw = [f32(w * scale) for w in spread_rhw(rng, ((0,), (1, 2), (2,), ())[k % 4], rng.uniform(0, 6))]
+                verts += [Vtx(x, y, rhw=w, attrs=tuple(rng.uniform(-8, 8) for _ in range(4)))
+                          for (x, y), w in zip(pts, rhw)]
+            sc.draw(TOPO_TRIS, verts)
+        return close(sc)
