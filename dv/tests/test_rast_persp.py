@@ -477,3 +477,32 @@ class test_persp_extreme_rhw(PerspTest):
                           for (x, y), w in zip(pts, rhw)]
             sc.draw(TOPO_TRIS, verts)
         return close(sc)
+
+
+# 14. MIXED DRAWS
+
+@pyuvm.test()
+class test_persp_mixed(PerspTest):
+    # draws of random fill, sample count, centroid, attribute count and line mode, one after the other on a
+    # 128x128 target, so that records with and without ranges and of every length meet in the tiles
+    def make_scene(self):
+        rng = random.Random(3114)
+        sc = one_pass(128, 128, clear_color=0xFF000000)
+        for d in range(16):
+            n = rng.randrange(9)
+            msaa = rng.randrange(2)
+            st = DrawState(shade_ext=1, attr_count=n, fill=rng.choice((0, 0, 1)), msaa4=msaa,
+                           centroid=msaa and rng.randrange(2), sample_pos=CORNERS if msaa else POS4,
+                           line_mode=rng.randrange(3), line_width=rng.choice((16, 24, 40)))
+            sc.set_state(st)
+            if d % 4 == 3:
+                verts = []
+                for _ in range(8):
+                    cx, cy = rng.uniform(0, 128), rng.uniform(0, 128)
+                    rhw = [f32(10 ** rng.uniform(-7, 1)) for _ in range(2)]
+                    verts += [Vtx(cx + rng.uniform(-30, 30), cy + rng.uniform(-30, 30), rhw=w,
+                                  attrs=attributes(rng, n)) for w in rhw]
+                sc.draw(TOPO_LINES, verts)
+            else:
+                sc.draw(TOPO_TRIS, spread_triangles(rng, 10, 128, 128, n, 0, 7, size=(2, 50)))
+        return close(sc)
