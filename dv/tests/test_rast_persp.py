@@ -58,11 +58,11 @@ def spread_rhw(rng, small, decades):
     return [f32(low * rng.uniform(1.0, 1.5) if k in small else big * rng.uniform(0.7, 1.4)) for k in range(3)]
 
 
-def attributes(rng, n, kind="mixed"):
+def attributes(rng, n):
     """n binary32 attribute values of one vertex."""
     out = []
     for i in range(n):
-        pick = i % 4 if kind == "mixed" else 0
+        pick = i % 4
         if pick == 0:
             out.append(rng.uniform(-4, 4))
         elif pick == 1:
@@ -85,14 +85,14 @@ def triangle_at(rng, width, height, size_lo, size_hi):
             return pts
 
 
-def spread_triangles(rng, count, width, height, n, decades_lo, decades_hi, size=(10, 40), kind="mixed"):
+def spread_triangles(rng, count, width, height, n, decades_lo, decades_hi, size=(10, 40)):
     """Triangles whose small 1/w sits at each vertex in turn and then at two vertices."""
     placements = ((0,), (1,), (2,), (0, 1), (1, 2), (0, 2))
     verts = []
     for k in range(count):
         pts = triangle_at(rng, width, height, *size)
         rhw = spread_rhw(rng, placements[k % len(placements)], rng.uniform(decades_lo, decades_hi))
-        verts += [Vtx(x, y, rhw=w, attrs=attributes(rng, n, kind)) for (x, y), w in zip(pts, rhw)]
+        verts += [Vtx(x, y, rhw=w, attrs=attributes(rng, n)) for (x, y), w in zip(pts, rhw)]
     return verts
 
 
