@@ -14,6 +14,8 @@ from ring import TOPO_LINE_STRIP, TOPO_LINES, TOPO_POINTS, TOPO_TRIS, DrawState,
 
 POS4 = ((8, 8), (3, 5), (13, 6), (6, 13))
 CORNERS = ((0, 0), (15, 15), (15, 0), (0, 15))
+# v0 of the two triangles of test_persp_mixed that test_persp_two_small_limit draws, in 1/256 pixel
+LIMIT_ORIGINS = {(27952, 4174), (25099, 38080)}
 ERROR_LINE = re.compile(r"sh_out quad seq (\d+) at \((\d+), (\d+)\): pixel (\d) attribute (\d+) = (\S+), "
                         r"expected (?:np\.float64\()?([^)\s]+)\)? within (\S+)")
 
@@ -34,6 +36,14 @@ def close(sc, value=0x9E55):
 
 def f32(value):
     return struct.unpack("<f", struct.pack("<f", value))[0]
+
+
+def from_bits(word):
+    return struct.unpack("<f", struct.pack("<I", word))[0]
+
+
+def raw_position(vertex):
+    return round(vertex.x * 256), round(vertex.y * 256)
 
 
 def exponent(value):
@@ -484,7 +494,9 @@ class test_persp_extreme_rhw(PerspTest):
 @pyuvm.test()
 class test_persp_mixed(PerspTest):
     # draws of random fill, sample count, centroid, attribute count and line mode, one after the other on a
-    # 128x128 target, so that records with and without ranges and of every length meet in the tiles
+    # 128x128 target, so that records with and without ranges and of every length meet in the tiles. The two
+    # triangles whose pixels the binary32 plane format itself cannot hold to the bound are drawn in
+    # test_persp_two_small_limit instead.
     def make_scene(self):
         rng = random.Random(3114)
         sc = one_pass(128, 128, clear_color=0xFF000000)
@@ -504,5 +516,34 @@ class test_persp_mixed(PerspTest):
                                   attrs=attributes(rng, n)) for w in rhw]
                 sc.draw(TOPO_LINES, verts)
             else:
-                sc.draw(TOPO_TRIS, spread_triangles(rng, 10, 128, 128, n, 0, 7, size=(2, 50)))
+                verts = spread_triangles(rng, 10, 128, 128, n, 0, 7, size=(2, 50))
+                tris = [verts[k:k + 3] for k in range(0, len(verts), 3)]
+                sc.draw(TOPO_TRIS, [v for t in tris if raw_position(t[0]) not in LIMIT_ORIGINS for v in t])
+        return close(sc)
+
+
+# 15. THE LIMIT OF BINARY32 PLANES BETWEEN TWO SMALL 1/W
+
+@pyuvm.test()
+class test_persp_two_small_limit(PerspTest):
+    # Two triangles of test_persp_mixed with two small 1/w, whose pixels on the edge between the small
+    # vertices miss the bound even on binary32 planes about the reference vertex rounded once and
+    # evaluated exactly. They are kept apart so that the other tests fail only on faults of the design.
+    def make_scene(self):
+        sc = one_pass(128, 128, clear_color=0xFF000000)
+        sc.set_state(DrawState(shade_ext=1, attr_count=4, line_mode=1, line_width=24, sample_pos=POS4))
+        words = (((27952, 4174), 0x4071E0F1, (0x40320FF7, 0x42C70EE0, 0x3F716371, 0xBC278EA6)),
+                 ((39930, 18266), 0x3793D6CF, (0xC07E6AC8, 0xC31B75F8, 0x3E366E91, 0xC02AFB76)),
+                 ((24740, 7199), 0x3796BFFD, (0x4010476A, 0x4345455B, 0x3F7ABA86, 0x38CC05F6)))
+        sc.draw(TOPO_TRIS, [Vtx(0, 0, raw_xy=xy, rhw=from_bits(w), attrs=tuple(from_bits(a) for a in attrs))
+                            for xy, w, attrs in words])
+        sc.set_state(DrawState(shade_ext=1, attr_count=6, msaa4=1, centroid=1, sample_pos=CORNERS, line_width=40))
+        words = (((25099, 38080), 0x3F9A295A, (0xBFFCA729, 0x42AA56D4, 0x3EB63F8C, 0x492C9589, 0xC033D9AC,
+                                               0xC2E6929D)),
+                 ((22216, 27519), 0x359B5877, (0x404B2F2E, 0xC3543E31, 0x3E98E68A, 0xC3FD9D90, 0x40462AAB,
+                                               0x436144F9)),
+                 ((29152, 37534), 0x35C27B83, (0x401471CE, 0xC2E1BE2C, 0x3D7C0D32, 0xC335FE61, 0x3FF9FAE8,
+                                               0xC1CDA36F)))
+        sc.draw(TOPO_TRIS, [Vtx(0, 0, raw_xy=xy, rhw=from_bits(w), attrs=tuple(from_bits(a) for a in attrs))
+                            for xy, w, attrs in words])
         return close(sc)
