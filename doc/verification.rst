@@ -101,7 +101,7 @@ Test classes
      - ``test_rast_feat.test_feat_empty_first_tile_store_off``, ``test_feat_empty_first_tile_msaa``, ``test_feat_empty_first_tile_color_load``, ``test_feat_empty_first_tile_color_load_store_off``, ``test_feat_empty_first_two_tiles``, ``test_feat_empty_pass``, ``test_feat_empty_first_tile_after_stores``, ``test_feat_empty_first_tile_abort``
    * - perspective-correct attributes with vertex 1/w differing by up to 10^4 and 10^6, with and without centroid, and by 10^4 to 10^7 with the smallest 1/w at each vertex in turn
      - ``test_rast_feat.test_feat_perspective_range``, ``test_interp_persp.test_spread_orders``, ``test_spread_random``
-   * - perspective-correct attributes with vertex 1/w spread from 1 to 10^7, small at one vertex or at two, largest and smallest rhw exponents 7, 8 and 9 apart, largest and second smallest 3, 4 and 5 apart around the rule for ``ranges``, an rhw of zero, subnormal, negative, infinite or NaN (attributes unchecked, coverage and image checked), none to eight attributes, one minimum and two maximum vertices and the reverse, conservative mode, thin triangles, aliased, wide and anti-aliased lines, outline edges, points, subnormal and signed-zero attribute values, and a tile of 64 small triangles with one small 1/w beside a tile of 64 with two, whose records all carry ``ranges``, tied smallest 1/w in both windings, 1/w scaled from 2^-100 to 2^110, and mixed draws of every attribute count and line mode on a 128x128 target, 1x and 4x with centroid
+   * - perspective-correct attributes with vertex 1/w spread from 1 to 10^7, small at one vertex or at two, largest and smallest rhw exponents 7, 8 and 9 apart, largest and second smallest 3, 4 and 5 apart around the rule for ``ranges``, an rhw of zero, subnormal, negative, infinite or NaN (attributes unchecked, coverage and image checked), none to eight attributes, one minimum and two maximum vertices and the reverse, conservative mode, thin triangles, aliased, wide and anti-aliased lines, outline edges, points, subnormal and signed-zero attribute values, and a tile of 64 small triangles with one small 1/w beside a tile of 64 with two, whose records all carry ``ranges``, tied smallest 1/w in both windings, 1/w scaled from 2^-100 to 2^110, mixed draws of every attribute count and line mode on a 128x128 target, and apart from them two triangles whose pixels between two small 1/w binary32 planes cannot hold to the bound, 1x and 4x with centroid
      - ``test_rast_persp``
 
 Cover points
