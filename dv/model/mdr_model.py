@@ -802,7 +802,9 @@ class Model:
 
     def _sh_quads(self, info, rec, t, px, py, cov, ex, ey):
         st = rec.state
-        attrs = self._attr_ref(rec, ex, ey) if st.attr_count else None
+        # a primitive with an rhw that is not a positive normal binary32 may send any attribute values
+        rhw_normal = all(2.0 ** -126 <= v.rhw <= 3.4028234663852886e38 for v in rec.verts)
+        attrs = self._attr_ref(rec, ex, ey) if st.attr_count and rhw_normal else None
         ny, nx = cov.shape[:2]
         for j in range(0, ny, 2):
             for i in range(0, nx, 2):
@@ -820,7 +822,7 @@ class Model:
                                    for p in range(4)])
                 info["quads"].append(dict(tile=t, x=int(px[i]), y=int(py[j]), cov=bits, draw=rec.slot,
                                           seq=rec.seq, front=rec.front, attrs=av,
-                                          bound=getattr(rec, "attr_bound", 1.0)))
+                                          bound=getattr(rec, "attr_bound", None)))
 
     def _attr_ref(self, rec, ex, ey):
         """Perspective-correct attributes in double precision, clamped to the vertex range."""
@@ -843,7 +845,7 @@ class Model:
         w = sum(lam[k] * rhw[k] for k in range(len(lam)))
         out = []
         lo, hi = vals.min(axis=0), vals.max(axis=0)
-        rec.attr_bound = float(max(1.0, np.abs(vals).max()))
+        rec.attr_bound = np.maximum(1.0, np.abs(vals).max(axis=0))
         for i in range(n):
             q = sum(lam[k] * rhw[k] * vals[k, i] for k in range(len(lam)))
             out.append(np.clip(q / w, lo[i], hi[i]))
