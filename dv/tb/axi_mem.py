@@ -38,6 +38,7 @@ class AxiMemory:
         self.ar_stall = self.aw_stall = self.w_stall = 0.0   # probability of ready low
         self.errors = []
         self.stall_cycles = 0
+        self.stall_hooks = []         # called on each stall with its edge, counted from this one
         self.write_hooks = []
         self.event_hooks = []         # called with (channel, id, address) on every AW, W, R and B transfer
         self.read_faults = []         # dict(addr, id, whole, left): SLVERR on reads covering addr
@@ -102,7 +103,8 @@ class AxiMemory:
             self.reset_state()
             return
         now = self.cycle
-        stall = False
+        stall = False        # a handshake held off at this edge
+        read_late = False    # no read beat at the next edge where the nominal memory has one
 
         # AR
         arvalid = sig_int(p["arvalid"])
@@ -167,7 +169,7 @@ class AxiMemory:
         if self.r_cur is None:
             self.r_cur = self._pick_read(now)
             if self.r_cur is None and any(b["nominal"] <= now for b in self._heads(self.reads)):
-                stall = True
+                read_late = True
         if self.r_cur is not None:
             b = self.r_cur
             addr = b["addr"] + 16 * b["sent"]
@@ -203,8 +205,16 @@ class AxiMemory:
         self._drive("arready", self.ar_ready)
         self._drive("awready", self.aw_ready)
         self._drive("wready", self.w_ready)
-        if stall:
+        if stall or read_late:
             self.stall_cycles += 1
+        if stall:
+            self._stall(0)
+        if read_late:
+            self._stall(1)
+
+    def _stall(self, lag):
+        for hook in self.stall_hooks:
+            hook(lag)
 
     def _event(self, channel, aid, addr):
         for hook in self.event_hooks:

@@ -1,3 +1,4 @@
+from bisect import bisect_left, bisect_right
 from collections import namedtuple
 
 import cocotb
@@ -70,9 +71,15 @@ class TileBoundMonitor:
         self.store_bursts = []     # (pass key, tile) of each store burst awaiting its response
         self.store_done = {}       # pass key -> tile -> last store write response
         self.binner_responses = []
-        self.memory_stalls = []    # memory stall count at each cycle
+        self.memory_stall_edges = []    # edges at which the memory stalled, ascending
+        self.shading_stall_edges = []   # edges at which the shading stage stalled, ascending
+        self.backlog_edges = []         # edges at which the shading stage's backlog changed
+        self.backlog_values = []        # the backlog from each of those edges on
+        self.closed = []                # windows closed at an edge whose hooks may still run
         self.gaps = []
+        self.gap_credits = []           # (pass key, tile, base, open, memory stall) per checked gap
         self.phases = []
+        self.phase_credits = []         # (pass key, start, end, memory stall) per checked render phase
         self.finished = False
         self.cycle = 0
         self.step_time = None      # simulation time of the edge that step() last counted
@@ -96,6 +103,10 @@ class TileBoundMonitor:
 
     def attach(self, memory):
         memory.event_hooks.append(self._on_memory)
+        memory.stall_hooks.append(self._on_memory_stall)
+        if self.shader is not None:
+            self.shader.stall_hooks.append(self._on_shading_stall)
+            self.shader.backlog_hooks.append(self._on_backlog)
 
     def _busy(self):
         """A window is open, a store has no response yet, or tiles of the pass are still to come."""
@@ -104,9 +115,6 @@ class TileBoundMonitor:
         info = self._info(self.pass_index)
         seen = sum(1 for w in self.windows if (w["epoch"], w["pass_index"]) == key)
         return bool(self.open) or stored or bool(seen and info and seen < len(rendered_tiles(info)))
-
-    def _stalls(self):
-        return self.memory.stall_cycles + self.shader.stall_cycles
 
     def _key(self):
         return (self.epoch, self.pass_index)
@@ -153,6 +161,46 @@ class TileBoundMonitor:
         elif channel == "r" and aid == LOAD_ID:
             self.load_beats.append((self.epoch, cycle, addr))
 
+    # STALL AND BACKLOG STAMPS
+
+    @staticmethod
+    def _mark(edges, edge):
+        at = bisect_left(edges, edge)
+        if at == len(edges) or edges[at] != edge:
+            edges.insert(at, edge)
+
+    def _on_memory_stall(self, lag):
+        self._mark(self.memory_stall_edges, self.edge_cycle() + lag)
+
+    def _on_shading_stall(self, lag):
+        self._mark(self.shading_stall_edges, self.edge_cycle() + lag)
+
+    def _on_backlog(self, value):
+        edge = self.edge_cycle()
+        if self.backlog_edges and self.backlog_edges[-1] == edge:
+            self.backlog_values[-1] = value
+        else:
+            self.backlog_edges.append(edge)
+            self.backlog_values.append(value)
+
+    @staticmethod
+    def _count(edges, start, end):
+        """Stamped edges in start+1 .. end."""
+        if end <= start:
+            return 0
+        return bisect_right(edges, end) - bisect_right(edges, start)
+
+    def _memory_stalls(self, start, end):
+        return self._count(self.memory_stall_edges, start, end)
+
+    def _shading_stalls(self, start, end):
+        return self._count(self.shading_stall_edges, start, end)
+
+    def backlog_at(self, edge):
+        """Quads that a nominal shading stage would have handed back by this edge and the stage still held."""
+        at = bisect_right(self.backlog_edges, edge) - 1
+        return self.backlog_values[at] if at >= 0 else 0
+
     async def _run(self):
         while True:
             await RisingEdge(self.clk)
@@ -162,7 +210,7 @@ class TileBoundMonitor:
         d = self.dut
         self.cycle += 1
         self.step_time = get_sim_time()
-        self.memory_stalls.append(self.memory.stall_cycles)
+        self._settle(self.cycle)
         if not sig_int(self.rst, 1):
             if self._busy():
                 self.cut.add(self._key())
@@ -176,8 +224,7 @@ class TileBoundMonitor:
             if idx <= self.prev_open_idx:
                 self.pass_index += 1
             self.prev_open_idx = idx
-            self.open[idx] = (self.cycle, self._stalls(), self.pass_index, self.shader.behind(),
-                              self.shader.stall_cycles)
+            self.open[idx] = (self.cycle, self.pass_index)
             if self.first_open is None:
                 self.first_open = self.cycle
         if sig_int(d.tile_win_close):
@@ -186,39 +233,51 @@ class TileBoundMonitor:
             if idx not in self.open:
                 self.errors.append(f"tile {idx} closed without opening")
                 return
-            start, stalls, pidx, backlog, shading_start = self.open.pop(idx)
-            cycles = self.cycle - start
-            stall = self._stalls() - stalls + backlog
+            start, pidx = self.open.pop(idx)
             if pidx < len(self.passes) and idx < len(self.passes[pidx]):
                 p, q = self.passes[pidx][idx]
             else:
                 self.errors.append(f"tile {idx} of pass {pidx} has no expected counts")
                 return
-            allowance = tile_allowance(p, q) + stall
-            self.results.append(Window(pidx, idx, cycles, allowance, p, q, stall, start))
-            self.windows.append(dict(epoch=self.epoch, pass_index=pidx, tile=idx, open=start, close=self.cycle,
-                                     p=p, q=q, shading=self.shader.stall_cycles - shading_start + backlog,
-                                     backlog=backlog, info=self._info(pidx)))
-            if cycles > allowance:
-                msg = f"tile {idx} pass {pidx}: window {cycles} cycles > {allowance} (p {p} q {q} stall {stall})"
-                if (self.test_name, idx) in KNOWN_OVER_BOUND or (self.test_name, None) in KNOWN_OVER_BOUND:
-                    self.log.warning("known: " + msg)
-                else:
-                    self.errors.append(msg)
+            self.closed.append(dict(epoch=self.epoch, pass_index=pidx, tile=idx, open=start, close=self.cycle,
+                                    p=p, q=q, info=self._info(pidx)))
+
+    # WINDOW CHECK
+
+    def _settle(self, edge):
+        """Checks the windows that closed before this edge.
+
+        A window is checked one edge after its close, because the port models' stall hooks for the closing
+        edge can run after step() on that edge.
+        """
+        while self.closed and self.closed[0]["close"] < edge:
+            self._check_window(self.closed.pop(0))
+
+    def _check_window(self, w):
+        start, close, idx, pidx, p, q = w["open"], w["close"], w["tile"], w["pass_index"], w["p"], w["q"]
+        cycles = close - start
+        memory = self._memory_stalls(start, close)
+        backlog = self.backlog_at(start)
+        shading = self._shading_stalls(start, close) + backlog
+        stall = memory + shading
+        allowance = tile_allowance(p, q) + stall
+        self.results.append(Window(pidx, idx, cycles, allowance, p, q, stall, start))
+        self.windows.append(dict(w, memory=memory, shading=shading, backlog=backlog))
+        if cycles > allowance:
+            msg = f"tile {idx} pass {pidx}: window {cycles} cycles > {allowance} (p {p} q {q} stall {stall})"
+            if (self.test_name, idx) in KNOWN_OVER_BOUND or (self.test_name, None) in KNOWN_OVER_BOUND:
+                self.log.warning("known: " + msg)
+            else:
+                self.errors.append(msg)
 
     # GAPS AND RENDER PHASES
-
-    def _memory_stalls(self, start, end):
-        if end <= start or not self.memory_stalls:
-            return 0
-        last = len(self.memory_stalls) - 1
-        return self.memory_stalls[min(end, last)] - self.memory_stalls[min(max(start, 0), last)]
 
     def finish(self):
         """Checks the gap before every window and the render phase of every complete pass."""
         if self.finished:
             return
         self.finished = True
+        self._settle(float("inf"))
         by_pass = {}
         for w in self.windows:
             by_pass.setdefault((w["epoch"], w["pass_index"]), []).append(w)
@@ -262,6 +321,7 @@ class TileBoundMonitor:
             stall = self._memory_stalls(base, w["open"])
             bound = gap_bound(w["p"]) + stall
             self.gaps.append((key, w["tile"], gap, bound))
+            self.gap_credits.append((key, w["tile"], base, w["open"], stall))
             if gap > bound:
                 self.errors.append(f"tile {w['tile']} pass {key[1]}: window opens {gap} cycles after {what}, "
                                    f"bound {bound} (p {w['p']}, memory stall {stall})")
@@ -295,6 +355,7 @@ class TileBoundMonitor:
         stall = self._memory_stalls(start, end)
         bound = render_phase_bound(terms, layout.store, layout.color_load) + stall
         self.phases.append((key, end - start, bound))
+        self.phase_credits.append((key, start, end, stall))
         self.log.info(f"{name}: {end - start} cycles from the first window open to the last store response, "
                       f"bound {bound} (memory stall {stall})")
         if end - start > bound:

@@ -23,6 +23,9 @@ class ShadingStage:
         self.out_stall = 0.0        # probability of sh_out_ready low
         self.checker = None         # called with every accepted quad
         self.stall_cycles = 0
+        self.stall_hooks = []       # called on each stall with its edge, counted from this one
+        self.backlog_hooks = []     # called with behind() whenever it changes
+        self.reported = None
         self.accepted = 0
         self.returned = 0
         self.ret_waits = 0          # cycles a returned quad waited for sh_ret_ready
@@ -50,6 +53,7 @@ class ShadingStage:
         self._drive("sh_ret_valid", 0)
         self._drive("sh_ret_color", 0)
         self._drive("sh_ret_kill", 0)
+        self._report_backlog()
 
     def _read_quad(self):
         d = self.dut
@@ -69,7 +73,8 @@ class ShadingStage:
             self.reset_state()
             return
         now = self.cycle
-        stall = False
+        stall = False        # sh_out held off at this edge
+        late = False         # no quad presented at the next edge where the nominal stage has one
 
         # the nominal stage presents each quad 16 cycles after it and hands it back on the same ready
         if self.nominal_due and self.nominal_due[0] < now and sig_int(d.sh_ret_ready):
@@ -112,14 +117,27 @@ class ShadingStage:
                 self._drive("sh_ret_valid", 1)
                 self.presenting = True
             elif head["nominal"] <= now:
-                stall = True
+                late = True
         if not self.presenting:
             self._drive("sh_ret_valid", 0)
 
         self.out_ready = int(self.rng.random() >= self.out_stall)
         self._drive("sh_out_ready", self.out_ready)
-        if stall:
+        if stall or late:
             self.stall_cycles += 1
+        for hook in self.stall_hooks:
+            if stall:
+                hook(0)
+            if late:
+                hook(1)
+        self._report_backlog()
+
+    def _report_backlog(self):
+        value = self.behind()
+        if value != self.reported:
+            self.reported = value
+            for hook in self.backlog_hooks:
+                hook(value)
 
     def behind(self):
         """Quads that a nominal stage would already have handed back and this one still holds."""
