@@ -15,7 +15,7 @@ The hardest units have their own testbenches (rasterizer, tile buffer, binner), 
 Render-time checks
 ------------------
 
-The tile-bound monitor reads the tile-window events of ``mdr_rast`` and the transfers on ``m_axi``. It checks each window against its allowance, each gap against ``G`` of the specification and each render phase against the recurrence there, using the model's p and q for every tile. A tile's half counts as free at the last write response of the store of the tile two before it, found by the store's burst addresses, and in a color-load pass at the last read beat of the tile's own load. Each of these memory events is stamped with the clock edge at which its handshake takes place, whichever of the memory model and the monitor runs first on that edge. The gap tests check the stamps against a count of edges taken from the ``m_axi`` handshake signals at the falling edge. The memory model counts its stall cycles. The shading-stage model counts its own and also runs a nominal stage beside it on the same ``sh_ret_ready``, so that the quads a nominal stage would already have returned when a window opens are known. In a color-load pass the recurrence has a chain of its own for the read port, which ``dv/tb/phase_bound.py`` computes from the same p, q and tile sizes, with b the longest record of the pass or ``B_rec`` where the pass does not fix it. The module ``test_rast_phase`` fills the read port with the loads, bin blocks and records of color-load passes and checks each of them against that chain with the records its draws make, and it checks that no first bin block is read more than three tiles ahead of a load. We do not check the gap before the first window of a pass that wrote no bin list, since no binner response marks the end of its geometry phase, nor the render phase of a pass that was aborted or cut by a reset. The monitor takes a window whose tile index is not above the one before as the start of the next pass. A color-load pass renders only its binned tiles, so when two such passes follow each other the second must render a tile no higher than the last tile of the first, or its windows are counted to the first (``test_feat_target_sizes`` puts a primitive in tile 0 of each for this reason).
+The tile-bound monitor reads the tile-window events of ``mdr_rast`` and the transfers on ``m_axi``. It checks each window against its allowance, each gap against ``G`` of the specification and each render phase against the recurrence there, using the model's p and q for every tile. A tile's half counts as free at the last write response of the store of the tile two before it, found by the store's burst addresses, and in a color-load pass at the last read beat of the tile's own load. Each of these memory events is stamped with the clock edge at which its handshake takes place, whichever of the memory model and the monitor runs first on that edge. The gap tests check the stamps against a count of edges taken from the ``m_axi`` handshake signals at the falling edge. The memory model and the shading-stage model report each stall to the monitor, which stamps it with the edge it belongs to in the same way, so a window, gap or render phase from edge a to edge b is credited with the stall edges a+1 to b, each edge once. A held-off handshake belongs to its own edge, and a read beat or returned quad later than the nominal model to the edge at which the nominal model would have transferred it. The shading-stage model also runs a nominal stage beside it on the same ``sh_ret_ready``, so that the quads a nominal stage would already have returned when a window opens are known. ``test_rast_flow.test_stall_credit`` counts the stall edges and that backlog from the port signals under memory and shading backpressure and checks them, and every credit of its windows, gaps and render phases, against the monitor's. In a color-load pass the recurrence has a chain of its own for the read port, which ``dv/tb/phase_bound.py`` computes from the same p, q and tile sizes, with b the longest record of the pass or ``B_rec`` where the pass does not fix it. The module ``test_rast_phase`` fills the read port with the loads, bin blocks and records of color-load passes and checks each of them against that chain with the records its draws make, and it checks that no first bin block is read more than three tiles ahead of a load. We do not check the gap before the first window of a pass that wrote no bin list, since no binner response marks the end of its geometry phase, nor the render phase of a pass that was aborted or cut by a reset. The monitor takes a window whose tile index is not above the one before as the start of the next pass. A color-load pass renders only its binned tiles, so when two such passes follow each other the second must render a tile no higher than the last tile of the first, or its windows are counted to the first (``test_feat_target_sizes`` puts a primitive in tile 0 of each for this reason).
 
 Frame time
 ----------
@@ -63,8 +63,8 @@ Test classes
      - ``test_rast_prim.test_attr_overflow``, ``test_outline_edge_flags``
    * - anti-aliased lines against exact area coverage
      - ``test_rast_prim.test_smooth_lines``
-   * - external shading, latency and backpressure, memory backpressure
-     - ``test_rast_flow.test_shading_nominal``, ``test_shading_latency_backpressure``, ``test_memory_backpressure``
+   * - external shading, latency and backpressure, memory backpressure, stall credits against the ports
+     - ``test_rast_flow.test_shading_nominal``, ``test_shading_latency_backpressure``, ``test_memory_backpressure``, ``test_stall_credit``
    * - 1x and 4x draws mixed with depth and stencil
      - ``test_rast_flow.test_msaa_mix_depth_stencil``
    * - reset in mid-traffic, first access after reset

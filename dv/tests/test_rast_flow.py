@@ -2,21 +2,25 @@ import os
 import random
 import sys
 
+from collections import deque
+
 import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
 from axi_mem import sig_int  # noqa: E402
 from env import RastTest  # noqa: E402
 from mdr_model import Model  # noqa: E402
+from phase_bound import MEMORY_LATENCY  # noqa: E402
 from regs import (REG_CNT_CULL, REG_ID, REG_IRQ_ENABLE, REG_LAST_TILE, REG_PASS_COUNT, REG_RING_BASE,  # noqa: E402
                   REG_STATUS, REG_TIME_LIMIT, REG_VERSION)
 from ring import TOPO_LINES, TOPO_POINTS, TOPO_TRIS, DrawState, PassLayout, Scene, Vtx
 from stimulus import color, random_triangle
 
 POS4 = ((8, 8), (3, 5), (13, 6), (6, 13))
+SHADING_LATENCY = 16
 
 
 def ext_vertex(rng, x, y, n, z=0):
@@ -114,6 +118,180 @@ class test_memory_backpressure(RastTest):
         env.memory.reorder = True
         env.memory.extra_latency = 60
         env.memory.ar_stall = env.memory.aw_stall = env.memory.w_stall = 0.3
+
+
+class StallProbe:
+    """Stall edges of the memory and the shading stage and the shading backlog, each numbered by the clock
+    edge it belongs to and counted from the m_axi, sh_out and sh_ret signals between rising edges.
+
+    A memory stall edge holds off an AR, AW or W handshake, or has no read beat while a burst accepted
+    MEMORY_LATENCY + 1 or more edges before is still due. A shading stall edge holds off sh_out, or has no
+    quad on sh_ret while the oldest quad not yet returned was accepted SHADING_LATENCY + 1 or more edges
+    before. The backlog counts the quads a nominal stage, returning each SHADING_LATENCY edges after it was
+    accepted on the next edge with sh_ret_ready, would have returned and the stage has not.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.memory, self.shading, self.backlog = [], [], {}
+        self.epoch = self.start = None
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut, bound = self.env.dut, self.env.bound
+        reads = []          # [id, edge] of every read burst without its last beat
+        writes = deque()    # beats still to come of every accepted write address
+        quads = deque()     # accept edges of the quads not yet returned
+        nominal = deque()   # accept edges of the quads a nominal stage has not yet returned
+        returned = nominal_returned = 0
+
+        # Signals are read at the falling edge, half a period before the edge that samples them.
+        await FallingEdge(self.env.clk)
+        self.epoch, self.start = bound.epoch, bound.cycle
+        edge = self.start
+        while True:
+            edge += 1
+            ar = (sig_int(dut.m_axi_arvalid), sig_int(dut.m_axi_arready))
+            aw = (sig_int(dut.m_axi_awvalid), sig_int(dut.m_axi_awready))
+            w = (sig_int(dut.m_axi_wvalid), sig_int(dut.m_axi_wready))
+            r = (sig_int(dut.m_axi_rvalid), sig_int(dut.m_axi_rready, 1))
+            out = (sig_int(dut.sh_out_valid), sig_int(dut.sh_out_ready))
+            ret = (sig_int(dut.sh_ret_valid), sig_int(dut.sh_ret_ready))
+
+            # stall edges
+            held = (ar[0] and not ar[1]) or (aw[0] and not aw[1])
+            held = held or (w[0] and not w[1] and (writes or (aw[0] and aw[1])))
+            late = not r[0] and any(accepted <= edge - MEMORY_LATENCY - 1 for _, accepted in reads)
+            if held or late:
+                self.memory.append(edge)
+            if (out[0] and not out[1]) or (not ret[0] and quads and quads[0] <= edge - SHADING_LATENCY - 1):
+                self.shading.append(edge)
+
+            # handshakes
+            if ar[0] and ar[1]:
+                reads.append((sig_int(dut.m_axi_arid), edge))
+            if r[0] and r[1] and sig_int(dut.m_axi_rlast):
+                rid = sig_int(dut.m_axi_rid)
+                done = [b for b in reads if b[0] == rid]
+                if done:
+                    reads.remove(done[0])
+            if aw[0] and aw[1]:
+                writes.append(sig_int(dut.m_axi_awlen) + 1)
+            if w[0] and w[1] and writes:
+                writes[0] -= 1
+                if writes[0] == 0 or sig_int(dut.m_axi_wlast):
+                    writes.popleft()
+            if ret[0] and ret[1]:
+                quads.popleft()
+                returned += 1
+            if nominal and nominal[0] + SHADING_LATENCY < edge and ret[1]:
+                nominal.popleft()
+                nominal_returned += 1
+            if out[0] and out[1]:
+                quads.append(edge)
+                nominal.append(edge)
+            self.backlog[edge] = max(0, nominal_returned - returned)
+            await FallingEdge(self.env.clk)
+
+    @staticmethod
+    def _count(edges, start, end):
+        return sum(1 for e in edges if start < e <= end)
+
+    async def check(self):
+        """Fails where the tile-bound monitor's stall edges or its credit of a window, gap or render phase
+        differ from the counts here, or where the run had no memory or shading stall inside a window."""
+        env, bound = self.env, self.env.bound
+        await FallingEdge(env.clk)
+        self.task.cancel()
+        if self.start is None or bound.epoch != self.epoch:
+            env._fail("stall probe: not started, or a reset fell inside its span")
+            return
+        bound.finish()
+        first, last = self.start, bound.cycle
+        for name, mine, theirs in (("memory", self.memory, bound.memory_stall_edges),
+                                   ("shading", self.shading, bound.shading_stall_edges)):
+            want = [e for e in mine if first < e <= last]
+            got = [e for e in theirs if first < e <= last]
+            if got != want:
+                wrong = next((f"{g} against {w}" for g, w in zip(got, want) if g != w),
+                             f"{len(got)} against {len(want)} edges")
+                env._fail(f"stall probe: the monitor's {name} stall edges differ from the ports, first {wrong}")
+            else:
+                env.log.info(f"stall probe: {len(want)} {name} stall edges, as stamped by the monitor")
+
+        windows = [w for w in bound.windows if w["epoch"] == self.epoch and w["open"] > first]
+        gaps = [g for g in bound.gap_credits if g[0][0] == self.epoch and g[2] > first]
+        phases = [r for r in bound.phase_credits if r[0][0] == self.epoch and r[1] > first]
+        wrong = []
+        for w in windows:
+            memory = self._count(self.memory, w["open"], w["close"])
+            shading = self._count(self.shading, w["open"], w["close"]) + self.backlog.get(w["open"], 0)
+            if (w["memory"], w["shading"]) != (memory, shading):
+                wrong.append(f"window of tile {w['tile']} pass {w['pass_index']} ({w['open']}..{w['close']}): "
+                             f"memory {w['memory']}, shading {w['shading']}, counted {memory} and {shading}")
+        for key, tile, base, start, stall in gaps:
+            counted = self._count(self.memory, base, start)
+            if stall != counted:
+                wrong.append(f"gap before tile {tile} pass {key[1]} ({base}..{start}): memory {stall}, "
+                             f"counted {counted}")
+        for key, start, end, stall in phases:
+            counted = self._count(self.memory, start, end)
+            if stall != counted:
+                wrong.append(f"render phase of pass {key[1]} ({start}..{end}): memory {stall}, counted {counted}")
+        for text in wrong[:6]:
+            env._fail(f"stall probe: {text}")
+        if not windows or not gaps or not phases:
+            env._fail(f"stall probe: {len(windows)} windows, {len(gaps)} gaps and {len(phases)} render phases "
+                      f"checked, the case needs each")
+        if not any(w["memory"] for w in windows) or not any(w["shading"] for w in windows) \
+                or not any(g[4] for g in gaps):
+            env._fail("stall probe: no window with both kinds of stall or no gap with a memory stall, the credit "
+                      "was not exercised")
+        env.log.info(f"stall probe: {len(windows)} windows, {len(gaps)} gaps and {len(phases)} render phases, "
+                     f"{len(wrong)} credited otherwise than counted")
+
+
+@pyuvm.test()
+class test_stall_credit(RastTest):
+    # Memory and shading-stage backpressure together, with every stall credit of the tile-bound monitor
+    # checked against the stall edges counted at the ports.
+    kill_rate = 32
+    seed = 13
+    max_cycles = 400_000
+
+    def make_scene(self):
+        rng = random.Random(811)
+        sc = Scene()
+        layout = PassLayout(width=96, height=96, clear_color=0xFF101010, clear_depth=0xFFFFFF)
+        sc.begin_pass(layout)
+        for k in range(24):
+            n = 1 + k % 3
+            sc.set_state(DrawState(shade_ext=1, attr_count=n, msaa4=k % 2, sample_pos=POS4, depth_en=1,
+                                   depth_func=3, depth_write=1))
+            cx, cy = rng.uniform(0, 96), rng.uniform(0, 96)
+            sc.draw(TOPO_TRIS, [ext_vertex(rng, cx + rng.uniform(-30, 30), cy + rng.uniform(-30, 30), n,
+                                           z=rng.randrange(1 << 24)) for _ in range(3)])
+        sc.end_pass()
+        sc.fence(1)
+        sc.begin_pass(PassLayout(width=96, height=96, color_load=1, clear_color=0xFFFFFFFF))
+        sc.set_state(DrawState(shade_ext=1, attr_count=2, blend_en=1, blend_src_rgb=6, blend_dst_rgb=7,
+                               blend_src_a=1, blend_dst_a=7))
+        sc.draw(TOPO_TRIS, [ext_vertex(rng, rng.uniform(0, 96), rng.uniform(0, 96), 2) for _ in range(18)])
+        sc.end_pass()
+        sc.fence(2)
+        return sc
+
+    def configure(self, env):
+        env.memory.reorder = True
+        env.memory.extra_latency = 60
+        env.memory.ar_stall = env.memory.aw_stall = env.memory.w_stall = 0.3
+        env.shader.min_latency, env.shader.max_latency = 1, 70
+        env.shader.out_stall = 0.35
+
+    async def scenario(self, env):
+        probe = StallProbe(env)
+        await env.run_frame(self.scene, max_cycles=self.max_cycles)
+        await probe.check()
 
 
 @pyuvm.test()
