@@ -27,6 +27,7 @@ module mdr_tri_persp
   input  logic [31:0]                  r_i,           // offset 14
   input  logic [5:0]                   e_i,
   output logic [Groups-1:0][31:0]      v0_o,          // v0 of plane g + 3j at offset 3 + g
+  output logic [Groups-1:0][63:0]      range_o,       // {largest, smallest} vertex attribute of plane g + 3j at offset 3 + g
   output logic [Groups-1:0][63:0]      grad_o         // {gy, gx} of plane g + 3j at offset 19 + g
 );
 
@@ -112,6 +113,34 @@ module mdr_tri_persp
   end
 
   assign v0_o = q_q[0];
+
+  // ATTRIBUTE RANGES
+  // Smallest and largest vertex value of each attribute beside its products.
+  // Ties between zeros of either sign may give either word.
+  function automatic logic [63:0] vertex_range(input logic [31:0] a0, input logic [31:0] a1,
+                                               input logic [31:0] a2);
+    logic        less10;
+    logic        less20;
+    logic        less21;
+    logic [31:0] low;
+    logic [31:0] high;
+    less10 = fp_less(a1, a0);
+    less20 = fp_less(a2, a0);
+    less21 = fp_less(a2, a1);
+    low    = less10 ? (less21 ? a2 : a1) : (less20 ? a2 : a0);
+    high   = less10 ? (less20 ? a0 : a2) : (less21 ? a1 : a2);
+    return {high, low};
+  endfunction
+
+  logic [Groups-1:0][63:0] range_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned pos = 0; pos < Groups; pos++) begin
+      range_q[pos] <= vertex_range(attr_q[0][pos], attr_q[1][pos], attr_q[2][pos]);
+    end
+  end
+
+  assign range_o = range_q;
 
   // DIFFERENCES
   // q1 - q0 and q2 - q0, exchanged with the vertices when the winding swaps

@@ -34,6 +34,7 @@ module mdr_tri_record
   input  mdr_edge_t                  edge_next_i,   // edge (v1, v2), then (v2, v0)
   // Offsets 3 to 5
   input  logic [Groups-1:0][31:0]    v0_i,
+  input  logic [Groups-1:0][63:0]    range_i,   // {largest, smallest} of the attributes of v0_i
 
   // Kind of record and header flags: offset 4
   input  logic                       present_i,
@@ -44,6 +45,7 @@ module mdr_tri_record
   input  logic                       shade_ext_i,
   input  logic                       flat_i,
   input  logic [3:0]                 attr_count_i,
+  input  logic                       ranges_i,
 
   // Plane rows: offsets 19 to 21
   input  logic [Groups-1:0][63:0]    persp_grad_i,
@@ -80,8 +82,10 @@ module mdr_tri_record
     logic                      incl_zero;
   } edge_row_t;
 
-  // Group g of the perspective planes holds planes g, g + 3 and g + 6
+  // Group g of the perspective planes holds planes g, g + 3 and g + 6. Plane
+  // 0 is rhw, which has no range.
   typedef struct packed {
+    logic [Groups-1:1][63:0]  range;
     logic [BoxW-1:0]          ymin;
     logic [BoxW-1:0]          xmax;
     logic [BoxW-1:0]          xmin;
@@ -91,6 +95,7 @@ module mdr_tri_record
   } row3_t;
 
   typedef struct packed {
+    logic [Groups-1:0][63:0]  range;
     logic [Groups-1:0][31:0]  v0;
     edge_row_t                edge_mid;    // (v1, v2), or (v2, v1) after the swap
     edge_row_t                edge_first;  // (v0, v1), or (v1, v0) after the swap
@@ -98,6 +103,7 @@ module mdr_tri_record
   } row4_t;
 
   typedef struct packed {
+    logic [Groups-1:0][63:0]  range;
     logic [BoxW-1:0]          ymax;
     logic [Groups-1:0][31:0]  v0;
     edge_row_t                edge_last;   // (v2, v0), or (v0, v2) after the swap
@@ -119,6 +125,7 @@ module mdr_tri_record
     logic                shade_ext;
     logic                flat;
     logic [3:0]          attr_count;
+    logic                ranges;
     logic [DrawIdxW-1:0] draw_idx;
     logic                front;
     logic                conservative;
@@ -196,6 +203,7 @@ module mdr_tri_record
         ctrl_q[slot_i[TKind]].shade_ext    <= shade_ext_i;
         ctrl_q[slot_i[TKind]].flat         <= flat_i;
         ctrl_q[slot_i[TKind]].attr_count   <= attr_count_i;
+        ctrl_q[slot_i[TKind]].ranges       <= shade_ext_i && ranges_i;
         ctrl_q[slot_i[TKind]].draw_idx     <= draw_idx_i;
         ctrl_q[slot_i[TKind]].front        <= front_i;
         ctrl_q[slot_i[TKind]].conservative <= conservative_i;
@@ -262,6 +270,7 @@ module mdr_tri_record
   row5_t     row5;
 
   always_comb begin
+    row3_data.range  = range_i[Groups-1:1];
     row3_data.v0     = v0_i;
     row3_data.z0     = z0_i;
     row3_data.color0 = color0_i;
@@ -269,11 +278,13 @@ module mdr_tri_record
     row3_data.xmax   = xmax_i;
     row3_data.ymin   = ymin_i;
 
+    row4_data.range      = range_i;
     row4_data.v0         = v0_i;
     row4_data.edge_first = orient(edge_first_i, swap_i);
     row4_data.edge_mid   = orient(edge_next_i, swap_i);
     row4_data.geom       = geom_i;
 
+    row5_data.range     = range_i;
     row5_data.v0        = v0_i;
     row5_data.edge_last = orient(edge_next_i, swap_i);
     row5_data.ymax      = ymax_i;
@@ -407,13 +418,21 @@ module mdr_tri_record
   mdr_setup_rec_t [1:0] rec_q;
 
   function automatic logic [RecLenW-1:0] record_len(input logic shade_ext, input logic flat,
-                                                     input logic [3:0] attr_count);
+                                                     input logic [3:0] attr_count,
+                                                     input logic ranges);
     if (!shade_ext) begin
       return flat ? RecLenW'(3) : RecLenW'(5);
     end
-    // 3 + ceil(3 * (attr_count + 1) / 4)
+    // 3 + ceil((5 * attr_count + 3) / 4) words with ranges, else 3 + ceil(3 * (attr_count + 1) / 4)
+    if (ranges) begin
+      return RecLenW'(3) + RecLenW'((5 * 32'(attr_count) + 3 + 3) >> 2);
+    end
     return RecLenW'(3) + RecLenW'((3 * (32'(attr_count) + 1) + 3) >> 2);
   endfunction
+
+  localparam int unsigned ExtW   = (MaxRecBeats - 3) * DataW;
+  localparam int unsigned PerspW = 96;
+  localparam int unsigned RangeW = 64;
 
   // A channel plane sits in the low bits of the gx and gy words of its column
   function automatic mdr_color_plane_t color_plane(input logic [CGradW-1:0] gx,
@@ -432,6 +451,8 @@ module mdr_tri_record
     mdr_z_plane_t                     zplane;
     mdr_color_planes_t                cplanes;
     mdr_persp_plane_t [MaxAttrs:0]    persp;
+    logic [MaxAttrs-1:0][RangeW-1:0]  attr_range;
+    logic [ExtW-1:0]                  ext;
     logic                             color_flat;
 
     color_flat = !out_ctrl_q.shade_ext && out_ctrl_q.flat;
@@ -441,7 +462,9 @@ module mdr_tri_record
     hdr.front      = out_ctrl_q.front;
     hdr.color_flat = color_flat;
     hdr.nplanes    = out_ctrl_q.shade_ext ? out_ctrl_q.attr_count + 4'd1 : 4'd0;
-    hdr.len        = record_len(out_ctrl_q.shade_ext, out_ctrl_q.flat, out_ctrl_q.attr_count);
+    hdr.ranges     = out_ctrl_q.ranges;
+    hdr.len        = record_len(out_ctrl_q.shade_ext, out_ctrl_q.flat, out_ctrl_q.attr_count,
+                                out_ctrl_q.ranges);
     hdr.draw_idx   = out_ctrl_q.draw_idx;
     hdr.seq        = '0;
     hdr.xmin       = row3.xmin;
@@ -478,6 +501,31 @@ module mdr_tri_record
       end
     end
 
+    // Range of attribute i, the plane i + 1 of group (i + 1) mod 3
+    for (int unsigned attr = 0; attr < MaxAttrs; attr++) begin
+      if ((attr + 1) % Groups == 0) begin
+        attr_range[attr] = row3.range[(attr + 1) / Groups];
+      end else if ((attr + 1) % Groups == 1) begin
+        attr_range[attr] = row4.range[(attr + 1) / Groups];
+      end else begin
+        attr_range[attr] = row5.range[(attr + 1) / Groups];
+      end
+    end
+
+    // Ranges follow the last plane word. The attribute count selects their
+    // place, so every word is an OR of its plane word and one range word per count.
+    ext = ExtW'(persp);
+    if (out_ctrl_q.ranges) begin
+      for (int unsigned count = 1; count <= MaxAttrs; count++) begin
+        for (int unsigned attr = 0; attr < MaxAttrs; attr++) begin
+          if ((attr < count) && (out_ctrl_q.attr_count == 4'(count))) begin
+            ext[PerspW*(count+1)+RangeW*attr+:RangeW] =
+              ext[PerspW*(count+1)+RangeW*attr+:RangeW] | attr_range[attr];
+          end
+        end
+      end
+    end
+
     rec_next           = '0;
     rec_next.prim_last = 1'b1;
     rec_next.eop       = out_ctrl_q.eop;
@@ -487,7 +535,7 @@ module mdr_tri_record
       rec_next.beat[1] = geom;
       rec_next.beat[2] = zplane;
       if (out_ctrl_q.shade_ext) begin
-        rec_next.beat[9:3] = (7*DataW)'(persp);
+        rec_next.beat[MaxRecBeats-1:3] = ext;
       end else if (!out_ctrl_q.flat) begin
         rec_next.beat[4:3] = cplanes;
       end

@@ -160,6 +160,23 @@ module mdr_tri_setup
     return 8'(rounded >> shift);
   endfunction
 
+  // Biased exponents of the vertices' rhw 8 or more apart
+  function automatic logic wide_spread(input mdr_vertex_t [2:0] verts);
+    logic [7:0] exp0;
+    logic [7:0] exp1;
+    logic [7:0] exp2;
+    logic [7:0] high;
+    logic [7:0] low;
+    exp0 = verts[0].rhw[30:23];
+    exp1 = verts[1].rhw[30:23];
+    exp2 = verts[2].rhw[30:23];
+    high = (exp0 > exp1) ? exp0 : exp1;
+    high = (exp2 > high) ? exp2 : high;
+    low  = (exp0 < exp1) ? exp0 : exp1;
+    low  = (exp2 < low) ? exp2 : low;
+    return (high - low) >= 8'd8;
+  endfunction
+
   // Positions, guard band and draw state at offset 0
   sub_t [2:0]          x_q;
   sub_t [2:0]          y_q;
@@ -170,6 +187,7 @@ module mdr_tri_setup
   logic                front_cw_q;
   logic [1:0]          cull_q;
   logic [3:0]          attr_count_q;
+  logic                ranges_q;
   logic [DrawIdxW-1:0] draw_idx_q;
 
   // Loaded in every cycle in which no triangle still reads them, so also at
@@ -193,6 +211,7 @@ module mdr_tri_setup
       cull_q         <= prim_i.state.cull;
       attr_count_q   <= (prim_i.state.attr_count > 4'(MaxAttrs)) ? 4'(MaxAttrs) :
                         prim_i.state.attr_count;
+      ranges_q       <= prim_i.state.shade_ext && wide_spread(prim_i.v);
       draw_idx_q     <= prim_i.draw_idx;
     end
   end
@@ -475,6 +494,7 @@ module mdr_tri_setup
 
   // PERSPECTIVE PLANES
   logic [2:0][31:0] persp_v0;
+  logic [2:0][63:0] persp_range;
   logic [2:0][63:0] persp_grad;
 
   mdr_tri_persp u_persp (
@@ -492,6 +512,7 @@ module mdr_tri_setup
     .r_i         (recip_r),
     .e_i         (recip_e),
     .v0_o        (persp_v0),
+    .range_o     (persp_range),
     .grad_o      (persp_grad)
   );
 
@@ -518,6 +539,7 @@ module mdr_tri_setup
     .edge_first_i  (edge_first),
     .edge_next_i   (edge_next),
     .v0_i          (persp_v0),
+    .range_i       (persp_range),
     .present_i     (!drop_q),
     .draw_idx_i    (draw_idx_q),
     .front_i       (front_q),
@@ -526,6 +548,7 @@ module mdr_tri_setup
     .shade_ext_i   (shade_ext_q),
     .flat_i        (flat_q),
     .attr_count_i  (attr_count_q),
+    .ranges_i      (ranges_q),
     .persp_grad_i  (persp_grad),
     .zgrad_i       (zgrad),
     .cgrad_i       (cgrad),

@@ -4,7 +4,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, ReadOnly
 
-from tri_model import (GUARD, bits_f32, f32_bits, pack_pass, pack_prim, setup, to_signed,
+from tri_model import (GUARD, MAX_BEATS, bits_f32, f32_bits, pack_pass, pack_prim, setup, to_signed,
                        unpack_rec, field)
 
 WIDTH, HEIGHT = 1920, 1080
@@ -96,9 +96,9 @@ class Bench:
         check(prims, self.records, self.rejects, self.culls, width, height)
 
 
-def check_persp(index, got_beats, planes):
+def check_persp(index, got_beats, planes, ranges):
     bits = 0
-    for b in range(3, 10):
+    for b in range(3, MAX_BEATS):
         bits |= got_beats[b] << (128 * (b - 3))
     for p, (v0, gx, gy, bx, by, qmax) in enumerate(planes):
         word = (bits >> (96 * p)) & ((1 << 96) - 1)
@@ -111,7 +111,13 @@ def check_persp(index, got_beats, planes):
         assert abs(g_gy - gy) <= 2**-19 * by + 2**-19 * abs(gy) + 1e-30, \
             f"prim {index} plane {p} gy {g_gy} != {gy} (bound {by})"
     used = 96 * len(planes)
-    assert bits >> used == 0, f"prim {index}: bits beyond the planes"
+    for attr, (lows, highs) in enumerate(ranges):
+        low = (bits >> (used + 64 * attr)) & 0xFFFFFFFF
+        high = (bits >> (used + 64 * attr + 32)) & 0xFFFFFFFF
+        assert low in lows, f"prim {index} attribute {attr} smallest {low:#010x} not in {sorted(map(hex, lows))}"
+        assert high in highs, f"prim {index} attribute {attr} largest {high:#010x} not in {sorted(map(hex, highs))}"
+    used += 64 * len(ranges)
+    assert bits >> used == 0, f"prim {index}: bits beyond the planes and ranges"
 
 
 def check(prims, records, rejects, culls, width, height):
@@ -135,9 +141,9 @@ def check(prims, records, rejects, culls, width, height):
             assert got["beats"][b] == want["beats"][b], \
                 f"prim {index}: {names[b]} {got['beats'][b]:#x} want {want['beats'][b]:#x}"
         if want["shade_ext"]:
-            check_persp(index, got["beats"], want["persp"])
+            check_persp(index, got["beats"], want["persp"], want["ranges"])
         else:
-            for b in range(3, 10):
+            for b in range(3, MAX_BEATS):
                 assert got["beats"][b] == want["beats"][b], \
                     f"prim {index}: beat {b} {got['beats'][b]:#x} want {want['beats'][b]:#x}"
     assert rejects == want_rejects, f"rejects {rejects} want {want_rejects}"
@@ -339,3 +345,184 @@ async def test_rate(dut):
     await bench.run(prims)
     gaps = [b - a for a, b in zip(bench.accept_cycles, bench.accept_cycles[1:])]
     assert max(gaps) == 4 and min(gaps) == 4, f"accept gaps {sorted(set(gaps))}"
+
+
+# ATTRIBUTE RANGES
+# Record lengths of the specification for 0 to 8 attributes, without and with ranges
+LEN_PLANES = [4, 5, 6, 6, 7, 8, 9, 9, 10]
+LEN_RANGES = [4, 5, 7, 8, 9, 10, 12, 13, 14]
+
+
+def header(raw):
+    beat0 = unpack_rec(raw)["beats"][0]
+    return {"ranges": field(beat0, 3, 1), "nplanes": field(beat0, 5, 4), "len": field(beat0, 9, 4)}
+
+
+def spread_tri(rhws, attr_count, rng, order=(0, 1, 2), attrs=None, draw_idx=0):
+    pos = [(100 * 256, 100 * 256), (260 * 256 + 40, 120 * 256), (130 * 256, 290 * 256 + 7)]
+    vs = []
+    for k in range(3):
+        x, y = pos[order[k]]
+        attr = attrs[k] if attrs is not None else [rng.uniform(-8.0, 8.0) for _ in range(8)]
+        vs.append(vertex(x, y, rng.randrange(1 << 24), rhws[k], attr))
+    return tri(vs, draw_idx=draw_idx, shade_ext=1, attr_count=attr_count, cull=0)
+
+
+def check_flags(bench, prims, wants):
+    for index, (raw, want) in enumerate(zip(bench.records, wants)):
+        hdr = header(raw)
+        ranges, count = want
+        length = (LEN_RANGES if ranges else LEN_PLANES)[count]
+        assert hdr["ranges"] == ranges, f"prim {index}: ranges {hdr['ranges']} want {ranges}"
+        assert hdr["len"] == length, f"prim {index}: length {hdr['len']} want {length}"
+        assert hdr["nplanes"] == count + 1, f"prim {index}: planes {hdr['nplanes']}"
+
+
+@cocotb.test()
+async def test_range_spread_steps(dut):
+    """Exponent spreads of 7, 8 and 9, the small 1/w at each vertex, one and two small vertices."""
+    bench = Bench(dut, seed=61)
+    await bench.start()
+    rng = random.Random(61)
+    prims = []
+    wants = []
+    count = 0
+    for spread in (7, 8, 9):
+        for big, small in ((1.0, 1.0), (1.5, 1.9), (1.99, 1.0)):
+            for where in range(3):
+                for two_small in (False, True):
+                    rhws = [big] * 3
+                    rhws[where] = small * 2.0**-spread
+                    if two_small:
+                        rhws[(where + 1) % 3] = small * 2.0**-spread
+                    count = count % 8 + 1
+                    prims.append(spread_tri(rhws, count, rng, order=rng.choice([(0, 1, 2), (0, 2, 1)])))
+                    wants.append((int(spread >= 8), count))
+    # The same at small and large exponents
+    for scale in (2.0**-100, 2.0**60):
+        for spread in (7, 8):
+            rhws = [scale, scale, scale * 2.0**-spread]
+            prims.append(spread_tri(rhws, 3, rng))
+            wants.append((int(spread >= 8), 3))
+    await bench.run(prims)
+    check_flags(bench, prims, wants)
+
+
+@cocotb.test()
+async def test_range_zero_rhw(dut):
+    """A zero 1/w of either sign has a biased exponent of 0."""
+    bench = Bench(dut, seed=62)
+    await bench.start()
+    rng = random.Random(62)
+    cases = [
+        ([0.0, 1.0, 1.0], 1),
+        ([1.0, -0.0, 1.0], 1),
+        ([1.0, 1.0, 0.0], 1),
+        ([0.0, 0.0, 0.0], 0),
+        ([0.0, -0.0, 0.0], 0),
+        ([0.0, 2.0**-119, 2.0**-119], 1),   # biased exponent 8
+        ([0.0, 2.0**-120, 2.0**-120], 0),   # biased exponent 7
+        ([0.0, 1e-40, 2.0**-120], 0),       # a subnormal has biased exponent 0 as well
+        ([1e-40, 1.0, 0.5], 1),
+    ]
+    prims = []
+    wants = []
+    for n, (rhws, ranges) in enumerate(cases):
+        count = n % 8 + 1
+        prims.append(spread_tri(rhws, count, rng))
+        wants.append((ranges, count))
+    await bench.run(prims)
+    check_flags(bench, prims, wants)
+
+
+@cocotb.test()
+async def test_range_attr_counts(dut):
+    """0 to 8 attributes with and without ranges, ties of equal values and of both zeros."""
+    bench = Bench(dut, seed=63)
+    await bench.start()
+    rng = random.Random(63)
+    special = [0.0, -0.0, 1.0, -1.0, 3.5, 1e20, -1e20, 1e-30, -1e30]
+    prims = []
+    wants = []
+    for ranges in (0, 1):
+        for count in range(9):
+            for trial in range(3):
+                if trial == 0:
+                    attrs = [[rng.uniform(-100.0, 100.0) for _ in range(8)] for _ in range(3)]
+                elif trial == 1:
+                    attrs = [[rng.choice(special) for _ in range(8)] for _ in range(3)]
+                else:
+                    same = [rng.choice(special + [0.25]) for _ in range(8)]
+                    attrs = [list(same), list(same), [rng.choice([x, -x]) if x == 0 else x for x in same]]
+                rhws = [1.0, 0.75, 2.0**-12 if ranges else 0.5]
+                rng.shuffle(rhws)
+                prims.append(spread_tri(rhws, count, rng, attrs=attrs, draw_idx=count))
+                wants.append((ranges, count))
+    await bench.run(prims)
+    check_flags(bench, prims, wants)
+
+
+@cocotb.test()
+async def test_range_random(dut):
+    """Random triangles with 1/w spread over 2^-24 to 2^8 and random valid and ready."""
+    bench = Bench(dut, ready_rate=0.5, valid_rate=0.8, seed=64)
+    await bench.start()
+    rng = random.Random(64)
+    prims = []
+    for _ in range(200):
+        prim = rand_tri(rng, span=rng.choice([40 * 256, 600 * 256]), shade_ext=rng.random() < 0.8)
+        for v in prim["v"]:
+            v["rhw"] = f32_bits(rng.uniform(1.0, 2.0) * 2.0 ** rng.randint(-24, 8))
+        prims.append(prim)
+    await bench.run(prims)
+
+
+def ulps(got, want):
+    """Distance in binary32 steps from the got word to want rounded to binary32."""
+    want_bits = f32_bits(want)
+
+    def ordinal(bits):
+        return -(bits & 0x7FFFFFFF) if bits >> 31 else bits
+    return abs(ordinal(got) - ordinal(want_bits))
+
+
+@cocotb.test()
+async def test_range_spread_cases(dut):
+    """Triangles of the top-level perspective tests with 1/w spreads of 2^12 to 2^23."""
+    bench = Bench(dut, seed=65)
+    await bench.start()
+    cases = [
+        [(2777, 984, 5.955989837646484, [1.52597487, 9.343083382, 0.800168991, 1.996829629]),
+         (5884, 3990, 5.226914882659912, [-1.192367077, 163.797744751, 0.892476618, 390474.8125]),
+         (4905, 4616, 4.1364983189851046e-06, [1.076785088, -41.781932831, 0.463601381, 5.407472134])],
+        [(7256, 7303, 1.9466423988342285, [2.019500017, 7.245935917, 0.897378147]),
+         (7722, 7271, 2.405015707015991, [-3.385439157, -175.282333374, 0.39556852]),
+         (7170, 7831, 1.5357043594121933e-05, [0.810340643, -222.210021973, 0.587398052])],
+        [(15986, -7655, 2.458896233292762e-07, [-3.020008087, 56.224163055, 0.677811742, -2519.608886719]),
+         (27390, 2081, 1.6492551565170288, [-3.616005421, -50.300476074, 0.678820908, 11315.850585938]),
+         (10993, 8247, 3.0376057225112163e-07, [3.204531908, -42.599887848, 0.068214461, 5.0463e-05])],
+        [(11565, 3700, 0.6709718108177185, [-0.29182905, -250.434402466, 0.562377512, 850.977905273]),
+         (13986, 8378, 8.504517609253526e-05, [1.571307778, -31.810918808, 0.402629346, 14066.567382812]),
+         (13775, 8481, 9.24009145819582e-05, [3.389672279, 140.469985962, 0.953035891, 45.95375824])],
+    ]
+    prims = []
+    for verts in cases:
+        vs = [vertex(x, y, 0, rhw, attrs) for x, y, rhw, attrs in verts]
+        prims.append(tri(vs, shade_ext=1, attr_count=len(verts[0][3]), cull=0))
+    await bench.run(prims)
+    for index, (prim, raw) in enumerate(zip(prims, bench.records)):
+        assert header(raw)["ranges"] == 1, f"case {index}: no ranges"
+        want, _ = setup(prim, WIDTH, HEIGHT)
+        bits = 0
+        for b in range(3, MAX_BEATS):
+            bits |= unpack_rec(raw)["beats"][b] << (128 * (b - 3))
+        worst = 0
+        for p, plane in enumerate(want["persp"]):
+            for k in range(3):
+                word = (bits >> (96 * p + 32 * k)) & 0xFFFFFFFF
+                steps = ulps(word, plane[k])
+                worst = max(worst, steps)
+                if steps > 4:
+                    dut._log.info("case %d plane %d word %d: %r against exact %r, %d steps, bound %r", index, p, k,
+                                  bits_f32(word), plane[k], steps, plane[3 + min(k, 2) - 1] if k else 0.0)
+        dut._log.info("case %d: planes within %d binary32 steps of the exact planes", index, worst)

@@ -9,6 +9,7 @@ from recip_model import gradient, recip  # noqa: E402
 GUARD = 16384 * 256
 SUB_W = 20
 MAX_ATTRS = 8
+MAX_BEATS = 14
 
 
 def f32_bits(value):
@@ -106,7 +107,7 @@ def unpack_rec(value):
         "conservative": field(value, 3, 1),
         "edge_en": field(value, 4, 4),
         "edges": [],
-        "beats": [field(value, BEAT0 + 128 * b, 128) for b in range(10)],
+        "beats": [field(value, BEAT0 + 128 * b, 128) for b in range(MAX_BEATS)],
     }
     for k in range(4):
         e = field(value, 8 + 93 * k, 93)
@@ -118,6 +119,30 @@ def unpack_rec(value):
 # SETUP
 def snap(coord):
     return (coord + 8) >> 4
+
+
+def rhw_spread(vs):
+    """Biased exponents of the vertices' rhw 8 or more apart."""
+    exps = [(v["rhw"] >> 23) & 0xFF for v in vs]
+    return max(exps) - min(exps) >= 8
+
+
+def order_key(bits):
+    """Binary32 order with both zeros equal. Subnormals count as zeros."""
+    if (bits >> 23) & 0xFF == 0:
+        return 0.0
+    return bits_f32(bits)
+
+
+def attr_ranges(vs, attr_count):
+    """Per attribute, the words that may stand as its smallest and as its largest vertex value."""
+    ranges = []
+    for i in range(attr_count):
+        words = [v["attr"][i] & 0xFFFFFFFF for v in vs]
+        low = min(order_key(w) for w in words)
+        high = max(order_key(w) for w in words)
+        ranges.append(({w for w in words if order_key(w) == low}, {w for w in words if order_key(w) == high}))
+    return ranges
 
 
 def setup(prim, width, height):
@@ -163,9 +188,11 @@ def setup(prim, width, height):
     flat = (not shade_ext) and colors[0] == colors[1] == colors[2]
 
     # header
+    ranges = bool(shade_ext) and rhw_spread(vs)
     if shade_ext:
         nplanes = attr_count + 1
-        length = 3 + (96 * nplanes + 127) // 128
+        words = 3 * nplanes + (2 * attr_count if ranges else 0)
+        length = 3 + (32 * words + 127) // 128
     else:
         nplanes = 0
         length = 3 if flat else 5
@@ -173,7 +200,7 @@ def setup(prim, width, height):
     if flat:
         aux = colors[0][0] | colors[0][1] << 8 | colors[0][2] << 16 | colors[0][3] << 24
     hdr = Pack()
-    hdr.add(0, 2).add(int(bool(front)), 1).add(0, 1).add(int(flat), 1).add(nplanes, 4).add(length, 4)
+    hdr.add(0, 2).add(int(bool(front)), 1).add(int(ranges), 1).add(int(flat), 1).add(nplanes, 4).add(length, 4)
     hdr.add(prim["draw_idx"], 8).add(0, 16).add(x0, 12).add(x1, 12).add(y0, 12).add(y1, 12)
     hdr.add(0, 3).add(aux, 40)
     geom = Pack()
@@ -188,7 +215,7 @@ def setup(prim, width, height):
     ny = dz2 * dx1 - dz1 * dx2
     zp = Pack().add(Z[0], 24).add(gradient(nx, r, e, 40), 40).add(gradient(ny, r, e, 40), 40).add(0, 24)
 
-    beats = [hdr.value, geom.value, zp.value] + [0] * 7
+    beats = [hdr.value, geom.value, zp.value] + [0] * (MAX_BEATS - 3)
     if shade_ext:
         persp = None  # checked with a tolerance
     elif not flat:
@@ -215,6 +242,7 @@ def setup(prim, width, height):
            "shade_ext": shade_ext, "nplanes": nplanes}
     if shade_ext:
         rec["persp"] = persp_planes(vs, attr_count, dx1, dy1, dx2, dy2, area2)
+        rec["ranges"] = attr_ranges(vs, attr_count) if ranges else []
     return rec, None
 
 
