@@ -42,7 +42,7 @@ LINE_GEOM = Layout([("color", 32), ("rsvd", 2), ("x_major", 1), ("point", 1), ("
                     ("y1", 20), ("x1", 20), ("y0", 20), ("x0", 20)])
 Z_PLANE = Layout([("rsvd", 24), ("gy", 40), ("gx", 40), ("z0", 24)])
 EDGE = Layout([("c", 48), ("b", 22), ("a", 22), ("incl_zero", 1)])
-SETUP_REC = Layout([("beat", 10 * 128), ("edges", 4 * EDGE.width), ("edge_en", 4),
+SETUP_REC = Layout([("beat", 14 * 128), ("edges", 4 * EDGE.width), ("edge_en", 4),
                     ("conservative", 1), ("present", 1), ("prim_last", 1), ("eop", 1)])
 
 # Draw state word 0 and 1 fields: (word, lsb, width)
