@@ -339,7 +339,7 @@ async def finish_and_check(bench, rec_regions, exact_pool=None):
 
 @cocotb.test()
 async def test_random_stream(dut):
-    """Random triangles, lines and points of 3 to 10 beats on a 16x10 tile target."""
+    """Random triangles, lines and points of 3 to 14 beats on a 16x10 tile target."""
     bench = Bench(dut, 11)
     await bench.start()
     await bench.begin_pass(500, 300)
@@ -360,7 +360,7 @@ async def test_drops_and_small_target(dut):
     await bench.start()
     await bench.begin_pass(17, 9)
     for _ in range(40):
-        rec = bm.box_record(bench.rng, (0, 16, 0, 8), length=bench.rng.randint(1, 10))
+        rec = bm.box_record(bench.rng, (0, 16, 0, 8), length=bench.rng.randint(1, 14))
         await bench.send_record(rec)
         await bench.send(bm.drop_token())
     await finish_and_check(bench, [(POOL_BASE, POOL_END)], exact_pool=POOL_BASE)

@@ -357,7 +357,7 @@ async def test_single_tile(dut):
 async def test_random_pass(dut):
     """An 80x72 target with list chains over several blocks, gaps and random backpressure."""
     bench = await setup(dut, 2, ready_prob=0.7, tok_prob=0.6, plane_prob=0.7, begin_prob=0.5)
-    scene = Scene(bench.rng, 80, 72, 120, lens=(2, 3, 4, 5, 7, 9, 10), gap_prob=0.2, span=3)
+    scene = Scene(bench.rng, 80, 72, 120, lens=(2, 3, 4, 5, 7, 9, 10, 12, 14), gap_prob=0.2, span=3)
     assert max(len(entries) for entries in scene.lists) > 2 * ENTRIES
     await bench.run_pass(scene)
     compare(bench, scene, 0)
