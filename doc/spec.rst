@@ -148,7 +148,7 @@ Perspective-correct attributes
 
 With external shading, setup forms binary32 planes of ``q_i = a_i * rhw`` and of rhw (the vertex's 1/w) over subpixel positions relative to v0. The interpolator evaluates at the pixel centre, or centroid as above, ``a_i = q_i(X, Y) / rhw(X, Y)``, and clamps the result to the range of the primitive's vertex values of ``a_i``. The value sent on ``sh_out`` must lie within ``2^-12 * max(1, max |a_i|)`` of the exact perspective-correct value, computed in double precision from the snapped vertex positions and clamped the same way. Pixels with no covered sample carry any value.
 
-The range is ordered as binary32 with both zeros equal. A primitive whose vertex 1/w values spread widely carries its range in the record (the ``ranges`` header bit): setup sets it on a triangle or line with external shading when the biased exponents of its vertices' rhw differ by 8 or more. Without ``ranges`` the interpolator takes the vertex values from its own planes. At a vertex whose rhw lies far below the others', the planes of ``q_i`` and rhw both cancel to small values that binary32 gradients cannot hold to the bound, so the range read from them can be wrong there.
+The range is ordered as binary32 with both zeros equal, and subnormal values count as zeros. Where vertex values are equal in this order, either of their words can stand in the range. A primitive whose vertex 1/w values spread widely carries its range in the record (the ``ranges`` header bit): setup sets it on a triangle or line with external shading when the biased exponents of its vertices' rhw differ by 8 or more. Each line of an outline triangle is tested and carries its range on its own two vertices, and a point carries none. Without ``ranges`` the interpolator takes the vertex values from its own planes. At a vertex whose rhw lies far below the others', the planes of ``q_i`` and rhw both cancel to small values that binary32 gradients cannot hold to the bound, so the range read from them can be wrong there.
 
 Depth and stencil
 -----------------

@@ -20,7 +20,7 @@ The tile-bound monitor reads the tile-window events of ``mdr_rast`` and the tran
 Frame time
 ----------
 
-The worst-case time of a frame follows from its bin counts and quad counts. For every tile of every pass the model gives p, the primitives binned to it, and q, the quads it covers, and no record is longer than 10 beats. Each tile then has its allowance ``64 + 6*p + q``, its gap bound ``G`` and, when stored, a store of ``S`` beats. The recurrence in the specification's render-phase bound turns these into the longest render phase, and the monitor compares it with the measured phase on every complete pass. Before the first window comes the geometry phase and a gap of at most ``G`` from the last binner write response. The geometry phase is bounded by the setup rate of 4 cycles a triangle for records of at most 3 beats with one tile, by the write port at one beat a cycle for larger records, and by the index and vertex reads. We measure it in the setup-rate tests but no check bounds it on every pass. The sum of the geometry phase, the first gap and the render phase is the frame time, with every memory stall beyond the nominal model added.
+The worst-case time of a frame follows from its bin counts and quad counts. For every tile of every pass the model gives p, the primitives binned to it, and q, the quads it covers, and no record is longer than 14 beats. Each tile then has its allowance ``64 + 6*p + q``, its gap bound ``G`` and, when stored, a store of ``S`` beats. The recurrence in the specification's render-phase bound turns these into the longest render phase, and the monitor compares it with the measured phase on every complete pass. Before the first window comes the geometry phase and a gap of at most ``G`` from the last binner write response. The geometry phase is bounded by the setup rate of 4 cycles a triangle for records of at most 3 beats with one tile, by the write port at one beat a cycle for larger records, and by the index and vertex reads. We measure it in the setup-rate tests but no check bounds it on every pass. The sum of the geometry phase, the first gap and the render phase is the frame time, with every memory stall beyond the nominal model added.
 
 Measured targets
 ----------------
