@@ -13,14 +13,14 @@ module mdr_tri_persp
   input  logic                         rst_ni,
   // verilator lint_on SYNCASYNCNET
   input  logic [TLast:0]               tok_i,
-  input  logic [1:0]                   ring_write_i,  // ring tag of the triangle at offsets 4 to 7
+  input  logic [1:0]                   ring_write_i,  // ring tag of the triangle at offsets 7 to 9
   input  logic [1:0]                   ring_read_i,   // ring tag of the triangle at offsets 16 to 19
   // Read at offsets 1 to 3 only: the edge flags, positions and depth are not used here
   // verilator lint_off UNUSEDSIGNAL
   input  mdr_vertex_t [2:0]            vtx_i,
   // verilator lint_on UNUSEDSIGNAL
   input  logic                         swap_i,        // offsets 4 to 6
-  input  logic signed [DiffW-1:0]      dx1_i,         // offset 15, after the swap
+  input  logic signed [DiffW-1:0]      dx1_i,         // offsets 5 to 7, after the swap
   input  logic signed [DiffW-1:0]      dy1_i,
   input  logic signed [DiffW-1:0]      dx2_i,
   input  logic signed [DiffW-1:0]      dy2_i,
@@ -33,14 +33,15 @@ module mdr_tri_persp
 
   // Group g holds planes g, g + 3 and g + 6, so that position j of a group is
   // the plane of engine j. Plane 0 is rhw itself, plane p > 0 attribute p - 1
-  // times rhw. A group moves through the vertex products and differences a
-  // cycle apart from the next, and through the engines twelve cycles later.
+  // times rhw. A group moves through the vertex products, differences and
+  // numerators a cycle apart from the next, and through the engines nine
+  // cycles after its numerators.
   localparam int unsigned TLoad     = 1;   // group g of the attributes at 1 + g
   localparam int unsigned TProd     = 2;
   localparam int unsigned TDiff     = 3;
   localparam int unsigned TStore    = 4;
+  localparam int unsigned TNumOut   = 7;
   localparam int unsigned TRecipOut = 14;
-  localparam int unsigned TScale    = 15;
   localparam int unsigned TFetch    = 16;
   localparam int unsigned RingSize  = 3;
 
@@ -153,15 +154,12 @@ module mdr_tri_persp
     end
   end
 
-  // DIFFERENCE RING
-  // Held from offset 5 + g to 16 + g. A triangle enters at most every four
-  // cycles, so three entries cover the twelve cycles.
-  diff_pair_t [Groups-1:0] diff_ring_q [RingSize][Groups];
-  logic [1:0]              store_group;
+  // DIFFERENCES
+  // q1 - q0 and q2 - q0 rounded, exchanged with the vertices when the winding swaps
+  diff_pair_t [Groups-1:0] diff_q;
   logic                    store;
 
-  assign store_group = group_at(tok_i, TStore);
-  assign store       = tok_i[TStore] || tok_i[TStore+1] || tok_i[TStore+2];
+  assign store = tok_i[TStore] || tok_i[TStore+1] || tok_i[TStore+2];
 
   always_ff @(posedge clk_i) begin
     if (store) begin
@@ -170,19 +168,164 @@ module mdr_tri_persp
         logic [31:0] dq2;
         dq1 = fp_round(diff_raw_q[pos][0]);
         dq2 = fp_round(diff_raw_q[pos][1]);
-        diff_ring_q[ring_write_i][store_group][pos].dq1 <= swap_i ? dq2 : dq1;
-        diff_ring_q[ring_write_i][store_group][pos].dq2 <= swap_i ? dq1 : dq2;
+        diff_q[pos].dq1 <= swap_i ? dq2 : dq1;
+        diff_q[pos].dq2 <= swap_i ? dq1 : dq2;
       end
     end
   end
 
-  // PLANE SCALE
-  // 1/area2 = r * 2^(-31-e). The four products with the vertex differences
-  // turn the value differences into gradients:
-  // gx = dq1*dy2/area2 - dq2*dy1/area2, gy = dq2*dx1/area2 - dq1*dx2/area2.
-  logic [31:0]      inv_q;
-  fp_raw_t [3:0]    scale_raw_q;
-  logic [3:0][31:0] scale_q;
+  // NUMERATORS
+  // nx = dq1*dy2 - dq2*dy1 and ny = dq2*dx1 - dq1*dx2 are formed exactly and
+  // rounded once, before the reciprocal is known. Rounding each product on
+  // its own lost the plane to the cancellation of the two terms where the
+  // vertices' rhw spread widely.
+  localparam int unsigned WideW = 2 * FpRawW;
+
+  typedef struct packed {
+    logic                     nan;
+    logic                     infinite;
+    logic                     sign;
+    logic signed [FpExpW-1:0] exp;    // of the top half, as in fp_raw_t
+    logic [WideW-1:0]         mant;
+  } wide_raw_t;
+
+  typedef struct packed {
+    logic [31:0] ny;
+    logic [31:0] nx;
+  } num_pair_t;
+
+  // Sum of two products of a binary32 and an integer, each under 2^45 in
+  // its mantissa. The operand of the smaller exponent loses bits only when it
+  // lies 48 places down, so far below the rounding point of the sum.
+  function automatic wide_raw_t wide_add(input fp_raw_t a, input fp_raw_t b);
+    wide_raw_t                result;
+    // The flags of both operands are read from the arguments
+    // verilator lint_off UNUSEDSIGNAL
+    fp_raw_t                  big;
+    fp_raw_t                  little;
+    // verilator lint_on UNUSEDSIGNAL
+    logic signed [FpExpW-1:0] diff;
+    logic [7:0]               shift;
+    logic [WideW-1:0]         big_mant;
+    logic [WideW-1:0]         little_mant;
+    logic [WideW-1:0]         lost_mask;
+    logic                     sticky;
+    logic [WideW:0]           total;
+
+    if ((a.mant == '0) || ((b.mant != '0) && (b.exp > a.exp))) begin
+      big    = b;
+      little = a;
+    end else begin
+      big    = a;
+      little = b;
+    end
+    diff  = big.exp - little.exp;
+    shift = (little.mant == '0) ? 8'd0 : (diff > FpExpW'(WideW)) ? 8'(WideW) : 8'(diff);
+
+    big_mant    = {big.mant, {FpRawW{1'b0}}};
+    lost_mask   = ~({WideW{1'b1}} << shift);
+    sticky      = (shift == 8'(WideW)) ? (little.mant != '0) :
+                  (({little.mant, {FpRawW{1'b0}}} & lost_mask) != '0);
+    little_mant = (shift == 8'(WideW)) ? '0 : ({little.mant, {FpRawW{1'b0}}} >> shift);
+    little_mant = little_mant | WideW'(sticky);
+
+    result.sign = big.sign;
+    if (big.sign == little.sign) begin
+      total = {1'b0, big_mant} + {1'b0, little_mant};
+    end else if (big_mant >= little_mant) begin
+      total = {1'b0, big_mant - little_mant};
+    end else begin
+      total       = {1'b0, little_mant - big_mant};
+      result.sign = little.sign;
+    end
+
+    // A carry out of the window halves the mantissa, keeping its lowest bit as sticky
+    if (total[WideW]) begin
+      result.mant = total[WideW:1] | WideW'(total[0]);
+      result.exp  = big.exp + FpExpW'(1);
+    end else begin
+      result.mant = total[WideW-1:0];
+      result.exp  = big.exp;
+    end
+    result.nan      = a.nan || b.nan || (a.infinite && b.infinite && (a.sign != b.sign));
+    result.infinite = a.infinite || b.infinite;
+    if (a.infinite) begin
+      result.sign = a.sign;
+    end else if (b.infinite) begin
+      result.sign = b.sign;
+    end else if (result.mant == '0) begin
+      result.sign = 1'b0;
+    end
+    return result;
+  endfunction
+
+  function automatic logic [6:0] lzc_wide(input logic [WideW-1:0] value);
+    logic [6:0] count;
+    logic       found;
+    count = 7'(WideW);
+    found = 1'b0;
+    for (int bit_idx = WideW - 1; bit_idx >= 0; bit_idx--) begin
+      if (!found && value[bit_idx]) begin
+        count = 7'(WideW - 1 - bit_idx);
+        found = 1'b1;
+      end
+    end
+    return count;
+  endfunction
+
+  // Normalizes to a leading one at the top of the 48-bit mantissa and rounds
+  function automatic logic [31:0] wide_round(input wide_raw_t wide);
+    fp_raw_t          raw;
+    logic [6:0]       lz;
+    logic [WideW-1:0] norm;
+    lz       = lzc_wide(wide.mant);
+    norm     = wide.mant << lz;
+    raw.nan  = wide.nan;
+    raw.infinite = wide.infinite;
+    raw.zero = wide.mant == '0;
+    raw.sign = wide.sign;
+    raw.exp  = wide.exp - FpExpW'(signed'({1'b0, lz}));
+    raw.mant = {norm[WideW-1:FpRawW+1], norm[FpRawW:0] != '0};
+    return fp_round_shifted(raw, 6'd0);
+  endfunction
+
+  fp_raw_t [Groups-1:0][3:0] num_prod_q;
+  wide_raw_t [Groups-1:0][1:0] num_sum_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int pos = 0; pos < Groups; pos++) begin
+      num_prod_q[pos][0] <= fp_mul_int_raw(diff_q[pos].dq1, 24'(dy2_i));
+      num_prod_q[pos][1] <= fp_mul_int_raw(diff_q[pos].dq2, -24'(dy1_i));
+      num_prod_q[pos][2] <= fp_mul_int_raw(diff_q[pos].dq2, 24'(dx1_i));
+      num_prod_q[pos][3] <= fp_mul_int_raw(diff_q[pos].dq1, -24'(dx2_i));
+      num_sum_q[pos][0]  <= wide_add(num_prod_q[pos][0], num_prod_q[pos][1]);
+      num_sum_q[pos][1]  <= wide_add(num_prod_q[pos][2], num_prod_q[pos][3]);
+    end
+  end
+
+  // NUMERATOR RING
+  // Held from offset 8 + g to 16 + g. A triangle enters at most every four
+  // cycles, so three entries cover the nine cycles.
+  num_pair_t [Groups-1:0] num_ring_q [RingSize][Groups];
+  logic [1:0]             num_group;
+  logic                   num_store;
+
+  assign num_group = group_at(tok_i, TNumOut);
+  assign num_store = tok_i[TNumOut] || tok_i[TNumOut+1] || tok_i[TNumOut+2];
+
+  always_ff @(posedge clk_i) begin
+    if (num_store) begin
+      for (int pos = 0; pos < Groups; pos++) begin
+        num_ring_q[ring_write_i][num_group][pos].nx <= wide_round(num_sum_q[pos][0]);
+        num_ring_q[ring_write_i][num_group][pos].ny <= wide_round(num_sum_q[pos][1]);
+      end
+    end
+  end
+
+  // RECIPROCAL
+  // 1/area2 = r * 2^(-31-e), held from offset 17 to 20 for the engines
+  logic [31:0] inv_q;
+  logic [31:0] inv_hold_q;
 
   always_ff @(posedge clk_i) begin
     if (tok_i[TRecipOut]) begin
@@ -192,36 +335,28 @@ module mdr_tri_persp
       raw.mant = FpRawW'(r_i);
       inv_q <= fp_round(raw);
     end
-    if (tok_i[TScale]) begin
-      scale_raw_q[0] <= fp_mul_int_raw(inv_q, 24'(dy2_i));
-      scale_raw_q[1] <= fp_mul_int_raw(inv_q, -24'(dy1_i));
-      scale_raw_q[2] <= fp_mul_int_raw(inv_q, -24'(dx2_i));
-      scale_raw_q[3] <= fp_mul_int_raw(inv_q, 24'(dx1_i));
-    end
-    if (tok_i[TScale+1]) begin
-      for (int term = 0; term < 4; term++) begin
-        scale_q[term] <= fp_round(scale_raw_q[term]);
-      end
+    if (tok_i[TFetch]) begin
+      inv_hold_q <= inv_q;
     end
   end
 
   // ENGINES
-  // Engine j takes plane g + 3j of group g: its differences from the ring at
-  // offset 16 + g, four rounded products, two sums and their rounding.
-  logic [1:0]              fetch_group;
-  diff_pair_t [Groups-1:0] fetch_q;
+  // Engine j takes plane g + 3j of group g: its numerators from the ring at
+  // offset 16 + g, two products with the reciprocal and their rounding.
+  logic [1:0]             fetch_group;
+  num_pair_t [Groups-1:0] fetch_q;
 
   assign fetch_group = group_at(tok_i, TFetch);
 
   // The ring tags are 0 to 2, so the read names each entry
-  diff_pair_t [Groups-1:0] fetch_entry [Groups];
+  num_pair_t [Groups-1:0] fetch_entry [Groups];
 
   always_comb begin
     for (int group = 0; group < Groups; group++) begin
       unique case (ring_read_i)
-        2'd1:    fetch_entry[group] = diff_ring_q[1][group];
-        2'd2:    fetch_entry[group] = diff_ring_q[2][group];
-        default: fetch_entry[group] = diff_ring_q[0][group];
+        2'd1:    fetch_entry[group] = num_ring_q[1][group];
+        2'd2:    fetch_entry[group] = num_ring_q[2][group];
+        default: fetch_entry[group] = num_ring_q[0][group];
       endcase
     end
   end
@@ -235,19 +370,17 @@ module mdr_tri_persp
   end
 
   for (genvar eng = 0; eng < Groups; eng++) begin : g_engine
-    logic [3:0][31:0] prod_q;
-    fp_raw_t [1:0]    sum_raw_q;
+    fp_raw_t [1:0]    prod_raw_q;
+    logic [1:0][31:0] grad_q;
 
     always_ff @(posedge clk_i) begin
-      prod_q[0]    <= fp_round_product(fp_mul_raw(fetch_q[eng].dq1, scale_q[0]));
-      prod_q[1]    <= fp_round_product(fp_mul_raw(fetch_q[eng].dq2, scale_q[1]));
-      prod_q[2]    <= fp_round_product(fp_mul_raw(fetch_q[eng].dq2, scale_q[3]));
-      prod_q[3]    <= fp_round_product(fp_mul_raw(fetch_q[eng].dq1, scale_q[2]));
-      sum_raw_q[0] <= fp_add_raw(prod_q[0], prod_q[1]);
-      sum_raw_q[1] <= fp_add_raw(prod_q[2], prod_q[3]);
+      prod_raw_q[0] <= fp_mul_raw(fetch_q[eng].nx, inv_hold_q);
+      prod_raw_q[1] <= fp_mul_raw(fetch_q[eng].ny, inv_hold_q);
+      grad_q[0]     <= fp_round_product(prod_raw_q[0]);
+      grad_q[1]     <= fp_round_product(prod_raw_q[1]);
     end
 
-    assign grad_o[eng] = {fp_round(sum_raw_q[1]), fp_round(sum_raw_q[0])};
+    assign grad_o[eng] = {grad_q[1], grad_q[0]};
   end
 
   // ASSERTIONS

@@ -43,8 +43,9 @@ module mdr_tri_setup
   localparam int unsigned TArea     = 2;
   localparam int unsigned TDecide   = 3;
   localparam int unsigned TSwap     = 4;
+  localparam int unsigned TNumIn    = 5;
+  localparam int unsigned TNumOut   = 7;
   localparam int unsigned TRecipOut = 14;
-  localparam int unsigned TScale    = 15;
   localparam int unsigned TNumer    = 16;
 
   localparam int unsigned DiffW  = SubW + 1;
@@ -378,9 +379,10 @@ module mdr_tri_setup
   assign geom[5] = swap_q ? y_q[1] : y_q[2];
 
   // PLANE INPUTS
-  // What the gradient stages read from offset 15 to 19, held in one entry per
-  // triangle from offset 5. A triangle enters at most every four cycles, so
-  // four entries cover the fifteen cycles.
+  // What the perspective numerators read at offsets 5 to 7 and the gradient
+  // stages from offset 16 to 19, held in one entry per triangle from offset 5.
+  // A triangle enters at most every four cycles, so four entries cover the
+  // fifteen cycles.
   typedef struct packed {
     diff_t                  dx1;
     diff_t                  dy1;
@@ -397,9 +399,9 @@ module mdr_tri_setup
   plane_in_t plane_in_q [PlaneInEntries];
   plane_in_t plane_in_new;
   plane_in_t grad_in;
-  // The plane scale reads the position differences only
+  // The perspective numerators read the position differences only
   // verilator lint_off UNUSEDSIGNAL
-  plane_in_t scale_in;
+  plane_in_t num_in;
   // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
@@ -435,7 +437,7 @@ module mdr_tri_setup
     end
   end
 
-  assign scale_in = plane_in_q[tag[TScale].slot[1:0]];
+  assign num_in   = plane_in_q[tag_within(tok, tag, TNumIn, 3).slot[1:0]];
   assign grad_in  = plane_in_q[grad_entry_q];
 
   // RECIPROCAL OF AREA2
@@ -501,14 +503,14 @@ module mdr_tri_setup
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .tok_i       (tok),
-    .ring_write_i(tag_within(tok, tag, TSwap, 3).ring),
+    .ring_write_i(tag_within(tok, tag, TNumOut, 3).ring),
     .ring_read_i (tag_within(tok, tag, TNumer, 3).ring),
     .vtx_i       (prim_i.v),
     .swap_i      (swap_q),
-    .dx1_i       (scale_in.dx1),
-    .dy1_i       (scale_in.dy1),
-    .dx2_i       (scale_in.dx2),
-    .dy2_i       (scale_in.dy2),
+    .dx1_i       (num_in.dx1),
+    .dy1_i       (num_in.dy1),
+    .dx2_i       (num_in.dx2),
+    .dy2_i       (num_in.dy2),
     .r_i         (recip_r),
     .e_i         (recip_e),
     .v0_o        (persp_v0),

@@ -1,4 +1,5 @@
 import random
+from fractions import Fraction
 
 import cocotb
 from cocotb.clock import Clock
@@ -477,6 +478,32 @@ async def test_range_random(dut):
     await bench.run(prims)
 
 
+def snapped(prim):
+    return [((to_signed(v["x"], 32) + 8) >> 4, (to_signed(v["y"], 32) + 8) >> 4) for v in prim["v"]]
+
+
+def plane_value(bits, plane, prim, x, y):
+    """A record plane evaluated exactly at subpixel (x, y)."""
+    x0, y0 = snapped(prim)[0]
+    word = bits >> (96 * plane)
+    v0, gx, gy = (Fraction(bits_f32((word >> (32 * k)) & 0xFFFFFFFF)) for k in range(3))
+    return v0 + gx * (x - x0) + gy * (y - y0)
+
+
+def exact_value(prim, attr, x, y):
+    """Perspective-correct value at subpixel (x, y) from the snapped vertices."""
+    pos = snapped(prim)
+    weights = []
+    for k in range(3):
+        (xa, ya), (xb, yb) = pos[(k + 1) % 3], pos[(k + 2) % 3]
+        weights.append((ya - yb) * (x - xa) + (xb - xa) * (y - ya))
+    rhw = [Fraction(bits_f32(v["rhw"])) for v in prim["v"]]
+    values = [Fraction(bits_f32(v["attr"][attr])) for v in prim["v"]]
+    num = sum(w * r * a for w, r, a in zip(weights, rhw, values))
+    den = sum(w * r for w, r in zip(weights, rhw))
+    return num / den
+
+
 def ulps(got, want):
     """Distance in binary32 steps from the got word to want rounded to binary32."""
     want_bits = f32_bits(want)
@@ -505,6 +532,8 @@ async def test_range_spread_cases(dut):
          (13986, 8378, 8.504517609253526e-05, [1.571307778, -31.810918808, 0.402629346, 14066.567382812]),
          (13775, 8481, 9.24009145819582e-05, [3.389672279, 140.469985962, 0.953035891, 45.95375824])],
     ]
+    # Samples inside the range of the attribute, in subpixels
+    samples = [[], [], [((776, 232), 0)], [((863, 528), 1), ((864, 528), 1)]]
     prims = []
     for verts in cases:
         vs = [vertex(x, y, 0, rhw, attrs) for x, y, rhw, attrs in verts]
@@ -526,3 +555,11 @@ async def test_range_spread_cases(dut):
                     dut._log.info("case %d plane %d word %d: %r against exact %r, %d steps, bound %r", index, p, k,
                                   bits_f32(word), plane[k], steps, plane[3 + min(k, 2) - 1] if k else 0.0)
         dut._log.info("case %d: planes within %d binary32 steps of the exact planes", index, worst)
+        for (x, y), attr in samples[index]:
+            got = plane_value(bits, attr + 1, prim, x, y) / plane_value(bits, 0, prim, x, y)
+            want_value = exact_value(prim, attr, x, y)
+            values = [bits_f32(v["attr"][attr]) for v in prim["v"]]
+            tol = 2.0**-12 * max(1.0, max(abs(v) for v in values))
+            dut._log.info("case %d at (%d, %d) attribute %d: planes give %r, exact %r, %.3f of the bound",
+                          index, x, y, attr, float(got), float(want_value), float(abs(got - want_value)) / tol)
+            assert abs(got - want_value) <= tol, f"case {index}: the planes alone miss the bound at ({x}, {y})"
