@@ -111,8 +111,6 @@ module mdr_line_setup
     logic [HaW-1:0]         ha;         // band times the major-axis length
     logic [Lanes-1:0][31:0] q0;         // plane values at the ends; colors in lane 0 in bypass
     logic [Lanes-1:0][31:0] q1;
-    logic [Lanes-1:0][63:0] range;      // {largest, smallest} attribute value at the ends
-    logic                   ranges;     // rhw spread widely: the record carries the ranges
   } stage2_t;
 
   // Gouraud channel from binary32: floor(f * 255 + 1/2), clamped to 0..255
@@ -279,27 +277,6 @@ module mdr_line_setup
     s1_count = CountW'(diff[SubW-3] ? -diff : diff);
   end
 
-  // Attribute ranges and the spread of rhw at the two ends
-  logic [Lanes-1:0][63:0] s1_range;
-  logic [7:0]             s1_exp0;
-  logic [7:0]             s1_exp1;
-  logic                   s1_ranges;
-
-  assign s1_exp0   = s1_q.value0[3][30:23];
-  assign s1_exp1   = s1_q.value1[3][30:23];
-  assign s1_ranges = s1_q.shade_ext && !s1_q.point &&
-                     (((s1_exp0 > s1_exp1) ? s1_exp0 - s1_exp1 : s1_exp1 - s1_exp0) >= 8'd8);
-
-  always_comb begin
-    for (int unsigned j = 0; j < Lanes; j++) begin
-      if (fp_less(s1_q.value1[j], s1_q.value0[j])) begin
-        s1_range[j] = {s1_q.value0[j], s1_q.value1[j]};
-      end else begin
-        s1_range[j] = {s1_q.value1[j], s1_q.value0[j]};
-      end
-    end
-  end
-
   always_comb begin
     s1_q0 = '0;
     s1_q1 = '0;
@@ -357,8 +334,6 @@ module mdr_line_setup
     s2_q.ha        <= HaW'(s1_band) * HaW'(s1_x_major ? s1_adx : s1_ady);
     s2_q.q0        <= s1_q0;
     s2_q.q1        <= s1_q1;
-    s2_q.range     <= s1_range;
-    s2_q.ranges    <= s1_ranges;
   end
 
   // Stipple start, carried along strips and outline edges
@@ -513,34 +488,23 @@ module mdr_line_setup
   mdr_line_geom_t         s2_geom;
   logic [Lanes-1:0][31:0] s2_value;
 
-  // 3 + ceil(3 * nplanes / 4) beats, with ranges 3 + ceil((5 * nplanes - 2) / 4)
   always_comb begin
-    unique case ({s2_q.ranges, s2_q.nplanes})
-      {1'b0, 4'd1}: len_ext = 4'd4;
-      {1'b0, 4'd2}: len_ext = 4'd5;
-      {1'b0, 4'd3}: len_ext = 4'd6;
-      {1'b0, 4'd4}: len_ext = 4'd6;
-      {1'b0, 4'd5}: len_ext = 4'd7;
-      {1'b0, 4'd6}: len_ext = 4'd8;
-      {1'b0, 4'd7}: len_ext = 4'd9;
-      {1'b0, 4'd8}: len_ext = 4'd9;
-      {1'b1, 4'd1}: len_ext = 4'd4;
-      {1'b1, 4'd2}: len_ext = 4'd5;
-      {1'b1, 4'd3}: len_ext = 4'd7;
-      {1'b1, 4'd4}: len_ext = 4'd8;
-      {1'b1, 4'd5}: len_ext = 4'd9;
-      {1'b1, 4'd6}: len_ext = 4'd10;
-      {1'b1, 4'd7}: len_ext = 4'd12;
-      {1'b1, 4'd8}: len_ext = 4'd13;
-      {1'b1, 4'd9}: len_ext = 4'd14;
-      default:      len_ext = 4'd10;
+    unique case (s2_q.nplanes)
+      4'd1:    len_ext = 4'd4;
+      4'd2:    len_ext = 4'd5;
+      4'd3:    len_ext = 4'd6;
+      4'd4:    len_ext = 4'd6;
+      4'd5:    len_ext = 4'd7;
+      4'd6:    len_ext = 4'd8;
+      4'd7:    len_ext = 4'd9;
+      4'd8:    len_ext = 4'd9;
+      default: len_ext = 4'd10;
     endcase
 
     s2_hdr            = '0;
     s2_hdr.kind       = s2_q.smooth ? RecSmooth : RecQuad;
     s2_hdr.front      = 1'b1;
     s2_hdr.color_flat = !s2_q.shade_ext && s2_flat;
-    s2_hdr.ranges     = s2_q.ranges;
     s2_hdr.nplanes    = s2_q.nplanes;
     s2_hdr.len        = s2_q.shade_ext ? len_ext : (s2_flat ? 4'd3 : 4'd5);
     s2_hdr.draw_idx   = s2_q.draw_idx;
@@ -633,7 +597,6 @@ module mdr_line_setup
     .early_geom_i     (s2_geom),
     .early_z0_i       (s2_q.z0),
     .early_value_i    (s2_value),
-    .early_range_i    (s2_q.range),
     .early_edges_i    (s2_edges),
     .early_neg_i      (neg),
     .early_present_i  (s2_q.emit && !s2_empty),

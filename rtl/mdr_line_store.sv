@@ -33,7 +33,6 @@ module mdr_line_store
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic [ZW-1:0]            early_z0_i,
   input  logic [Lanes-1:0][31:0]   early_value_i,
-  input  logic [Lanes-1:0][63:0]   early_range_i,     // {largest, smallest} of the attribute of each lane
   input  mdr_edge_t [3:0]          early_edges_i,
   input  logic                     early_neg_i,       // the major-axis difference is negative
   input  logic                     early_present_i,
@@ -73,7 +72,6 @@ module mdr_line_store
     logic                    prim_last;
     logic [RecLenW-1:0]      len;
     logic                    shade_ext;   // layout of beats 3 on
-    logic                    ranges;
     logic                    color_flat;
     logic                    point;
     logic                    x_major;
@@ -98,7 +96,6 @@ module mdr_line_store
     logic signed [SubW-1:0]   x0;
     logic [ZW-1:0]            z0;
     logic [Planes-1:0][31:0]  value;
-    logic [MaxAttrs-1:0][63:0] range;     // of attribute i, the plane i + 1
     edge_store_t [1:0]        sides;
     logic signed [1:0][47:0]  cap_c;
   } early_t;
@@ -150,12 +147,6 @@ module mdr_line_store
           early_wdata.value[3*g+j] = early_value_i[j];
           if (early_lane_en_i[j]) begin
             early_wmask.value[3*g+j] = '1;
-          end
-          if (3 * g + j > 0) begin
-            early_wdata.range[3*g+j-1] = early_range_i[j];
-            if (early_lane_en_i[j]) begin
-              early_wmask.range[3*g+j-1] = '1;
-            end
           end
         end
       end
@@ -245,7 +236,6 @@ module mdr_line_store
       control_q[early_tag_i].prim_last  <= early_prim_last_i;
       control_q[early_tag_i].len        <= early_hdr_i.len;
       control_q[early_tag_i].shade_ext  <= early_shade_ext_i;
-      control_q[early_tag_i].ranges     <= early_hdr_i.ranges;
       control_q[early_tag_i].color_flat <= early_hdr_i.color_flat;
       control_q[early_tag_i].point      <= early_geom_i.point;
       control_q[early_tag_i].x_major    <= early_geom_i.x_major;
@@ -319,7 +309,6 @@ module mdr_line_store
     hdr.kind       = early.kind;
     hdr.front      = 1'b1;
     hdr.color_flat = out_control_q.color_flat;
-    hdr.ranges     = out_control_q.ranges;
     hdr.nplanes    = early.nplanes;
     hdr.len        = out_control_q.len;
     hdr.draw_idx   = early.draw_idx;
@@ -375,35 +364,13 @@ module mdr_line_store
     end
   end
 
-  // Ranges follow the last plane word, placed by the plane count. Planes and
-  // ranges past the count are zero in the RAM, so the words are ORed.
-  localparam int unsigned ExtW   = DataW * (MaxRecBeats - 3);
-  localparam int unsigned PerspW = 96;
-  localparam int unsigned RangeW = 64;
-
-  logic [ExtW-1:0] ext;
-
-  always_comb begin
-    ext = ExtW'(pplanes);
-    if (out_control_q.ranges) begin
-      for (int unsigned count = 1; count <= MaxAttrs; count++) begin
-        for (int unsigned attr = 0; attr < MaxAttrs; attr++) begin
-          if ((attr < count) && (early.nplanes == 4'(count + 1))) begin
-            ext[PerspW*(count+1)+RangeW*attr+:RangeW] =
-              ext[PerspW*(count+1)+RangeW*attr+:RangeW] | early.range[attr];
-          end
-        end
-      end
-    end
-  end
-
   always_comb begin
     rec_o         = '0;
     rec_o.beat[0] = hdr;
     rec_o.beat[1] = geom;
     rec_o.beat[2] = zplane;
     if (out_control_q.shade_ext) begin
-      rec_o.beat[MaxRecBeats-1:3] = ext;
+      rec_o.beat[MaxRecBeats-1:3] = (DataW*(MaxRecBeats-3))'(pplanes);
     end else if (!out_control_q.color_flat) begin
       rec_o.beat[4:3] = cplanes;
     end

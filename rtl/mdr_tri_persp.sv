@@ -20,13 +20,15 @@ module mdr_tri_persp
   input  mdr_vertex_t [2:0]            vtx_i,
   // verilator lint_on UNUSEDSIGNAL
   input  logic                         swap_i,        // offsets 4 to 6
+  input  logic                         swap_now_i,    // swap of the triangle at offsets 3 to 5
   input  logic signed [DiffW-1:0]      dx1_i,         // offsets 5 to 7, after the swap
   input  logic signed [DiffW-1:0]      dy1_i,
   input  logic signed [DiffW-1:0]      dx2_i,
   input  logic signed [DiffW-1:0]      dy2_i,
   input  logic [31:0]                  r_i,           // offset 14
   input  logic [5:0]                   e_i,
-  output logic [Groups-1:0][31:0]      v0_o,          // v0 of plane g + 3j at offset 3 + g
+  output logic [Groups-1:0][31:0]      v0_o,          // value at the reference of plane g + 3j at offset 3 + g
+  output logic [1:0]                   ref_o,         // reference vertex after the swap, offsets 3 to 5
   output logic [Groups-1:0][63:0]      range_o,       // {largest, smallest} vertex attribute of plane g + 3j at offset 3 + g
   output logic [Groups-1:0][63:0]      grad_o         // {gy, gx} of plane g + 3j at offset 19 + g
 );
@@ -113,7 +115,46 @@ module mdr_tri_persp
     end
   end
 
-  assign v0_o = q_q[0];
+  // PERSPECTIVE REFERENCE
+  // The vertex of the smallest rhw, the lowest-numbered after the swap of
+  // equal ones. Both orders are found with the products, and the swap, known
+  // from offset 3, picks one.
+  function automatic logic [1:0] smallest(input logic [2:0][31:0] rhw, input logic [1:0] second,
+                                          input logic [1:0] third);
+    logic [1:0] pick;
+    pick = 2'd0;
+    if (fp_less(rhw[second], rhw[pick])) begin
+      pick = second;
+    end
+    if (fp_less(rhw[third], rhw[pick])) begin
+      pick = third;
+    end
+    return pick;
+  endfunction
+
+  logic [1:0] ref_plain_q;   // vertex order 0, 1, 2
+  logic [1:0] ref_swap_q;    // vertex order 0, 2, 1, before the swap
+  logic [1:0] ref_pre;
+  logic [1:0] ref_post;
+
+  always_ff @(posedge clk_i) begin
+    if (tok_i[TProd]) begin
+      ref_plain_q <= smallest(rhw_q, 2'd1, 2'd2);
+      ref_swap_q  <= smallest(rhw_q, 2'd2, 2'd1);
+    end
+  end
+
+  assign ref_pre  = swap_now_i ? ref_swap_q : ref_plain_q;
+  assign ref_post = (swap_now_i && (ref_swap_q != 2'd0)) ? 2'd3 - ref_swap_q : ref_pre;
+  assign ref_o    = ref_post;
+
+  always_comb begin
+    unique case (ref_pre)
+      2'd1:    v0_o = q_q[1];
+      2'd2:    v0_o = q_q[2];
+      default: v0_o = q_q[0];
+    endcase
+  end
 
   // ATTRIBUTE RANGES
   // Smallest and largest vertex value of each attribute beside its products.
@@ -388,6 +429,8 @@ module mdr_tri_persp
   a_one_load : assert property (@(posedge clk_i) disable iff (!rst_ni)
     $onehot0(tok_i[TLoad+:Groups]) && $onehot0(tok_i[TStore+:Groups]) &&
     $onehot0(tok_i[TFetch+:Groups]));
+  a_ref_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tok_i[TDiff] |-> (ref_plain_q != 2'd3) && (ref_swap_q != 2'd3));
   a_ring_tags : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (ring_write_i < 2'(RingSize)) && (ring_read_i < 2'(RingSize)));
   // The groups keep their order from the input to the ring

@@ -35,6 +35,7 @@ module mdr_tri_record
   // Offsets 3 to 5
   input  logic [Groups-1:0][31:0]    v0_i,
   input  logic [Groups-1:0][63:0]    range_i,   // {largest, smallest} of the attributes of v0_i
+  input  logic [1:0]                 persp_ref_i,   // offset 4
 
   // Kind of record and header flags: offset 4
   input  logic                       present_i,
@@ -126,6 +127,7 @@ module mdr_tri_record
     logic                flat;
     logic [3:0]          attr_count;
     logic                ranges;
+    logic [1:0]          persp_ref;
     logic [DrawIdxW-1:0] draw_idx;
     logic                front;
     logic                conservative;
@@ -204,6 +206,7 @@ module mdr_tri_record
         ctrl_q[slot_i[TKind]].flat         <= flat_i;
         ctrl_q[slot_i[TKind]].attr_count   <= attr_count_i;
         ctrl_q[slot_i[TKind]].ranges       <= shade_ext_i && ranges_i;
+        ctrl_q[slot_i[TKind]].persp_ref    <= shade_ext_i ? persp_ref_i : 2'd0;
         ctrl_q[slot_i[TKind]].draw_idx     <= draw_idx_i;
         ctrl_q[slot_i[TKind]].front        <= front_i;
         ctrl_q[slot_i[TKind]].conservative <= conservative_i;
@@ -463,6 +466,7 @@ module mdr_tri_record
     hdr.color_flat = color_flat;
     hdr.nplanes    = out_ctrl_q.shade_ext ? out_ctrl_q.attr_count + 4'd1 : 4'd0;
     hdr.ranges     = out_ctrl_q.ranges;
+    hdr.persp_ref  = out_ctrl_q.persp_ref;
     hdr.len        = record_len(out_ctrl_q.shade_ext, out_ctrl_q.flat, out_ctrl_q.attr_count,
                                 out_ctrl_q.ranges);
     hdr.draw_idx   = out_ctrl_q.draw_idx;

@@ -161,21 +161,24 @@ module mdr_tri_setup
     return 8'(rounded >> shift);
   endfunction
 
-  // Biased exponents of the vertices' rhw 8 or more apart
+  // Biased exponent of the largest rhw 4 or more above that of the second
+  // smallest. The exponents of positive normal values order as the values.
   function automatic logic wide_spread(input mdr_vertex_t [2:0] verts);
-    logic [7:0] exp0;
-    logic [7:0] exp1;
-    logic [7:0] exp2;
-    logic [7:0] high;
-    logic [7:0] low;
-    exp0 = verts[0].rhw[30:23];
-    exp1 = verts[1].rhw[30:23];
-    exp2 = verts[2].rhw[30:23];
-    high = (exp0 > exp1) ? exp0 : exp1;
-    high = (exp2 > high) ? exp2 : high;
-    low  = (exp0 < exp1) ? exp0 : exp1;
-    low  = (exp2 < low) ? exp2 : low;
-    return (high - low) >= 8'd8;
+    logic [9:0] exp0;
+    logic [9:0] exp1;
+    logic [9:0] exp2;
+    logic [9:0] high;
+    logic [9:0] low;
+    logic [9:0] middle;
+    exp0   = 10'(verts[0].rhw[30:23]);
+    exp1   = 10'(verts[1].rhw[30:23]);
+    exp2   = 10'(verts[2].rhw[30:23]);
+    high   = (exp0 > exp1) ? exp0 : exp1;
+    high   = (exp2 > high) ? exp2 : high;
+    low    = (exp0 < exp1) ? exp0 : exp1;
+    low    = (exp2 < low) ? exp2 : low;
+    middle = exp0 + exp1 + exp2 - high - low;
+    return (high - middle) >= 10'd4;
   endfunction
 
   // Positions, guard band and draw state at offset 0
@@ -495,7 +498,12 @@ module mdr_tri_setup
   );
 
   // PERSPECTIVE PLANES
+  // The swap is decided in the cycle of offset 3 and registered for offset 4 on
+  assign swap_now = tok[TDecide] ? (area2_q < 0) : swap_q;
+
   logic [2:0][31:0] persp_v0;
+  logic [1:0]       persp_ref;
+  logic             swap_now;
   logic [2:0][63:0] persp_range;
   logic [2:0][63:0] persp_grad;
 
@@ -507,6 +515,7 @@ module mdr_tri_setup
     .ring_read_i (tag_within(tok, tag, TNumer, 3).ring),
     .vtx_i       (prim_i.v),
     .swap_i      (swap_q),
+    .swap_now_i  (swap_now),
     .dx1_i       (num_in.dx1),
     .dy1_i       (num_in.dy1),
     .dx2_i       (num_in.dx2),
@@ -514,6 +523,7 @@ module mdr_tri_setup
     .r_i         (recip_r),
     .e_i         (recip_e),
     .v0_o        (persp_v0),
+    .ref_o       (persp_ref),
     .range_o     (persp_range),
     .grad_o      (persp_grad)
   );
@@ -541,6 +551,7 @@ module mdr_tri_setup
     .edge_first_i  (edge_first),
     .edge_next_i   (edge_next),
     .v0_i          (persp_v0),
+    .persp_ref_i   (persp_ref),
     .range_i       (persp_range),
     .present_i     (!drop_q),
     .draw_idx_i    (draw_idx_q),

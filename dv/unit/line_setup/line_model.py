@@ -57,18 +57,6 @@ def half_of(value):
     return min(max(value >> 1, 1), 4095)
 
 
-def order_key(bits):
-    """Binary32 order with both zeros equal. Subnormals count as zeros."""
-    if (bits >> 23) & 0xFF == 0:
-        return 0.0
-    return f32(bits)
-
-
-def rhw_spread(va, vb):
-    """Biased exponents of the two ends' rhw 8 or more apart."""
-    return abs(((va["rhw"] >> 23) & 0xFF) - ((vb["rhw"] >> 23) & 0xFF)) >= 8
-
-
 def major_count(p0, p1, x_major):
     k = 0 if x_major else 1
     return abs((p1[k] >> 4) - (p0[k] >> 4))
@@ -189,17 +177,8 @@ class LineSetupModel:
                     persp.append((q0, 0.0, 0.0))
                 else:
                     persp.append((q0, (q1 - q0) * dx / length2, (q1 - q0) * dy / length2))
-        ranges = []
-        has_ranges = bool(shade_ext) and not point and rhw_spread(va, vb)
-        if has_ranges:
-            for k in range(attr_count):
-                words = (attrs0[k], attrs1[k])
-                low = min(order_key(w) for w in words)
-                high = max(order_key(w) for w in words)
-                ranges.append(({w for w in words if order_key(w) == low},
-                               {w for w in words if order_key(w) == high}))
         if shade_ext:
-            length = 3 + (32 * (3 * (attr_count + 1) + 2 * len(ranges)) + 127) // 128
+            length = 3 + (96 * (attr_count + 1) + 127) // 128
         else:
             length = 3 if flat else 5
 
@@ -226,6 +205,5 @@ class LineSetupModel:
             "geom": {"x0": x0, "y0": y0, "x1": x1, "y1": y1, "half_width": half, "point": int(point),
                      "x_major": int(x_major), "color": rgba if color_flat else 0},
             "z": (va["z"], zgx, zgy), "colors": colors, "persp": persp,
-            "ranges_flag": int(has_ranges), "ranges": ranges,
             "edges": edges, "edge_en": 0 if point else 15,
         }

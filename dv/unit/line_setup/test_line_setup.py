@@ -15,7 +15,6 @@ from line_model import LineSetupModel, f32, signed  # noqa: E402
 from mdr_types import EDGE, HDR, LINE_GEOM, PRIM, SETUP_REC, VERTEX, Z_PLANE, pack_state, pack_vertex  # noqa: E402
 
 WIDTH, HEIGHT = 640, 480
-MAX_BEATS = 14
 HANDSHAKE_LIMIT = 5000  # cycles a primitive may wait for ready
 
 
@@ -86,7 +85,7 @@ def make_stream(rng, count, kinds=(0, 1, 2), far_pct=5, strip_pct=40):
 
 def decode_record(word):
     rec = SETUP_REC.unpack(word)
-    beats = [(rec["beat"] >> (128 * k)) & ((1 << 128) - 1) for k in range(MAX_BEATS)]
+    beats = [(rec["beat"] >> (128 * k)) & ((1 << 128) - 1) for k in range(10)]
     edges = [EDGE.unpack((rec["edges"] >> (EDGE.width * k)) & ((1 << EDGE.width) - 1)) for k in range(4)]
     return rec, beats, edges
 
@@ -109,7 +108,6 @@ def check_token(n, word, exp):
     for key in ("kind", "color_flat", "nplanes", "len", "draw_idx"):
         assert hdr[key] == exp[key], f"{where} header {key}: {hdr[key]} != {exp[key]}"
     assert hdr["front"] == 1 and hdr["seq"] == 0, f"{where} front or seq"
-    assert hdr["ranges"] == exp["ranges_flag"], f"{where} header ranges: {hdr['ranges']} != {exp['ranges_flag']}"
     box = [hdr["xmin"], hdr["xmax"], hdr["ymin"], hdr["ymax"]]
     assert box == exp["box"], f"{where} box {box} != {exp['box']}"
     assert hdr["aux"] & 0xFFFF == exp["s0"], f"{where} s0 {hdr['aux'] & 0xFFFF} != {exp['s0']}"
@@ -142,14 +140,7 @@ def check_token(n, word, exp):
             got = (f32(bits), f32(bits >> 32), f32(bits >> 64))
             assert bits & 0xFFFFFFFF == fbits(q0), f"{where} plane {p} v0 {got[0]} != {q0}"
             assert close(got[1], gx) and close(got[2], gy), f"{where} plane {p} gradient {got[1:]} != {(gx, gy)}"
-        used = 96 * len(exp["persp"])
-        for k, (lows, highs) in enumerate(exp["ranges"]):
-            low = (planes >> (used + 64 * k)) & 0xFFFFFFFF
-            high = (planes >> (used + 64 * k + 32)) & 0xFFFFFFFF
-            assert low in lows, f"{where} attribute {k} smallest {low:#010x} not in {sorted(map(hex, lows))}"
-            assert high in highs, f"{where} attribute {k} largest {high:#010x} not in {sorted(map(hex, highs))}"
-        used += 64 * len(exp["ranges"])
-        assert planes >> used == 0, f"{where} bits after the planes and ranges"
+        assert planes >> (96 * len(exp["persp"])) == 0, f"{where} bits after the planes"
     assert rec["edge_en"] == exp["edge_en"], f"{where} edge_en"
     for k, (a, b, c, incl) in enumerate(exp["edges"]):
         got = (signed(edges[k]["a"], 22), signed(edges[k]["b"], 22), signed(edges[k]["c"], 48), edges[k]["incl_zero"])
@@ -425,132 +416,3 @@ def outline_runs(rng, count):
 async def test_outline_stipple_runs(dut):
     rng = random.Random(20)
     await run_stream(dut, 20, outline_runs(rng, 200), ready_pct=60, valid_pct=80)
-
-
-# ATTRIBUTE RANGES
-# Record lengths of the specification for 0 to 8 attributes, without and with ranges
-LEN_PLANES = [4, 5, 6, 6, 7, 8, 9, 9, 10]
-LEN_RANGES = [4, 5, 7, 8, 9, 10, 12, 13, 14]
-RANGE_SPECIAL = [0.0, -0.0, 1.0, -1.0, 2.5, 1e20, -1e20, 1e-30]
-
-
-def range_prim(rng, kind, rhws, attr_count, line_mode, attrs=None):
-    start = (rng.randrange(20, 300) * 256 + rng.randrange(256), rng.randrange(20, 200) * 256 + rng.randrange(256))
-    ends = [start, (start[0] + rng.randrange(-90, 200) * 256 + 37, start[1] + rng.randrange(-10, 160) * 256 + 11),
-            (start[0] + rng.randrange(-90, 90) * 256, start[1] + rng.randrange(100, 200) * 256)]
-    verts = []
-    for k in range(3):
-        vals = attrs[k] if attrs is not None else [rng.uniform(-50.0, 50.0) for _ in range(8)]
-        words = [fbits(a) for a in vals[:attr_count]] + [0] * (8 - attr_count)
-        verts.append({"x": ends[k][0] & 0xFFFFFFFF, "y": ends[k][1] & 0xFFFFFFFF, "z": rng.randrange(1 << 24),
-                      "edge_flag": 1, "rhw": fbits(rhws[k]), "attr": words})
-    state = {"fill": 2 if kind == 2 else 0, "cull": 0, "front_cw": 0, "shade_ext": 1, "line_mode": line_mode,
-             "attr_count": attr_count, "line_width": rng.choice([2, 16, 40]), "point_size": 16}
-    used = {0: 1, 1: 2, 2: 3}[kind]
-    return {"kind": kind, "verts": verts[:used], "strip_cont": 0, "draw_idx": attr_count, "state": state}
-
-
-def check_lengths(bench):
-    for n, word in enumerate(bench.tokens):
-        rec, beats, _ = decode_record(word)
-        if not rec["present"]:
-            continue
-        hdr = HDR.unpack(beats[0])
-        if hdr["nplanes"] == 0:
-            continue
-        table = LEN_RANGES if hdr["ranges"] else LEN_PLANES
-        assert hdr["len"] == table[hdr["nplanes"] - 1], f"token {n}: length {hdr['len']} for {hdr['nplanes']} planes"
-
-
-@cocotb.test()
-async def test_range_spread_steps(dut):
-    """Aliased, wide and anti-aliased lines with rhw exponents 7, 8 and 9 apart, the small end at either side."""
-    rng = random.Random(31)
-    prims = []
-    wants = []
-    count = 0
-    for line_mode in range(3):
-        for spread in (7, 8, 9):
-            for big, small in ((1.0, 1.0), (1.99, 1.0), (1.5, 1.9)):
-                for small_end in range(2):
-                    rhws = [big, big, big]
-                    rhws[small_end] = small * 2.0**-spread
-                    count = count % 9
-                    prims.append(range_prim(rng, 1, rhws, count, line_mode))
-                    wants.append(int(spread >= 8))
-                    count += 1
-    exp, _ = expected_tokens(prims)
-    assert [t.get("ranges_flag") for t in exp] == wants, "model ranges flags"
-    await run_range(dut, 31, prims, ready_pct=70, valid_pct=90)
-
-
-async def run_range(dut, seed, prims, **kwargs):
-    bench = await run_stream(dut, seed, prims, **kwargs)
-    check_lengths(bench)
-    return bench
-
-
-@cocotb.test()
-async def test_range_zero_points_outline(dut):
-    """Zero rhw at either end, points with spread rhw, outline triangles with spread edges."""
-    rng = random.Random(32)
-    prims = []
-    for rhws in ([0.0, 1.0, 1.0], [1.0, -0.0, 1.0], [0.0, 0.0, 1.0], [0.0, 2.0**-119, 1.0],
-                 [2.0**-120, 0.0, 1.0]):
-        for line_mode in range(3):
-            prims.append(range_prim(rng, 1, rhws, rng.randrange(1, 9), line_mode))
-    for rhws in ([2.0**-20, 1.0, 1.0], [0.0, 1.0, 1.0]):
-        prims.append(range_prim(rng, 0, rhws, rng.randrange(0, 9), 0))
-    for where in range(3):
-        for two in (False, True):
-            rhws = [1.0, 1.0, 1.0]
-            rhws[where] = 2.0**-12
-            if two:
-                rhws[(where + 1) % 3] = 2.0**-12
-            prims.append(range_prim(rng, 2, rhws, rng.randrange(1, 9), rng.randrange(3)))
-    await run_range(dut, 32, prims, ready_pct=60, valid_pct=80)
-
-
-@cocotb.test()
-async def test_range_subnormal_rhw(dut):
-    """A subnormal rhw has biased exponent 0 and is 8 or more below a normal one."""
-    rng = random.Random(35)
-    prims = [range_prim(rng, 1, [1e-40, 0.5, 1.0], rng.randrange(1, 9), line_mode) for line_mode in range(3)]
-    await run_range(dut, 35, prims, ready_pct=60, valid_pct=80)
-
-
-@cocotb.test()
-async def test_range_attr_counts(dut):
-    """0 to 8 attributes with and without ranges, ties of equal values and of both zeros."""
-    rng = random.Random(33)
-    prims = []
-    for ranges in (0, 1):
-        for count in range(9):
-            for trial in range(3):
-                if trial == 0:
-                    attrs = None
-                elif trial == 1:
-                    attrs = [[rng.choice(RANGE_SPECIAL) for _ in range(8)] for _ in range(3)]
-                else:
-                    same = [rng.choice(RANGE_SPECIAL) for _ in range(8)]
-                    attrs = [list(same), [-x if x == 0 else x for x in same], list(same)]
-                rhws = [1.0, 2.0**-9 if ranges else 0.5, 1.0]
-                if rng.randrange(2):
-                    rhws[0], rhws[1] = rhws[1], rhws[0]
-                prims.append(range_prim(rng, 1, rhws, count, rng.randrange(3), attrs))
-    bench = await run_range(dut, 33, prims, ready_pct=80, valid_pct=80)
-    flags = [HDR.unpack(decode_record(t)[1][0])["ranges"] for t in bench.tokens if SETUP_REC.get(t, "present")]
-    assert len(flags) == len(prims), f"{len(flags)} records for {len(prims)} lines"
-    assert flags == [0] * 27 + [1] * 27, f"ranges flags {flags}"
-
-
-@cocotb.test()
-async def test_range_random(dut):
-    """Random lines, points and outline triangles with rhw spread over 2^-24 to 2^8."""
-    rng = random.Random(34)
-    prims = make_stream(rng, 200, far_pct=2)
-    for prim in prims:
-        prim["state"]["shade_ext"] = int(rng.randrange(5) > 0)
-        for v in prim["verts"]:
-            v["rhw"] = fbits(rng.uniform(1.0, 2.0) * 2.0 ** rng.randint(-24, 8))
-    await run_range(dut, 34, prims, ready_pct=50, valid_pct=80)

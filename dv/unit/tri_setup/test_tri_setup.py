@@ -121,6 +121,10 @@ def check_persp(index, got_beats, planes, ranges):
     assert bits >> used == 0, f"prim {index}: bits beyond the planes and ranges"
 
 
+# Header bits of the ranges flag, the length and the perspective reference
+ATTR_FIELDS = (1 << 3) | (0xF << 9) | (0x3 << 85)
+
+
 def check(prims, records, rejects, culls, width, height):
     assert len(records) == len(prims), f"{len(records)} records for {len(prims)} prims"
     want_rejects = want_culls = 0
@@ -138,9 +142,14 @@ def check(prims, records, rejects, culls, width, height):
         for key in ("conservative", "edge_en", "edges"):
             assert got[key] == want[key], f"prim {index}: {key} {got[key]} want {want[key]}"
         names = ["header", "geometry", "depth"]
+        # With an rhw that is not a positive normal only the attribute content is free
+        free = ATTR_FIELDS if prim.get("attrs_free") else 0
         for b in range(3):
-            assert got["beats"][b] == want["beats"][b], \
-                f"prim {index}: {names[b]} {got['beats'][b]:#x} want {want['beats'][b]:#x}"
+            got_beat = got["beats"][b] & ~(free if b == 0 else 0)
+            want_beat = want["beats"][b] & ~(free if b == 0 else 0)
+            assert got_beat == want_beat, f"prim {index}: {names[b]} {got_beat:#x} want {want_beat:#x}"
+        if prim.get("attrs_free"):
+            continue
         if want["shade_ext"]:
             check_persp(index, got["beats"], want["persp"], want["ranges"])
         else:
@@ -356,7 +365,8 @@ LEN_RANGES = [4, 5, 7, 8, 9, 10, 12, 13, 14]
 
 def header(raw):
     beat0 = unpack_rec(raw)["beats"][0]
-    return {"ranges": field(beat0, 3, 1), "nplanes": field(beat0, 5, 4), "len": field(beat0, 9, 4)}
+    return {"ranges": field(beat0, 3, 1), "nplanes": field(beat0, 5, 4), "len": field(beat0, 9, 4),
+            "persp_ref": field(beat0, 85, 2)}
 
 
 def spread_tri(rhws, attr_count, rng, order=(0, 1, 2), attrs=None, draw_idx=0):
@@ -369,71 +379,81 @@ def spread_tri(rhws, attr_count, rng, order=(0, 1, 2), attrs=None, draw_idx=0):
     return tri(vs, draw_idx=draw_idx, shade_ext=1, attr_count=attr_count, cull=0)
 
 
-def check_flags(bench, prims, wants):
+def check_flags(bench, wants):
+    """Ranges, reference and length as the test states them, apart from the model."""
     for index, (raw, want) in enumerate(zip(bench.records, wants)):
         hdr = header(raw)
-        ranges, count = want
+        ranges, count, ref = want
         length = (LEN_RANGES if ranges else LEN_PLANES)[count]
         assert hdr["ranges"] == ranges, f"prim {index}: ranges {hdr['ranges']} want {ranges}"
         assert hdr["len"] == length, f"prim {index}: length {hdr['len']} want {length}"
         assert hdr["nplanes"] == count + 1, f"prim {index}: planes {hdr['nplanes']}"
+        if ref is not None:
+            assert hdr["persp_ref"] == ref, f"prim {index}: reference {hdr['persp_ref']} want {ref}"
+
+
+def after_swap(order, index):
+    """Record vertex of input vertex index for a triangle built by spread_tri with that order."""
+    swapped = order == (0, 2, 1)
+    return {0: 0, 1: 2, 2: 1}[index] if swapped else index
 
 
 @cocotb.test()
 async def test_range_spread_steps(dut):
-    """Exponent spreads of 7, 8 and 9, the small 1/w at each vertex, one and two small vertices."""
+    """Largest rhw exponent 3, 4 and 5 above the second smallest, one and two small vertices at every place."""
     bench = Bench(dut, seed=61)
     await bench.start()
     rng = random.Random(61)
     prims = []
     wants = []
     count = 0
-    for spread in (7, 8, 9):
+    for spread in (3, 4, 5):
         for big, small in ((1.0, 1.0), (1.5, 1.9), (1.99, 1.0)):
             for where in range(3):
                 for two_small in (False, True):
+                    order = rng.choice([(0, 1, 2), (0, 2, 1)])
                     rhws = [big] * 3
                     rhws[where] = small * 2.0**-spread
                     if two_small:
-                        rhws[(where + 1) % 3] = small * 2.0**-spread
+                        rhws[(where + 1) % 3] = small * 2.0**-spread * 1.25 ** rng.randint(0, 1)
+                    smallest = min(range(3), key=lambda k: (rhws[k], after_swap(order, k)))
                     count = count % 8 + 1
-                    prims.append(spread_tri(rhws, count, rng, order=rng.choice([(0, 1, 2), (0, 2, 1)])))
-                    wants.append((int(spread >= 8), count))
-    # The same at small and large exponents
+                    prims.append(spread_tri(rhws, count, rng, order=order))
+                    exps = [(f32_bits(r) >> 23) & 0xFF for r in sorted(rhws)]
+                    wants.append((int(exps[2] - exps[1] >= 4), count, after_swap(order, smallest)))
+    # The same at small and large exponents, and ties of the smallest rhw
     for scale in (2.0**-100, 2.0**60):
-        for spread in (7, 8):
-            rhws = [scale, scale, scale * 2.0**-spread]
-            prims.append(spread_tri(rhws, 3, rng))
-            wants.append((int(spread >= 8), 3))
+        for spread in (3, 4):
+            prims.append(spread_tri([scale, scale * 2.0**-spread, scale * 2.0**-spread], 3, rng))
+            wants.append((int(spread >= 4), 3, 1))
+    for order in ((0, 1, 2), (0, 2, 1)):
+        prims.append(spread_tri([0.5, 0.25, 0.25], 2, rng, order=order))
+        wants.append((0, 2, 1))
+        prims.append(spread_tri([0.25, 0.25, 0.25], 2, rng, order=order))
+        wants.append((0, 2, 0))
     await bench.run(prims)
-    check_flags(bench, prims, wants)
+    check_flags(bench, wants)
 
 
 @cocotb.test()
-async def test_range_zero_rhw(dut):
-    """A zero 1/w of either sign has a biased exponent of 0."""
+async def test_range_rhw_not_normal(dut):
+    """A zero or subnormal rhw leaves coverage, depth and the record's other fields as they are."""
     bench = Bench(dut, seed=62)
     await bench.start()
     rng = random.Random(62)
-    cases = [
-        ([0.0, 1.0, 1.0], 1),
-        ([1.0, -0.0, 1.0], 1),
-        ([1.0, 1.0, 0.0], 1),
-        ([0.0, 0.0, 0.0], 0),
-        ([0.0, -0.0, 0.0], 0),
-        ([0.0, 2.0**-119, 2.0**-119], 1),   # biased exponent 8
-        ([0.0, 2.0**-120, 2.0**-120], 0),   # biased exponent 7
-        ([0.0, 1e-40, 2.0**-120], 0),       # a subnormal has biased exponent 0 as well
-        ([1e-40, 1.0, 0.5], 1),
-    ]
+    cases = [[0.0, 1.0, 1.0], [1.0, -0.0, 1.0], [1.0, 1.0, 0.0], [0.0, 0.0, 0.0], [0.0, 1e-40, 1.0],
+             [1e-40, 1.0, 0.5], [-1.0, 1.0, 0.5]]
     prims = []
-    wants = []
-    for n, (rhws, ranges) in enumerate(cases):
-        count = n % 8 + 1
-        prims.append(spread_tri(rhws, count, rng))
-        wants.append((ranges, count))
+    for n, rhws in enumerate(cases):
+        prim = spread_tri(rhws, n % 8 + 1, rng)
+        prim["attrs_free"] = 1
+        prims.append(prim)
     await bench.run(prims)
-    check_flags(bench, prims, wants)
+    for index, raw in enumerate(bench.records):
+        hdr = header(raw)
+        table = LEN_RANGES if hdr["ranges"] else LEN_PLANES
+        assert hdr["len"] == table[hdr["nplanes"] - 1], f"prim {index}: length {hdr['len']} with ranges {hdr['ranges']}"
+        assert hdr["persp_ref"] < 3, f"prim {index}: reference {hdr['persp_ref']}"
 
 
 @cocotb.test()
@@ -455,12 +475,12 @@ async def test_range_attr_counts(dut):
                 else:
                     same = [rng.choice(special + [0.25]) for _ in range(8)]
                     attrs = [list(same), list(same), [rng.choice([x, -x]) if x == 0 else x for x in same]]
-                rhws = [1.0, 0.75, 2.0**-12 if ranges else 0.5]
+                rhws = [1.0, 2.0**-12, 2.0**-13] if ranges else [1.0, 0.75, 0.5]
                 rng.shuffle(rhws)
                 prims.append(spread_tri(rhws, count, rng, attrs=attrs, draw_idx=count))
-                wants.append((ranges, count))
+                wants.append((ranges, count, None))
     await bench.run(prims)
-    check_flags(bench, prims, wants)
+    check_flags(bench, wants)
 
 
 @cocotb.test()
@@ -478,21 +498,22 @@ async def test_range_random(dut):
     await bench.run(prims)
 
 
-def snapped(prim):
-    return [((to_signed(v["x"], 32) + 8) >> 4, (to_signed(v["y"], 32) + 8) >> 4) for v in prim["v"]]
+def record_geometry(raw):
+    beat1 = unpack_rec(raw)["beats"][1]
+    return [(to_signed(field(beat1, 40 * k, 20), 20), to_signed(field(beat1, 40 * k + 20, 20), 20)) for k in range(3)]
 
 
-def plane_value(bits, plane, prim, x, y):
-    """A record plane evaluated exactly at subpixel (x, y)."""
-    x0, y0 = snapped(prim)[0]
+def plane_value(raw, bits, plane, x, y):
+    """A record plane evaluated exactly at subpixel (x, y) from its reference vertex."""
+    x0, y0 = record_geometry(raw)[header(raw)["persp_ref"]]
     word = bits >> (96 * plane)
     v0, gx, gy = (Fraction(bits_f32((word >> (32 * k)) & 0xFFFFFFFF)) for k in range(3))
     return v0 + gx * (x - x0) + gy * (y - y0)
 
 
-def exact_value(prim, attr, x, y):
-    """Perspective-correct value at subpixel (x, y) from the snapped vertices."""
-    pos = snapped(prim)
+def exact_value(raw, prim, attr, x, y):
+    """Perspective-correct value at subpixel (x, y) from the snapped vertices, in the input order."""
+    pos = [((to_signed(v["x"], 32) + 8) >> 4, (to_signed(v["y"], 32) + 8) >> 4) for v in prim["v"]]
     weights = []
     for k in range(3):
         (xa, ya), (xb, yb) = pos[(k + 1) % 3], pos[(k + 2) % 3]
@@ -504,18 +525,9 @@ def exact_value(prim, attr, x, y):
     return num / den
 
 
-def ulps(got, want):
-    """Distance in binary32 steps from the got word to want rounded to binary32."""
-    want_bits = f32_bits(want)
-
-    def ordinal(bits):
-        return -(bits & 0x7FFFFFFF) if bits >> 31 else bits
-    return abs(ordinal(got) - ordinal(want_bits))
-
-
 @cocotb.test()
 async def test_range_spread_cases(dut):
-    """Triangles of the top-level perspective tests with 1/w spreads of 2^12 to 2^23."""
+    """Triangles of the top-level perspective tests: the planes alone at the failing samples."""
     bench = Bench(dut, seed=65)
     await bench.start()
     cases = [
@@ -531,35 +543,34 @@ async def test_range_spread_cases(dut):
         [(11565, 3700, 0.6709718108177185, [-0.29182905, -250.434402466, 0.562377512, 850.977905273]),
          (13986, 8378, 8.504517609253526e-05, [1.571307778, -31.810918808, 0.402629346, 14066.567382812]),
          (13775, 8481, 9.24009145819582e-05, [3.389672279, 140.469985962, 0.953035891, 45.95375824])],
+        [(2336, 4003, 1.3122310638427734, [3.687641144, -232.376876831, 0.012542665, -50.716762543]),
+         (13597, 11028, 3.1693886626271706e-07, [3.382632017, -257.806030273, 0.131391615, -12340.028320312]),
+         (13421, 11304, 4.035967720028566e-07, [-3.673892498, -44.430862427, 0.274831653, 0.611841142])],
+        [(9255, 4399, 762.38916015625, [-3.4642887, 1.3378614, -3.1731079, 2.9970121]),
+         (1506, 764, 0.004404312931001186, [-0.2759144, -0.2622689, -2.9877992, -0.2840778]),
+         (3657, 576, 0.012373482808470726, [3.8398655, -0.8090583, 1.8767105, -3.2168050])],
     ]
-    # Samples inside the range of the attribute, in subpixels
-    samples = [[], [], [((776, 232), 0)], [((863, 528), 1), ((864, 528), 1)]]
+    # Samples inside the range of the attribute, in subpixels. The last triangle's sample lies on
+    # the edge of its two small vertices, where the specification states that the planes can miss.
+    samples = [[], [], [((776, 232), 0)], [((863, 528), 1), ((864, 528), 1)], [((840, 696), 0)],
+               [((184, 40), 0), ((184, 40), 1)]]
+    limit_case = 5
     prims = []
     for verts in cases:
         vs = [vertex(x, y, 0, rhw, attrs) for x, y, rhw, attrs in verts]
         prims.append(tri(vs, shade_ext=1, attr_count=len(verts[0][3]), cull=0))
     await bench.run(prims)
     for index, (prim, raw) in enumerate(zip(prims, bench.records)):
-        assert header(raw)["ranges"] == 1, f"case {index}: no ranges"
-        want, _ = setup(prim, WIDTH, HEIGHT)
         bits = 0
         for b in range(3, MAX_BEATS):
             bits |= unpack_rec(raw)["beats"][b] << (128 * (b - 3))
-        worst = 0
-        for p, plane in enumerate(want["persp"]):
-            for k in range(3):
-                word = (bits >> (96 * p + 32 * k)) & 0xFFFFFFFF
-                steps = ulps(word, plane[k])
-                worst = max(worst, steps)
-                if steps > 4:
-                    dut._log.info("case %d plane %d word %d: %r against exact %r, %d steps, bound %r", index, p, k,
-                                  bits_f32(word), plane[k], steps, plane[3 + min(k, 2) - 1] if k else 0.0)
-        dut._log.info("case %d: planes within %d binary32 steps of the exact planes", index, worst)
         for (x, y), attr in samples[index]:
-            got = plane_value(bits, attr + 1, prim, x, y) / plane_value(bits, 0, prim, x, y)
-            want_value = exact_value(prim, attr, x, y)
+            got = plane_value(raw, bits, attr + 1, x, y) / plane_value(raw, bits, 0, x, y)
+            want_value = exact_value(raw, prim, attr, x, y)
             values = [bits_f32(v["attr"][attr]) for v in prim["v"]]
             tol = 2.0**-12 * max(1.0, max(abs(v) for v in values))
+            ratio = float(abs(got - want_value)) / tol
             dut._log.info("case %d at (%d, %d) attribute %d: planes give %r, exact %r, %.3f of the bound",
-                          index, x, y, attr, float(got), float(want_value), float(abs(got - want_value)) / tol)
-            assert abs(got - want_value) <= tol, f"case {index}: the planes alone miss the bound at ({x}, {y})"
+                          index, x, y, attr, float(got), float(want_value), ratio)
+            if index != limit_case:
+                assert ratio <= 1.0, f"case {index}: the planes alone miss the bound at ({x}, {y})"

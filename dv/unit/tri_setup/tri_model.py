@@ -122,9 +122,15 @@ def snap(coord):
 
 
 def rhw_spread(vs):
-    """Biased exponents of the vertices' rhw 8 or more apart."""
-    exps = [(v["rhw"] >> 23) & 0xFF for v in vs]
-    return max(exps) - min(exps) >= 8
+    """Biased exponent of the largest rhw 4 or more above that of the second smallest."""
+    by_value = sorted(vs, key=lambda v: bits_f32(v["rhw"]))
+    return ((by_value[2]["rhw"] >> 23) & 0xFF) - ((by_value[1]["rhw"] >> 23) & 0xFF) >= 4
+
+
+def persp_reference(vs):
+    """Vertex of the smallest rhw, the lowest-numbered of equal ones."""
+    values = [bits_f32(v["rhw"]) for v in vs]
+    return values.index(min(values))
 
 
 def order_key(bits):
@@ -189,6 +195,7 @@ def setup(prim, width, height):
 
     # header
     ranges = bool(shade_ext) and rhw_spread(vs)
+    persp_ref = persp_reference(vs) if shade_ext else 0
     if shade_ext:
         nplanes = attr_count + 1
         words = 3 * nplanes + (2 * attr_count if ranges else 0)
@@ -202,7 +209,7 @@ def setup(prim, width, height):
     hdr = Pack()
     hdr.add(0, 2).add(int(bool(front)), 1).add(int(ranges), 1).add(int(flat), 1).add(nplanes, 4).add(length, 4)
     hdr.add(prim["draw_idx"], 8).add(0, 16).add(x0, 12).add(x1, 12).add(y0, 12).add(y1, 12)
-    hdr.add(0, 3).add(aux, 40)
+    hdr.add(persp_ref, 2).add(0, 1).add(aux, 40)
     geom = Pack()
     for i in range(3):
         geom.add(X[i], 20).add(Y[i], 20)
@@ -241,13 +248,13 @@ def setup(prim, width, height):
            "edge_en": 7, "edges": edges, "beats": beats, "length": length,
            "shade_ext": shade_ext, "nplanes": nplanes}
     if shade_ext:
-        rec["persp"] = persp_planes(vs, attr_count, dx1, dy1, dx2, dy2, area2)
+        rec["persp"] = persp_planes(vs, attr_count, dx1, dy1, dx2, dy2, area2, persp_ref)
         rec["ranges"] = attr_ranges(vs, attr_count) if ranges else []
     return rec, None
 
 
-def persp_planes(vs, attr_count, dx1, dy1, dx2, dy2, area2):
-    """Exact planes in double precision: (v0, gx, gy) per plane, and a magnitude bound."""
+def persp_planes(vs, attr_count, dx1, dy1, dx2, dy2, area2, ref=0):
+    """Exact planes in double precision: (value at the reference, gx, gy) per plane, and a magnitude bound."""
     planes = []
     for p in range(attr_count + 1):
         q = []
@@ -259,5 +266,5 @@ def persp_planes(vs, attr_count, dx1, dy1, dx2, dy2, area2):
         gy = (d2 * dx1 - d1 * dx2) / area2
         bx = (abs(d1 * dy2) + abs(d2 * dy1)) / area2
         by = (abs(d2 * dx1) + abs(d1 * dx2)) / area2
-        planes.append((q[0], gx, gy, bx, by, max(abs(x) for x in q)))
+        planes.append((q[ref], gx, gy, bx, by, max(abs(x) for x in q)))
     return planes
