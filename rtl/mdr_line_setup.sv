@@ -111,6 +111,7 @@ module mdr_line_setup
     logic [HaW-1:0]         ha;         // band times the major-axis length
     logic [Lanes-1:0][31:0] q0;         // plane values at the ends; colors in lane 0 in bypass
     logic [Lanes-1:0][31:0] q1;
+    logic                   ref1;       // the second end has the smaller rhw
   } stage2_t;
 
   // Gouraud channel from binary32: floor(f * 255 + 1/2), clamped to 0..255
@@ -277,6 +278,11 @@ module mdr_line_setup
     s1_count = CountW'(diff[SubW-3] ? -diff : diff);
   end
 
+  // The perspective planes start from the end with the smaller rhw, the first of equal ones
+  logic s1_ref1;
+
+  assign s1_ref1 = s1_q.shade_ext && !s1_q.point && fp_less(s1_q.value1[3], s1_q.value0[3]);
+
   always_comb begin
     s1_q0 = '0;
     s1_q1 = '0;
@@ -334,6 +340,7 @@ module mdr_line_setup
     s2_q.ha        <= HaW'(s1_band) * HaW'(s1_x_major ? s1_adx : s1_ady);
     s2_q.q0        <= s1_q0;
     s2_q.q1        <= s1_q1;
+    s2_q.ref1      <= s1_ref1;
   end
 
   // Stipple start, carried along strips and outline edges
@@ -505,6 +512,7 @@ module mdr_line_setup
     s2_hdr.kind       = s2_q.smooth ? RecSmooth : RecQuad;
     s2_hdr.front      = 1'b1;
     s2_hdr.color_flat = !s2_q.shade_ext && s2_flat;
+    s2_hdr.persp_ref  = {1'b0, s2_q.ref1};
     s2_hdr.nplanes    = s2_q.nplanes;
     s2_hdr.len        = s2_q.shade_ext ? len_ext : (s2_flat ? 4'd3 : 4'd5);
     s2_hdr.draw_idx   = s2_q.draw_idx;
@@ -526,7 +534,7 @@ module mdr_line_setup
 
     // The colors of Gouraud bypass are kept in lane 0
     for (int unsigned j = 0; j < Lanes; j++) begin
-      s2_value[j] = s2_lane_en[j] ? s2_q.q0[j] : '0;
+      s2_value[j] = !s2_lane_en[j] ? '0 : s2_q.ref1 ? s2_q.q1[j] : s2_q.q0[j];
     end
   end
 

@@ -72,6 +72,7 @@ module mdr_line_store
     logic                    prim_last;
     logic [RecLenW-1:0]      len;
     logic                    shade_ext;   // layout of beats 3 on
+    logic                    ref1;        // perspective planes from the second end
     logic                    color_flat;
     logic                    point;
     logic                    x_major;
@@ -236,6 +237,7 @@ module mdr_line_store
       control_q[early_tag_i].prim_last  <= early_prim_last_i;
       control_q[early_tag_i].len        <= early_hdr_i.len;
       control_q[early_tag_i].shade_ext  <= early_shade_ext_i;
+      control_q[early_tag_i].ref1       <= early_hdr_i.persp_ref[0];
       control_q[early_tag_i].color_flat <= early_hdr_i.color_flat;
       control_q[early_tag_i].point      <= early_geom_i.point;
       control_q[early_tag_i].x_major    <= early_geom_i.x_major;
@@ -309,6 +311,7 @@ module mdr_line_store
     hdr.kind       = early.kind;
     hdr.front      = 1'b1;
     hdr.color_flat = out_control_q.color_flat;
+    hdr.persp_ref  = {1'b0, out_control_q.ref1};
     hdr.nplanes    = early.nplanes;
     hdr.len        = out_control_q.len;
     hdr.draw_idx   = early.draw_idx;

@@ -165,6 +165,8 @@ class LineSetupModel:
             colors = [(c0[k], gradient((c1[k] - c0[k]) * dx, r, e, 28), gradient((c1[k] - c0[k]) * dy, r, e, 28))
                       for k in range(4)]
         persp = None
+        # Perspective planes start from the end with the smaller rhw, the first of equal ones
+        persp_ref = int(bool(shade_ext) and not point and f32(vb["rhw"]) < f32(va["rhw"]))
         if shade_ext:
             persp = []
             for plane in range(1 + attr_count):
@@ -176,7 +178,7 @@ class LineSetupModel:
                 if point:
                     persp.append((q0, 0.0, 0.0))
                 else:
-                    persp.append((q0, (q1 - q0) * dx / length2, (q1 - q0) * dy / length2))
+                    persp.append((q1 if persp_ref else q0, (q1 - q0) * dx / length2, (q1 - q0) * dy / length2))
         if shade_ext:
             length = 3 + (96 * (attr_count + 1) + 127) // 128
         else:
@@ -204,6 +206,6 @@ class LineSetupModel:
             "box": box, "s0": s0, "smooth": smooth, "length2": length2,
             "geom": {"x0": x0, "y0": y0, "x1": x1, "y1": y1, "half_width": half, "point": int(point),
                      "x_major": int(x_major), "color": rgba if color_flat else 0},
-            "z": (va["z"], zgx, zgy), "colors": colors, "persp": persp,
+            "z": (va["z"], zgx, zgy), "colors": colors, "persp": persp, "persp_ref": persp_ref,
             "edges": edges, "edge_en": 0 if point else 15,
         }

@@ -15,6 +15,7 @@ from line_model import LineSetupModel, f32, signed  # noqa: E402
 from mdr_types import EDGE, HDR, LINE_GEOM, PRIM, SETUP_REC, VERTEX, Z_PLANE, pack_state, pack_vertex  # noqa: E402
 
 WIDTH, HEIGHT = 640, 480
+MAX_BEATS = 14
 HANDSHAKE_LIMIT = 5000  # cycles a primitive may wait for ready
 
 
@@ -85,7 +86,7 @@ def make_stream(rng, count, kinds=(0, 1, 2), far_pct=5, strip_pct=40):
 
 def decode_record(word):
     rec = SETUP_REC.unpack(word)
-    beats = [(rec["beat"] >> (128 * k)) & ((1 << 128) - 1) for k in range(10)]
+    beats = [(rec["beat"] >> (128 * k)) & ((1 << 128) - 1) for k in range(MAX_BEATS)]
     edges = [EDGE.unpack((rec["edges"] >> (EDGE.width * k)) & ((1 << EDGE.width) - 1)) for k in range(4)]
     return rec, beats, edges
 
@@ -108,6 +109,8 @@ def check_token(n, word, exp):
     for key in ("kind", "color_flat", "nplanes", "len", "draw_idx"):
         assert hdr[key] == exp[key], f"{where} header {key}: {hdr[key]} != {exp[key]}"
     assert hdr["front"] == 1 and hdr["seq"] == 0, f"{where} front or seq"
+    assert hdr["ranges"] == 0, f"{where} a line with ranges"
+    assert hdr["persp_ref"] == exp["persp_ref"], f"{where} reference {hdr['persp_ref']} != {exp['persp_ref']}"
     box = [hdr["xmin"], hdr["xmax"], hdr["ymin"], hdr["ymax"]]
     assert box == exp["box"], f"{where} box {box} != {exp['box']}"
     assert hdr["aux"] & 0xFFFF == exp["s0"], f"{where} s0 {hdr['aux'] & 0xFFFF} != {exp['s0']}"
@@ -416,3 +419,82 @@ def outline_runs(rng, count):
 async def test_outline_stipple_runs(dut):
     rng = random.Random(20)
     await run_stream(dut, 20, outline_runs(rng, 200), ready_pct=60, valid_pct=80)
+
+
+# PERSPECTIVE REFERENCE
+# Record lengths of the specification for 0 to 8 attributes
+LEN_PLANES = [4, 5, 6, 6, 7, 8, 9, 9, 10]
+
+
+def ref_prim(rng, kind, rhws, attr_count, line_mode):
+    start = (rng.randrange(20, 300) * 256 + rng.randrange(256), rng.randrange(20, 200) * 256 + rng.randrange(256))
+    ends = [start, (start[0] + rng.randrange(-90, 200) * 256 + 37, start[1] + rng.randrange(-10, 160) * 256 + 11),
+            (start[0] + rng.randrange(-90, 90) * 256, start[1] + rng.randrange(100, 200) * 256)]
+    verts = []
+    for k in range(3):
+        words = [fbits(rng.uniform(-50.0, 50.0)) for _ in range(attr_count)] + [0] * (8 - attr_count)
+        verts.append({"x": ends[k][0] & 0xFFFFFFFF, "y": ends[k][1] & 0xFFFFFFFF, "z": rng.randrange(1 << 24),
+                      "edge_flag": 1, "rhw": fbits(rhws[k]), "attr": words})
+    state = {"fill": 2 if kind == 2 else 0, "cull": 0, "front_cw": 0, "shade_ext": 1, "line_mode": line_mode,
+             "attr_count": attr_count, "line_width": rng.choice([2, 16, 40]), "point_size": 16}
+    used = {0: 1, 1: 2, 2: 3}[kind]
+    return {"kind": kind, "verts": verts[:used], "strip_cont": 0, "draw_idx": attr_count, "state": state}
+
+
+def check_lengths(bench):
+    for n, word in enumerate(bench.tokens):
+        rec, beats, _ = decode_record(word)
+        if not rec["present"]:
+            continue
+        hdr = HDR.unpack(beats[0])
+        if hdr["nplanes"]:
+            assert hdr["len"] == LEN_PLANES[hdr["nplanes"] - 1], f"token {n}: length {hdr['len']}"
+
+
+@cocotb.test()
+async def test_persp_reference(dut):
+    """Aliased, wide and anti-aliased lines with the smaller rhw at either end, ties, 0 to 8 attributes."""
+    rng = random.Random(31)
+    prims = []
+    wants = []
+    count = 0
+    for line_mode in range(3):
+        for ratio in (2.0**-20, 2.0**-4, 0.999, 1.0, 1.5, 2.0**9):
+            rhws = [1.25, 1.25 * ratio, 1.0]
+            prims.append(ref_prim(rng, 1, rhws, count, line_mode))
+            wants.append(int(ratio < 1.0))
+            count = (count + 1) % 9
+    exp, _ = expected_tokens(prims)
+    assert [t.get("persp_ref") for t in exp] == wants, "model references"
+    bench = await run_stream(dut, 31, prims, ready_pct=70, valid_pct=90)
+    refs = [HDR.unpack(decode_record(t)[1][0])["persp_ref"] for t in bench.tokens]
+    assert refs == wants, f"references {refs}"
+    check_lengths(bench)
+
+
+@cocotb.test()
+async def test_persp_reference_outline_points(dut):
+    """Outline edges take their own smaller end, points never move the reference."""
+    rng = random.Random(32)
+    prims = []
+    for where in range(3):
+        rhws = [1.0, 1.0, 1.0]
+        rhws[where] = 2.0**-12
+        prims.append(ref_prim(rng, 2, rhws, rng.randrange(1, 9), rng.randrange(3)))
+    for rhws in ([2.0**-20, 1.0, 1.0], [1.0, 2.0**-20, 1.0]):
+        prims.append(ref_prim(rng, 0, rhws, rng.randrange(0, 9), 0))
+    bench = await run_stream(dut, 32, prims, ready_pct=60, valid_pct=80)
+    check_lengths(bench)
+
+
+@cocotb.test()
+async def test_persp_reference_random(dut):
+    """Random lines, points and outline triangles with rhw spread over 2^-24 to 2^8."""
+    rng = random.Random(34)
+    prims = make_stream(rng, 200, far_pct=2)
+    for prim in prims:
+        prim["state"]["shade_ext"] = int(rng.randrange(5) > 0)
+        for v in prim["verts"]:
+            v["rhw"] = fbits(rng.uniform(1.0, 2.0) * 2.0 ** rng.randint(-24, 8))
+    bench = await run_stream(dut, 34, prims, ready_pct=50, valid_pct=80)
+    check_lengths(bench)
