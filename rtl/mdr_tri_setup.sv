@@ -498,14 +498,14 @@ module mdr_tri_setup
   );
 
   // PERSPECTIVE PLANES
-  // The swap is decided in the cycle of offset 3 and registered for offset 4 on
-  assign swap_now = tok[TDecide] ? (area2_q < 0) : swap_q;
-
   logic [2:0][31:0] persp_v0;
   logic [1:0]       persp_ref;
   logic             swap_now;
   logic [2:0][63:0] persp_range;
   logic [2:0][63:0] persp_grad;
+
+  // The swap is decided in the cycle of offset 3 and registered for offset 4 on
+  assign swap_now = tok[TDecide] ? (area2_q < 0) : swap_q;
 
   mdr_tri_persp u_persp (
     .clk_i       (clk_i),
