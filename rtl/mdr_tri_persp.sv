@@ -19,12 +19,12 @@ module mdr_tri_persp
   // verilator lint_off UNUSEDSIGNAL
   input  mdr_vertex_t [2:0]            vtx_i,
   // verilator lint_on UNUSEDSIGNAL
-  input  logic                         swap_i,        // offsets 4 to 6
   input  logic                         swap_now_i,    // swap of the triangle at offsets 3 to 5
-  input  logic signed [DiffW-1:0]      dx1_i,         // offsets 5 to 7, after the swap
-  input  logic signed [DiffW-1:0]      dy1_i,
-  input  logic signed [DiffW-1:0]      dx2_i,
-  input  logic signed [DiffW-1:0]      dy2_i,
+  // Offsets 5 to 7: positions of the two vertices after the reference, in winding order, from it
+  input  logic signed [DiffW:0]        dxa_i,
+  input  logic signed [DiffW:0]        dya_i,
+  input  logic signed [DiffW:0]        dxb_i,
+  input  logic signed [DiffW:0]        dyb_i,
   input  logic [31:0]                  r_i,           // offset 14
   input  logic [5:0]                   e_i,
   output logic [Groups-1:0][31:0]      v0_o,          // value at the reference of plane g + 3j at offset 3 + g
@@ -185,18 +185,29 @@ module mdr_tri_persp
   assign range_o = range_q;
 
   // DIFFERENCES
-  // q1 - q0 and q2 - q0, exchanged with the vertices when the winding swaps
+  // qa - qr and qb - qr, where a and b follow the reference r in the winding
+  // after the swap. Differences from v0 lost the small values at the other
+  // small vertex when v0 held a large rhw.
+  function automatic logic [1:0] before_swap(input logic [1:0] vertex, input logic swap);
+    return (swap && (vertex != 2'd0)) ? 2'd3 - vertex : vertex;
+  endfunction
+
+  logic [1:0] vert_a;
+  logic [1:0] vert_b;
+
+  assign vert_a = before_swap((ref_post == 2'd2) ? 2'd0 : ref_post + 2'd1, swap_now_i);
+  assign vert_b = before_swap((ref_post == 2'd0) ? 2'd2 : ref_post - 2'd1, swap_now_i);
+
   fp_raw_t [Groups-1:0][1:0] diff_raw_q;
 
   always_ff @(posedge clk_i) begin
     for (int pos = 0; pos < Groups; pos++) begin
-      diff_raw_q[pos][0] <= fp_sub_raw(q_q[1][pos], q_q[0][pos]);
-      diff_raw_q[pos][1] <= fp_sub_raw(q_q[2][pos], q_q[0][pos]);
+      diff_raw_q[pos][0] <= fp_sub_raw(q_q[vert_a][pos], q_q[ref_pre][pos]);
+      diff_raw_q[pos][1] <= fp_sub_raw(q_q[vert_b][pos], q_q[ref_pre][pos]);
     end
   end
 
-  // DIFFERENCES
-  // q1 - q0 and q2 - q0 rounded, exchanged with the vertices when the winding swaps
+  // Rounded differences
   diff_pair_t [Groups-1:0] diff_q;
   logic                    store;
 
@@ -205,18 +216,14 @@ module mdr_tri_persp
   always_ff @(posedge clk_i) begin
     if (store) begin
       for (int pos = 0; pos < Groups; pos++) begin
-        logic [31:0] dq1;
-        logic [31:0] dq2;
-        dq1 = fp_round(diff_raw_q[pos][0]);
-        dq2 = fp_round(diff_raw_q[pos][1]);
-        diff_q[pos].dq1 <= swap_i ? dq2 : dq1;
-        diff_q[pos].dq2 <= swap_i ? dq1 : dq2;
+        diff_q[pos].dq1 <= fp_round(diff_raw_q[pos][0]);
+        diff_q[pos].dq2 <= fp_round(diff_raw_q[pos][1]);
       end
     end
   end
 
   // NUMERATORS
-  // nx = dq1*dy2 - dq2*dy1 and ny = dq2*dx1 - dq1*dx2 are formed exactly and
+  // nx = dqa*dyb - dqb*dya and ny = dqb*dxa - dqa*dxb are formed exactly and
   // rounded once, before the reciprocal is known. Rounding each product on
   // its own lost the plane to the cancellation of the two terms where the
   // vertices' rhw spread widely.
@@ -335,10 +342,10 @@ module mdr_tri_persp
 
   always_ff @(posedge clk_i) begin
     for (int pos = 0; pos < Groups; pos++) begin
-      num_prod_q[pos][0] <= fp_mul_int_raw(diff_q[pos].dq1, 24'(dy2_i));
-      num_prod_q[pos][1] <= fp_mul_int_raw(diff_q[pos].dq2, -24'(dy1_i));
-      num_prod_q[pos][2] <= fp_mul_int_raw(diff_q[pos].dq2, 24'(dx1_i));
-      num_prod_q[pos][3] <= fp_mul_int_raw(diff_q[pos].dq1, -24'(dx2_i));
+      num_prod_q[pos][0] <= fp_mul_int_raw(diff_q[pos].dq1, 24'(dyb_i));
+      num_prod_q[pos][1] <= fp_mul_int_raw(diff_q[pos].dq2, -24'(dya_i));
+      num_prod_q[pos][2] <= fp_mul_int_raw(diff_q[pos].dq2, 24'(dxa_i));
+      num_prod_q[pos][3] <= fp_mul_int_raw(diff_q[pos].dq1, -24'(dxb_i));
       num_sum_q[pos][0]  <= wide_add(num_prod_q[pos][0], num_prod_q[pos][1]);
       num_sum_q[pos][1]  <= wide_add(num_prod_q[pos][2], num_prod_q[pos][3]);
     end

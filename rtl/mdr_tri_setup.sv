@@ -395,14 +395,23 @@ module mdr_tri_setup
     dz_t                    dz2;
     logic [3:0][CDiffW-1:0] dc1;
     logic [3:0][CDiffW-1:0] dc2;
+    logic signed [DiffW:0]  dxa;   // the vertices after the perspective reference, from it
+    logic signed [DiffW:0]  dya;
+    logic signed [DiffW:0]  dxb;
+    logic signed [DiffW:0]  dyb;
   } plane_in_t;
 
   localparam int unsigned PlaneInEntries = 4;
 
+  logic [1:0] persp_ref;   // perspective reference after the swap, offsets 3 to 5
+
   plane_in_t plane_in_q [PlaneInEntries];
   plane_in_t plane_in_new;
+  // The depth and color gradients read the differences from v0 only
+  // verilator lint_off UNUSEDSIGNAL
   plane_in_t grad_in;
-  // The perspective numerators read the position differences only
+  // verilator lint_on UNUSEDSIGNAL
+  // The perspective numerators read the differences from the reference only
   // verilator lint_off UNUSEDSIGNAL
   plane_in_t num_in;
   // verilator lint_on UNUSEDSIGNAL
@@ -412,6 +421,26 @@ module mdr_tri_setup
     plane_in_new.dy1 = swap_q ? dy2_q : dy1_q;
     plane_in_new.dx2 = swap_q ? dx1_q : dx2_q;
     plane_in_new.dy2 = swap_q ? dy1_q : dy2_q;
+    unique case (persp_ref)
+      2'd1: begin
+        plane_in_new.dxa = (DiffW+1)'(plane_in_new.dx2) - (DiffW+1)'(plane_in_new.dx1);
+        plane_in_new.dya = (DiffW+1)'(plane_in_new.dy2) - (DiffW+1)'(plane_in_new.dy1);
+        plane_in_new.dxb = -(DiffW+1)'(plane_in_new.dx1);
+        plane_in_new.dyb = -(DiffW+1)'(plane_in_new.dy1);
+      end
+      2'd2: begin
+        plane_in_new.dxa = -(DiffW+1)'(plane_in_new.dx2);
+        plane_in_new.dya = -(DiffW+1)'(plane_in_new.dy2);
+        plane_in_new.dxb = (DiffW+1)'(plane_in_new.dx1) - (DiffW+1)'(plane_in_new.dx2);
+        plane_in_new.dyb = (DiffW+1)'(plane_in_new.dy1) - (DiffW+1)'(plane_in_new.dy2);
+      end
+      default: begin
+        plane_in_new.dxa = (DiffW+1)'(plane_in_new.dx1);
+        plane_in_new.dya = (DiffW+1)'(plane_in_new.dy1);
+        plane_in_new.dxb = (DiffW+1)'(plane_in_new.dx2);
+        plane_in_new.dyb = (DiffW+1)'(plane_in_new.dy2);
+      end
+    endcase
     plane_in_new.dz1 = DzW'({1'b0, swap_q ? z_q[2] : z_q[1]}) - DzW'({1'b0, z_q[0]});
     plane_in_new.dz2 = DzW'({1'b0, swap_q ? z_q[1] : z_q[2]}) - DzW'({1'b0, z_q[0]});
     for (int chan = 0; chan < 4; chan++) begin
@@ -499,7 +528,6 @@ module mdr_tri_setup
 
   // PERSPECTIVE PLANES
   logic [2:0][31:0] persp_v0;
-  logic [1:0]       persp_ref;
   logic             swap_now;
   logic [2:0][63:0] persp_range;
   logic [2:0][63:0] persp_grad;
@@ -514,12 +542,11 @@ module mdr_tri_setup
     .ring_write_i(tag_within(tok, tag, TNumOut, 3).ring),
     .ring_read_i (tag_within(tok, tag, TNumer, 3).ring),
     .vtx_i       (prim_i.v),
-    .swap_i      (swap_q),
     .swap_now_i  (swap_now),
-    .dx1_i       (num_in.dx1),
-    .dy1_i       (num_in.dy1),
-    .dx2_i       (num_in.dx2),
-    .dy2_i       (num_in.dy2),
+    .dxa_i       (num_in.dxa),
+    .dya_i       (num_in.dya),
+    .dxb_i       (num_in.dxb),
+    .dyb_i       (num_in.dyb),
     .r_i         (recip_r),
     .e_i         (recip_e),
     .v0_o        (persp_v0),

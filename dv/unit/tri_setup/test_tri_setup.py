@@ -550,11 +550,10 @@ async def test_range_spread_cases(dut):
          (1506, 764, 0.004404312931001186, [-0.2759144, -0.2622689, -2.9877992, -0.2840778]),
          (3657, 576, 0.012373482808470726, [3.8398655, -0.8090583, 1.8767105, -3.2168050])],
     ]
-    # Samples inside the range of the attribute, in subpixels. The last triangle's sample lies on
-    # the edge of its two small vertices, where the specification states that the planes can miss.
+    # Samples inside the range of the attribute, in subpixels. The last one lies on the edge
+    # between the triangle's two small vertices.
     samples = [[], [], [((776, 232), 0)], [((863, 528), 1), ((864, 528), 1)], [((840, 696), 0)],
-               [((184, 40), 0), ((184, 40), 1)]]
-    limit_case = 5
+               [((184, 40), attr) for attr in range(4)]]
     prims = []
     for verts in cases:
         vs = [vertex(x, y, 0, rhw, attrs) for x, y, rhw, attrs in verts]
@@ -572,5 +571,4 @@ async def test_range_spread_cases(dut):
             ratio = float(abs(got - want_value)) / tol
             dut._log.info("case %d at (%d, %d) attribute %d: planes give %r, exact %r, %.3f of the bound",
                           index, x, y, attr, float(got), float(want_value), ratio)
-            if index != limit_case:
-                assert ratio <= 1.0, f"case {index}: the planes alone miss the bound at ({x}, {y})"
+            assert ratio <= 1.0, f"case {index}: the planes alone miss the bound at ({x}, {y})"
