@@ -148,14 +148,6 @@ module mdr_tri_persp
   assign ref_post = (swap_now_i && (ref_swap_q != 2'd0)) ? 2'd3 - ref_swap_q : ref_pre;
   assign ref_o    = ref_post;
 
-  always_comb begin
-    unique case (ref_pre)
-      2'd1:    v0_o = q_q[1];
-      2'd2:    v0_o = q_q[2];
-      default: v0_o = q_q[0];
-    endcase
-  end
-
   // ATTRIBUTE RANGES
   // Smallest and largest vertex value of each attribute beside its products.
   // Ties between zeros of either sign may give either word.
@@ -198,12 +190,29 @@ module mdr_tri_persp
   assign vert_a = before_swap((ref_post == 2'd2) ? 2'd0 : ref_post + 2'd1, swap_now_i);
   assign vert_b = before_swap((ref_post == 2'd0) ? 2'd2 : ref_post - 2'd1, swap_now_i);
 
+  // The vertex indices are 0 to 2, so the read names each product
+  function automatic group_word_t vertex_word(input group_word_t [2:0] words, input logic [1:0] vertex);
+    unique case (vertex)
+      2'd1:    return words[1];
+      2'd2:    return words[2];
+      default: return words[0];
+    endcase
+  endfunction
+
+  group_word_t               q_a;
+  group_word_t               q_b;
+  group_word_t               q_ref;
   fp_raw_t [Groups-1:0][1:0] diff_raw_q;
+
+  assign q_a   = vertex_word(q_q, vert_a);
+  assign q_b   = vertex_word(q_q, vert_b);
+  assign q_ref = vertex_word(q_q, ref_pre);
+  assign v0_o  = q_ref;
 
   always_ff @(posedge clk_i) begin
     for (int pos = 0; pos < Groups; pos++) begin
-      diff_raw_q[pos][0] <= fp_sub_raw(q_q[vert_a][pos], q_q[ref_pre][pos]);
-      diff_raw_q[pos][1] <= fp_sub_raw(q_q[vert_b][pos], q_q[ref_pre][pos]);
+      diff_raw_q[pos][0] <= fp_sub_raw(q_a[pos], q_ref[pos]);
+      diff_raw_q[pos][1] <= fp_sub_raw(q_b[pos], q_ref[pos]);
     end
   end
 
