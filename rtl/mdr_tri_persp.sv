@@ -233,10 +233,13 @@ module mdr_tri_persp
 
   // NUMERATORS
   // nx = dqa*dyb - dqb*dya and ny = dqb*dxa - dqa*dxb are formed exactly and
-  // rounded once, before the reciprocal is known. Rounding each product on
-  // its own lost the plane to the cancellation of the two terms where the
-  // vertices' rhw spread widely.
-  localparam int unsigned WideW = 2 * FpRawW;
+  // kept to 40 bits, before the reciprocal is known, so that a gradient is
+  // rounded only once, after its product with 1/area2. Rounding each product
+  // on its own lost the plane to the cancellation of the two terms where the
+  // vertices' rhw spread widely, and the two gradients of a plane are rounded
+  // apart, so every rounding of one of them shows far from the reference.
+  localparam int unsigned WideW    = 2 * FpRawW;
+  localparam int unsigned NumMantW = 40;
 
   typedef struct packed {
     logic                     nan;
@@ -246,9 +249,18 @@ module mdr_tri_persp
     logic [WideW-1:0]         mant;
   } wide_raw_t;
 
+  // mant * 2^(exp - NumMantW + 1), with its leading one at the top or zero
   typedef struct packed {
-    logic [31:0] ny;
-    logic [31:0] nx;
+    logic                     nan;
+    logic                     infinite;
+    logic                     sign;
+    logic signed [FpExpW-1:0] exp;
+    logic [NumMantW-1:0]      mant;
+  } num_t;
+
+  typedef struct packed {
+    num_t ny;
+    num_t nx;
   } num_pair_t;
 
   // Sum of two products of a binary32 and an integer, each under 2^45 in
@@ -330,20 +342,35 @@ module mdr_tri_persp
     return count;
   endfunction
 
-  // Normalizes to a leading one at the top of the 48-bit mantissa and rounds
-  function automatic logic [31:0] wide_round(input wide_raw_t wide);
-    fp_raw_t          raw;
+  // Normalizes to a leading one at the top and keeps the bits below as sticky
+  function automatic num_t wide_norm(input wide_raw_t wide);
+    num_t             result;
     logic [6:0]       lz;
     logic [WideW-1:0] norm;
-    lz       = lzc_wide(wide.mant);
-    norm     = wide.mant << lz;
-    raw.nan  = wide.nan;
-    raw.infinite = wide.infinite;
-    raw.zero = wide.mant == '0;
-    raw.sign = wide.sign;
-    raw.exp  = wide.exp - FpExpW'(signed'({1'b0, lz}));
-    raw.mant = {norm[WideW-1:FpRawW+1], norm[FpRawW:0] != '0};
-    return fp_round_shifted(raw, 6'd0);
+    lz              = lzc_wide(wide.mant);
+    norm            = wide.mant << lz;
+    result.nan      = wide.nan;
+    result.infinite = wide.infinite;
+    result.sign     = wide.sign;
+    result.exp      = wide.exp - FpExpW'(signed'({1'b0, lz})) + FpExpW'(1);
+    result.mant     = {norm[WideW-1-:NumMantW-1], norm[WideW-NumMantW:0] != '0};
+    return result;
+  endfunction
+
+  // A numerator times the reciprocal r * 2^(-31-e), unrounded. r lies in
+  // (2^30, 2^31], so the leading one of the product moves over three places.
+  function automatic fp_raw_t num_mul(input num_t num, input logic [31:0] recip_r,
+                                      input logic [5:0] recip_e);
+    fp_raw_t              raw;
+    logic [NumMantW+31:0] prod;
+    prod         = num.mant * recip_r;
+    raw.nan      = num.nan;
+    raw.infinite = num.infinite;
+    raw.zero     = num.mant == '0;
+    raw.sign     = num.sign;
+    raw.exp      = num.exp - FpExpW'(signed'({1'b0, recip_e}));
+    raw.mant     = {prod[NumMantW+31-:FpRawW-1], prod[NumMantW+31-FpRawW+1:0] != '0};
+    return raw;
   endfunction
 
   fp_raw_t [Groups-1:0][3:0] num_prod_q;
@@ -373,27 +400,28 @@ module mdr_tri_persp
   always_ff @(posedge clk_i) begin
     if (num_store) begin
       for (int pos = 0; pos < Groups; pos++) begin
-        num_ring_q[ring_write_i][num_group][pos].nx <= wide_round(num_sum_q[pos][0]);
-        num_ring_q[ring_write_i][num_group][pos].ny <= wide_round(num_sum_q[pos][1]);
+        num_ring_q[ring_write_i][num_group][pos].nx <= wide_norm(num_sum_q[pos][0]);
+        num_ring_q[ring_write_i][num_group][pos].ny <= wide_norm(num_sum_q[pos][1]);
       end
     end
   end
 
   // RECIPROCAL
-  // 1/area2 = r * 2^(-31-e), held from offset 17 to 20 for the engines
-  logic [31:0] inv_q;
-  logic [31:0] inv_hold_q;
+  // 1/area2 = r * 2^(-31-e) with r of 32 bits, held from offset 17 to 20 for
+  // the engines. The gradients take r unrounded, so that each is rounded once.
+  logic [31:0] recip_r_q;
+  logic [5:0]  recip_e_q;
+  logic [31:0] recip_r_hold_q;
+  logic [5:0]  recip_e_hold_q;
 
   always_ff @(posedge clk_i) begin
     if (tok_i[TRecipOut]) begin
-      fp_raw_t raw;
-      raw      = '0;
-      raw.exp  = FpExpW'(15) - FpExpW'(signed'({1'b0, e_i}));
-      raw.mant = FpRawW'(r_i);
-      inv_q <= fp_round(raw);
+      recip_r_q <= r_i;
+      recip_e_q <= e_i;
     end
     if (tok_i[TFetch]) begin
-      inv_hold_q <= inv_q;
+      recip_r_hold_q <= recip_r_q;
+      recip_e_hold_q <= recip_e_q;
     end
   end
 
@@ -431,10 +459,10 @@ module mdr_tri_persp
     logic [1:0][31:0] grad_q;
 
     always_ff @(posedge clk_i) begin
-      prod_raw_q[0] <= fp_mul_raw(fetch_q[eng].nx, inv_hold_q);
-      prod_raw_q[1] <= fp_mul_raw(fetch_q[eng].ny, inv_hold_q);
-      grad_q[0]     <= fp_round_product(prod_raw_q[0]);
-      grad_q[1]     <= fp_round_product(prod_raw_q[1]);
+      prod_raw_q[0] <= num_mul(fetch_q[eng].nx, recip_r_hold_q, recip_e_hold_q);
+      prod_raw_q[1] <= num_mul(fetch_q[eng].ny, recip_r_hold_q, recip_e_hold_q);
+      grad_q[0]     <= fp_round(prod_raw_q[0]);
+      grad_q[1]     <= fp_round(prod_raw_q[1]);
     end
 
     assign grad_o[eng] = {grad_q[1], grad_q[0]};
