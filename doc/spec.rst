@@ -148,7 +148,7 @@ Perspective-correct attributes
 
 With external shading, setup forms binary32 planes of ``q_i = a_i * rhw`` and of rhw (the vertex's 1/w) over subpixel positions relative to the perspective reference vertex, the one with the smallest rhw (the lowest-numbered of equal ones), which the header names in ``persp_ref``. A plane is exact only at its reference, so the vertex where both planes are smallest is the one where they cannot cancel. The interpolator evaluates at the pixel centre, or centroid as above, ``a_i = q_i(X, Y) / rhw(X, Y)``, and clamps the result to the range of the primitive's vertex values of ``a_i``. The value sent on ``sh_out`` must lie within ``2^-12 * max(1, max |a_i|)`` of the exact perspective-correct value, computed in double precision from the snapped vertex positions and clamped the same way. Pixels with no covered sample carry any value.
 
-The range is ordered as binary32 with both zeros equal. Without ``ranges`` in the header the interpolator takes the vertex values from its own planes. At a vertex other than the reference whose rhw lies far below the largest, the planes of ``q_i`` and rhw both cancel to small values that binary32 gradients cannot hold to the bound, so the range read from them can be wrong there. A triangle with external shading therefore carries its range in the record, with ``ranges`` set, when the biased exponent of its largest rhw exceeds that of its second smallest by 4 or more. A line's reference is the end with the smaller rhw, so a line never needs ``ranges``. Near such a second small vertex the planes also miss the bound on covered pixels, and ``ranges`` only keeps the values within the vertex range. Every rhw must be a positive normal binary32; for a primitive with any other rhw the attributes on ``sh_out`` carry any value, and coverage, depth and color are unaffected.
+The range is ordered as binary32 with both zeros equal, and subnormal values count as zeros. Where vertex values are equal in this order, either of their words can stand in the range. Without ``ranges`` in the header the interpolator takes the vertex values from its own planes. At a vertex other than the reference whose rhw lies far below the largest, the planes of ``q_i`` and rhw both cancel to small values that binary32 gradients cannot hold to the bound, so the range read from them can be wrong there. A triangle with external shading therefore carries its range in the record, with ``ranges`` set, when the biased exponent of its largest rhw exceeds that of its second smallest by 4 or more. A line's reference is the end with the smaller rhw, so a line never needs ``ranges``. Near such a second small vertex the planes also miss the bound on covered pixels, and ``ranges`` only keeps the values within the vertex range. Every rhw must be a positive normal binary32; for a primitive with any other rhw the attributes on ``sh_out`` carry any value, and coverage, depth and color are unaffected.
 
 Depth and stencil
 -----------------

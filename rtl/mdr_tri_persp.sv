@@ -13,33 +13,37 @@ module mdr_tri_persp
   input  logic                         rst_ni,
   // verilator lint_on SYNCASYNCNET
   input  logic [TLast:0]               tok_i,
-  input  logic [1:0]                   ring_write_i,  // ring tag of the triangle at offsets 4 to 7
+  input  logic [1:0]                   ring_write_i,  // ring tag of the triangle at offsets 7 to 9
   input  logic [1:0]                   ring_read_i,   // ring tag of the triangle at offsets 16 to 19
   // Read at offsets 1 to 3 only: the edge flags, positions and depth are not used here
   // verilator lint_off UNUSEDSIGNAL
   input  mdr_vertex_t [2:0]            vtx_i,
   // verilator lint_on UNUSEDSIGNAL
-  input  logic                         swap_i,        // offsets 4 to 6
-  input  logic signed [DiffW-1:0]      dx1_i,         // offset 15, after the swap
-  input  logic signed [DiffW-1:0]      dy1_i,
-  input  logic signed [DiffW-1:0]      dx2_i,
-  input  logic signed [DiffW-1:0]      dy2_i,
+  input  logic                         swap_now_i,    // swap of the triangle at offsets 3 to 5
+  // Offsets 5 to 7: positions of the two vertices after the reference, in winding order, from it
+  input  logic signed [DiffW:0]        dxa_i,
+  input  logic signed [DiffW:0]        dya_i,
+  input  logic signed [DiffW:0]        dxb_i,
+  input  logic signed [DiffW:0]        dyb_i,
   input  logic [31:0]                  r_i,           // offset 14
   input  logic [5:0]                   e_i,
-  output logic [Groups-1:0][31:0]      v0_o,          // v0 of plane g + 3j at offset 3 + g
+  output logic [Groups-1:0][31:0]      v0_o,          // value at the reference of plane g + 3j at offset 3 + g
+  output logic [1:0]                   ref_o,         // reference vertex after the swap, offsets 3 to 5
+  output logic [Groups-1:0][63:0]      range_o,       // {largest, smallest} vertex attribute of plane g + 3j at offset 3 + g
   output logic [Groups-1:0][63:0]      grad_o         // {gy, gx} of plane g + 3j at offset 19 + g
 );
 
   // Group g holds planes g, g + 3 and g + 6, so that position j of a group is
   // the plane of engine j. Plane 0 is rhw itself, plane p > 0 attribute p - 1
-  // times rhw. A group moves through the vertex products and differences a
-  // cycle apart from the next, and through the engines twelve cycles later.
+  // times rhw. A group moves through the vertex products, differences and
+  // numerators a cycle apart from the next, and through the engines nine
+  // cycles after its numerators.
   localparam int unsigned TLoad     = 1;   // group g of the attributes at 1 + g
   localparam int unsigned TProd     = 2;
   localparam int unsigned TDiff     = 3;
   localparam int unsigned TStore    = 4;
+  localparam int unsigned TNumOut   = 7;
   localparam int unsigned TRecipOut = 14;
-  localparam int unsigned TScale    = 15;
   localparam int unsigned TFetch    = 16;
   localparam int unsigned RingSize  = 3;
 
@@ -111,88 +115,333 @@ module mdr_tri_persp
     end
   end
 
-  assign v0_o = q_q[0];
+  // PERSPECTIVE REFERENCE
+  // The vertex of the smallest rhw, the lowest-numbered after the swap of
+  // equal ones. Both orders are found with the products, and the swap, known
+  // from offset 3, picks one.
+  function automatic logic [1:0] smallest(input logic [2:0][31:0] rhw, input logic [1:0] second,
+                                          input logic [1:0] third);
+    logic [1:0] pick;
+    pick = 2'd0;
+    if (fp_less(rhw[second], rhw[pick])) begin
+      pick = second;
+    end
+    if (fp_less(rhw[third], rhw[pick])) begin
+      pick = third;
+    end
+    return pick;
+  endfunction
 
-  // DIFFERENCES
-  // q1 - q0 and q2 - q0, exchanged with the vertices when the winding swaps
-  fp_raw_t [Groups-1:0][1:0] diff_raw_q;
+  logic [1:0] ref_plain_q;   // vertex order 0, 1, 2
+  logic [1:0] ref_swap_q;    // vertex order 0, 2, 1, before the swap
+  logic [1:0] ref_pre;
+  logic [1:0] ref_post;
 
   always_ff @(posedge clk_i) begin
-    for (int pos = 0; pos < Groups; pos++) begin
-      diff_raw_q[pos][0] <= fp_sub_raw(q_q[1][pos], q_q[0][pos]);
-      diff_raw_q[pos][1] <= fp_sub_raw(q_q[2][pos], q_q[0][pos]);
+    if (tok_i[TProd]) begin
+      ref_plain_q <= smallest(rhw_q, 2'd1, 2'd2);
+      ref_swap_q  <= smallest(rhw_q, 2'd2, 2'd1);
     end
   end
 
-  // DIFFERENCE RING
-  // Held from offset 5 + g to 16 + g. A triangle enters at most every four
-  // cycles, so three entries cover the twelve cycles.
-  diff_pair_t [Groups-1:0] diff_ring_q [RingSize][Groups];
-  logic [1:0]              store_group;
+  assign ref_pre  = swap_now_i ? ref_swap_q : ref_plain_q;
+  assign ref_post = (swap_now_i && (ref_swap_q != 2'd0)) ? 2'd3 - ref_swap_q : ref_pre;
+  assign ref_o    = ref_post;
+
+  // ATTRIBUTE RANGES
+  // Smallest and largest vertex value of each attribute beside its products.
+  // Ties between zeros of either sign may give either word.
+  function automatic logic [63:0] vertex_range(input logic [31:0] a0, input logic [31:0] a1,
+                                               input logic [31:0] a2);
+    logic        less10;
+    logic        less20;
+    logic        less21;
+    logic [31:0] low;
+    logic [31:0] high;
+    less10 = fp_less(a1, a0);
+    less20 = fp_less(a2, a0);
+    less21 = fp_less(a2, a1);
+    low    = less10 ? (less21 ? a2 : a1) : (less20 ? a2 : a0);
+    high   = less10 ? (less20 ? a0 : a2) : (less21 ? a1 : a2);
+    return {high, low};
+  endfunction
+
+  logic [Groups-1:0][63:0] range_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned pos = 0; pos < Groups; pos++) begin
+      range_q[pos] <= vertex_range(attr_q[0][pos], attr_q[1][pos], attr_q[2][pos]);
+    end
+  end
+
+  assign range_o = range_q;
+
+  // DIFFERENCES
+  // qa - qr and qb - qr, where a and b follow the reference r in the winding
+  // after the swap. Differences from v0 lost the small values at the other
+  // small vertex when v0 held a large rhw.
+  function automatic logic [1:0] before_swap(input logic [1:0] vertex, input logic swap);
+    return (swap && (vertex != 2'd0)) ? 2'd3 - vertex : vertex;
+  endfunction
+
+  logic [1:0] vert_a;
+  logic [1:0] vert_b;
+
+  assign vert_a = before_swap((ref_post == 2'd2) ? 2'd0 : ref_post + 2'd1, swap_now_i);
+  assign vert_b = before_swap((ref_post == 2'd0) ? 2'd2 : ref_post - 2'd1, swap_now_i);
+
+  // The vertex indices are 0 to 2, so the read names each product
+  function automatic group_word_t vertex_word(input group_word_t [2:0] words, input logic [1:0] vertex);
+    unique case (vertex)
+      2'd1:    return words[1];
+      2'd2:    return words[2];
+      default: return words[0];
+    endcase
+  endfunction
+
+  group_word_t               q_a;
+  group_word_t               q_b;
+  group_word_t               q_ref;
+  fp_raw_t [Groups-1:0][1:0] diff_raw_q;
+
+  assign q_a   = vertex_word(q_q, vert_a);
+  assign q_b   = vertex_word(q_q, vert_b);
+  assign q_ref = vertex_word(q_q, ref_pre);
+  assign v0_o  = q_ref;
+
+  always_ff @(posedge clk_i) begin
+    for (int pos = 0; pos < Groups; pos++) begin
+      diff_raw_q[pos][0] <= fp_sub_raw(q_a[pos], q_ref[pos]);
+      diff_raw_q[pos][1] <= fp_sub_raw(q_b[pos], q_ref[pos]);
+    end
+  end
+
+  // Rounded differences
+  diff_pair_t [Groups-1:0] diff_q;
   logic                    store;
 
-  assign store_group = group_at(tok_i, TStore);
-  assign store       = tok_i[TStore] || tok_i[TStore+1] || tok_i[TStore+2];
+  assign store = tok_i[TStore] || tok_i[TStore+1] || tok_i[TStore+2];
 
   always_ff @(posedge clk_i) begin
     if (store) begin
       for (int pos = 0; pos < Groups; pos++) begin
-        logic [31:0] dq1;
-        logic [31:0] dq2;
-        dq1 = fp_round(diff_raw_q[pos][0]);
-        dq2 = fp_round(diff_raw_q[pos][1]);
-        diff_ring_q[ring_write_i][store_group][pos].dq1 <= swap_i ? dq2 : dq1;
-        diff_ring_q[ring_write_i][store_group][pos].dq2 <= swap_i ? dq1 : dq2;
+        diff_q[pos].dq1 <= fp_round(diff_raw_q[pos][0]);
+        diff_q[pos].dq2 <= fp_round(diff_raw_q[pos][1]);
       end
     end
   end
 
-  // PLANE SCALE
-  // 1/area2 = r * 2^(-31-e). The four products with the vertex differences
-  // turn the value differences into gradients:
-  // gx = dq1*dy2/area2 - dq2*dy1/area2, gy = dq2*dx1/area2 - dq1*dx2/area2.
-  logic [31:0]      inv_q;
-  fp_raw_t [3:0]    scale_raw_q;
-  logic [3:0][31:0] scale_q;
+  // NUMERATORS
+  // nx = dqa*dyb - dqb*dya and ny = dqb*dxa - dqa*dxb are formed exactly and
+  // kept to 40 bits, before the reciprocal is known, so that a gradient is
+  // rounded only once, after its product with 1/area2. Rounding each product
+  // on its own lost the plane to the cancellation of the two terms where the
+  // vertices' rhw spread widely, and the two gradients of a plane are rounded
+  // apart, so every rounding of one of them shows far from the reference.
+  localparam int unsigned WideW    = 2 * FpRawW;
+  localparam int unsigned NumMantW = 40;
+
+  typedef struct packed {
+    logic                     nan;
+    logic                     infinite;
+    logic                     sign;
+    logic signed [FpExpW-1:0] exp;    // of the top half, as in fp_raw_t
+    logic [WideW-1:0]         mant;
+  } wide_raw_t;
+
+  // mant * 2^(exp - NumMantW + 1), with its leading one at the top or zero
+  typedef struct packed {
+    logic                     nan;
+    logic                     infinite;
+    logic                     sign;
+    logic signed [FpExpW-1:0] exp;
+    logic [NumMantW-1:0]      mant;
+  } num_t;
+
+  typedef struct packed {
+    num_t ny;
+    num_t nx;
+  } num_pair_t;
+
+  // Sum of two products of a binary32 and an integer, each under 2^45 in
+  // its mantissa. The operand of the smaller exponent loses bits only when it
+  // lies 48 places down, so far below the rounding point of the sum.
+  function automatic wide_raw_t wide_add(input fp_raw_t a, input fp_raw_t b);
+    wide_raw_t                result;
+    // The flags of both operands are read from the arguments
+    // verilator lint_off UNUSEDSIGNAL
+    fp_raw_t                  big;
+    fp_raw_t                  little;
+    // verilator lint_on UNUSEDSIGNAL
+    logic signed [FpExpW-1:0] diff;
+    logic [7:0]               shift;
+    logic [WideW-1:0]         big_mant;
+    logic [WideW-1:0]         little_mant;
+    logic [WideW-1:0]         lost_mask;
+    logic                     sticky;
+    logic [WideW:0]           total;
+
+    if ((a.mant == '0) || ((b.mant != '0) && (b.exp > a.exp))) begin
+      big    = b;
+      little = a;
+    end else begin
+      big    = a;
+      little = b;
+    end
+    diff  = big.exp - little.exp;
+    shift = (little.mant == '0) ? 8'd0 : (diff > FpExpW'(WideW)) ? 8'(WideW) : 8'(diff);
+
+    big_mant    = {big.mant, {FpRawW{1'b0}}};
+    lost_mask   = ~({WideW{1'b1}} << shift);
+    sticky      = (shift == 8'(WideW)) ? (little.mant != '0) :
+                  (({little.mant, {FpRawW{1'b0}}} & lost_mask) != '0);
+    little_mant = (shift == 8'(WideW)) ? '0 : ({little.mant, {FpRawW{1'b0}}} >> shift);
+    little_mant = little_mant | WideW'(sticky);
+
+    result.sign = big.sign;
+    if (big.sign == little.sign) begin
+      total = {1'b0, big_mant} + {1'b0, little_mant};
+    end else if (big_mant >= little_mant) begin
+      total = {1'b0, big_mant - little_mant};
+    end else begin
+      total       = {1'b0, little_mant - big_mant};
+      result.sign = little.sign;
+    end
+
+    // A carry out of the window halves the mantissa, keeping its lowest bit as sticky
+    if (total[WideW]) begin
+      result.mant = total[WideW:1] | WideW'(total[0]);
+      result.exp  = big.exp + FpExpW'(1);
+    end else begin
+      result.mant = total[WideW-1:0];
+      result.exp  = big.exp;
+    end
+    result.nan      = a.nan || b.nan || (a.infinite && b.infinite && (a.sign != b.sign));
+    result.infinite = a.infinite || b.infinite;
+    if (a.infinite) begin
+      result.sign = a.sign;
+    end else if (b.infinite) begin
+      result.sign = b.sign;
+    end else if (result.mant == '0) begin
+      result.sign = 1'b0;
+    end
+    return result;
+  endfunction
+
+  function automatic logic [6:0] lzc_wide(input logic [WideW-1:0] value);
+    logic [6:0] count;
+    logic       found;
+    count = 7'(WideW);
+    found = 1'b0;
+    for (int bit_idx = WideW - 1; bit_idx >= 0; bit_idx--) begin
+      if (!found && value[bit_idx]) begin
+        count = 7'(WideW - 1 - bit_idx);
+        found = 1'b1;
+      end
+    end
+    return count;
+  endfunction
+
+  // Normalizes to a leading one at the top and keeps the bits below as sticky
+  function automatic num_t wide_norm(input wide_raw_t wide);
+    num_t             result;
+    logic [6:0]       lz;
+    logic [WideW-1:0] norm;
+    lz              = lzc_wide(wide.mant);
+    norm            = wide.mant << lz;
+    result.nan      = wide.nan;
+    result.infinite = wide.infinite;
+    result.sign     = wide.sign;
+    result.exp      = wide.exp - FpExpW'(signed'({1'b0, lz})) + FpExpW'(1);
+    result.mant     = {norm[WideW-1-:NumMantW-1], norm[WideW-NumMantW:0] != '0};
+    return result;
+  endfunction
+
+  // A numerator times the reciprocal r * 2^(-31-e), unrounded. r lies in
+  // (2^30, 2^31], so the leading one of the product moves over three places.
+  function automatic fp_raw_t num_mul(input num_t num, input logic [31:0] recip_r,
+                                      input logic [5:0] recip_e);
+    fp_raw_t              raw;
+    logic [NumMantW+31:0] prod;
+    prod         = num.mant * recip_r;
+    raw.nan      = num.nan;
+    raw.infinite = num.infinite;
+    raw.zero     = num.mant == '0;
+    raw.sign     = num.sign;
+    raw.exp      = num.exp - FpExpW'(signed'({1'b0, recip_e}));
+    raw.mant     = {prod[NumMantW+31-:FpRawW-1], prod[NumMantW+31-FpRawW+1:0] != '0};
+    return raw;
+  endfunction
+
+  fp_raw_t [Groups-1:0][3:0] num_prod_q;
+  wide_raw_t [Groups-1:0][1:0] num_sum_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int pos = 0; pos < Groups; pos++) begin
+      num_prod_q[pos][0] <= fp_mul_int_raw(diff_q[pos].dq1, 24'(dyb_i));
+      num_prod_q[pos][1] <= fp_mul_int_raw(diff_q[pos].dq2, -24'(dya_i));
+      num_prod_q[pos][2] <= fp_mul_int_raw(diff_q[pos].dq2, 24'(dxa_i));
+      num_prod_q[pos][3] <= fp_mul_int_raw(diff_q[pos].dq1, -24'(dxb_i));
+      num_sum_q[pos][0]  <= wide_add(num_prod_q[pos][0], num_prod_q[pos][1]);
+      num_sum_q[pos][1]  <= wide_add(num_prod_q[pos][2], num_prod_q[pos][3]);
+    end
+  end
+
+  // NUMERATOR RING
+  // Held from offset 8 + g to 16 + g. A triangle enters at most every four
+  // cycles, so three entries cover the nine cycles.
+  num_pair_t [Groups-1:0] num_ring_q [RingSize][Groups];
+  logic [1:0]             num_group;
+  logic                   num_store;
+
+  assign num_group = group_at(tok_i, TNumOut);
+  assign num_store = tok_i[TNumOut] || tok_i[TNumOut+1] || tok_i[TNumOut+2];
+
+  always_ff @(posedge clk_i) begin
+    if (num_store) begin
+      for (int pos = 0; pos < Groups; pos++) begin
+        num_ring_q[ring_write_i][num_group][pos].nx <= wide_norm(num_sum_q[pos][0]);
+        num_ring_q[ring_write_i][num_group][pos].ny <= wide_norm(num_sum_q[pos][1]);
+      end
+    end
+  end
+
+  // RECIPROCAL
+  // 1/area2 = r * 2^(-31-e) with r of 32 bits, held from offset 17 to 20 for
+  // the engines. The gradients take r unrounded, so that each is rounded once.
+  logic [31:0] recip_r_q;
+  logic [5:0]  recip_e_q;
+  logic [31:0] recip_r_hold_q;
+  logic [5:0]  recip_e_hold_q;
 
   always_ff @(posedge clk_i) begin
     if (tok_i[TRecipOut]) begin
-      fp_raw_t raw;
-      raw      = '0;
-      raw.exp  = FpExpW'(15) - FpExpW'(signed'({1'b0, e_i}));
-      raw.mant = FpRawW'(r_i);
-      inv_q <= fp_round(raw);
+      recip_r_q <= r_i;
+      recip_e_q <= e_i;
     end
-    if (tok_i[TScale]) begin
-      scale_raw_q[0] <= fp_mul_int_raw(inv_q, 24'(dy2_i));
-      scale_raw_q[1] <= fp_mul_int_raw(inv_q, -24'(dy1_i));
-      scale_raw_q[2] <= fp_mul_int_raw(inv_q, -24'(dx2_i));
-      scale_raw_q[3] <= fp_mul_int_raw(inv_q, 24'(dx1_i));
-    end
-    if (tok_i[TScale+1]) begin
-      for (int term = 0; term < 4; term++) begin
-        scale_q[term] <= fp_round(scale_raw_q[term]);
-      end
+    if (tok_i[TFetch]) begin
+      recip_r_hold_q <= recip_r_q;
+      recip_e_hold_q <= recip_e_q;
     end
   end
 
   // ENGINES
-  // Engine j takes plane g + 3j of group g: its differences from the ring at
-  // offset 16 + g, four rounded products, two sums and their rounding.
-  logic [1:0]              fetch_group;
-  diff_pair_t [Groups-1:0] fetch_q;
+  // Engine j takes plane g + 3j of group g: its numerators from the ring at
+  // offset 16 + g, two products with the reciprocal and their rounding.
+  logic [1:0]             fetch_group;
+  num_pair_t [Groups-1:0] fetch_q;
 
   assign fetch_group = group_at(tok_i, TFetch);
 
   // The ring tags are 0 to 2, so the read names each entry
-  diff_pair_t [Groups-1:0] fetch_entry [Groups];
+  num_pair_t [Groups-1:0] fetch_entry [Groups];
 
   always_comb begin
     for (int group = 0; group < Groups; group++) begin
       unique case (ring_read_i)
-        2'd1:    fetch_entry[group] = diff_ring_q[1][group];
-        2'd2:    fetch_entry[group] = diff_ring_q[2][group];
-        default: fetch_entry[group] = diff_ring_q[0][group];
+        2'd1:    fetch_entry[group] = num_ring_q[1][group];
+        2'd2:    fetch_entry[group] = num_ring_q[2][group];
+        default: fetch_entry[group] = num_ring_q[0][group];
       endcase
     end
   end
@@ -206,19 +455,17 @@ module mdr_tri_persp
   end
 
   for (genvar eng = 0; eng < Groups; eng++) begin : g_engine
-    logic [3:0][31:0] prod_q;
-    fp_raw_t [1:0]    sum_raw_q;
+    fp_raw_t [1:0]    prod_raw_q;
+    logic [1:0][31:0] grad_q;
 
     always_ff @(posedge clk_i) begin
-      prod_q[0]    <= fp_round_product(fp_mul_raw(fetch_q[eng].dq1, scale_q[0]));
-      prod_q[1]    <= fp_round_product(fp_mul_raw(fetch_q[eng].dq2, scale_q[1]));
-      prod_q[2]    <= fp_round_product(fp_mul_raw(fetch_q[eng].dq2, scale_q[3]));
-      prod_q[3]    <= fp_round_product(fp_mul_raw(fetch_q[eng].dq1, scale_q[2]));
-      sum_raw_q[0] <= fp_add_raw(prod_q[0], prod_q[1]);
-      sum_raw_q[1] <= fp_add_raw(prod_q[2], prod_q[3]);
+      prod_raw_q[0] <= num_mul(fetch_q[eng].nx, recip_r_hold_q, recip_e_hold_q);
+      prod_raw_q[1] <= num_mul(fetch_q[eng].ny, recip_r_hold_q, recip_e_hold_q);
+      grad_q[0]     <= fp_round(prod_raw_q[0]);
+      grad_q[1]     <= fp_round(prod_raw_q[1]);
     end
 
-    assign grad_o[eng] = {fp_round(sum_raw_q[1]), fp_round(sum_raw_q[0])};
+    assign grad_o[eng] = {grad_q[1], grad_q[0]};
   end
 
   // ASSERTIONS
@@ -226,6 +473,8 @@ module mdr_tri_persp
   a_one_load : assert property (@(posedge clk_i) disable iff (!rst_ni)
     $onehot0(tok_i[TLoad+:Groups]) && $onehot0(tok_i[TStore+:Groups]) &&
     $onehot0(tok_i[TFetch+:Groups]));
+  a_ref_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tok_i[TDiff] |-> (ref_plain_q != 2'd3) && (ref_swap_q != 2'd3));
   a_ring_tags : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (ring_write_i < 2'(RingSize)) && (ring_read_i < 2'(RingSize)));
   // The groups keep their order from the input to the ring

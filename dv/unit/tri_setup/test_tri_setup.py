@@ -1,10 +1,11 @@
 import random
+from fractions import Fraction
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, ReadOnly
 
-from tri_model import (GUARD, bits_f32, f32_bits, pack_pass, pack_prim, setup, to_signed,
+from tri_model import (GUARD, MAX_BEATS, bits_f32, f32_bits, pack_pass, pack_prim, setup, to_signed,
                        unpack_rec, field)
 
 WIDTH, HEIGHT = 1920, 1080
@@ -96,9 +97,9 @@ class Bench:
         check(prims, self.records, self.rejects, self.culls, width, height)
 
 
-def check_persp(index, got_beats, planes):
+def check_persp(index, got_beats, planes, ranges):
     bits = 0
-    for b in range(3, 10):
+    for b in range(3, MAX_BEATS):
         bits |= got_beats[b] << (128 * (b - 3))
     for p, (v0, gx, gy, bx, by, qmax) in enumerate(planes):
         word = (bits >> (96 * p)) & ((1 << 96) - 1)
@@ -111,7 +112,17 @@ def check_persp(index, got_beats, planes):
         assert abs(g_gy - gy) <= 2**-19 * by + 2**-19 * abs(gy) + 1e-30, \
             f"prim {index} plane {p} gy {g_gy} != {gy} (bound {by})"
     used = 96 * len(planes)
-    assert bits >> used == 0, f"prim {index}: bits beyond the planes"
+    for attr, (lows, highs) in enumerate(ranges):
+        low = (bits >> (used + 64 * attr)) & 0xFFFFFFFF
+        high = (bits >> (used + 64 * attr + 32)) & 0xFFFFFFFF
+        assert low in lows, f"prim {index} attribute {attr} smallest {low:#010x} not in {sorted(map(hex, lows))}"
+        assert high in highs, f"prim {index} attribute {attr} largest {high:#010x} not in {sorted(map(hex, highs))}"
+    used += 64 * len(ranges)
+    assert bits >> used == 0, f"prim {index}: bits beyond the planes and ranges"
+
+
+# Header bits of the ranges flag, the length and the perspective reference
+ATTR_FIELDS = (1 << 3) | (0xF << 9) | (0x3 << 85)
 
 
 def check(prims, records, rejects, culls, width, height):
@@ -131,13 +142,18 @@ def check(prims, records, rejects, culls, width, height):
         for key in ("conservative", "edge_en", "edges"):
             assert got[key] == want[key], f"prim {index}: {key} {got[key]} want {want[key]}"
         names = ["header", "geometry", "depth"]
+        # With an rhw that is not a positive normal only the attribute content is free
+        free = ATTR_FIELDS if prim.get("attrs_free") else 0
         for b in range(3):
-            assert got["beats"][b] == want["beats"][b], \
-                f"prim {index}: {names[b]} {got['beats'][b]:#x} want {want['beats'][b]:#x}"
+            got_beat = got["beats"][b] & ~(free if b == 0 else 0)
+            want_beat = want["beats"][b] & ~(free if b == 0 else 0)
+            assert got_beat == want_beat, f"prim {index}: {names[b]} {got_beat:#x} want {want_beat:#x}"
+        if prim.get("attrs_free"):
+            continue
         if want["shade_ext"]:
-            check_persp(index, got["beats"], want["persp"])
+            check_persp(index, got["beats"], want["persp"], want["ranges"])
         else:
-            for b in range(3, 10):
+            for b in range(3, MAX_BEATS):
                 assert got["beats"][b] == want["beats"][b], \
                     f"prim {index}: beat {b} {got['beats'][b]:#x} want {want['beats'][b]:#x}"
     assert rejects == want_rejects, f"rejects {rejects} want {want_rejects}"
@@ -339,3 +355,231 @@ async def test_rate(dut):
     await bench.run(prims)
     gaps = [b - a for a, b in zip(bench.accept_cycles, bench.accept_cycles[1:])]
     assert max(gaps) == 4 and min(gaps) == 4, f"accept gaps {sorted(set(gaps))}"
+
+
+# ATTRIBUTE RANGES
+# Record lengths of the specification for 0 to 8 attributes, without and with ranges
+LEN_PLANES = [4, 5, 6, 6, 7, 8, 9, 9, 10]
+LEN_RANGES = [4, 5, 7, 8, 9, 10, 12, 13, 14]
+
+
+def header(raw):
+    beat0 = unpack_rec(raw)["beats"][0]
+    return {"ranges": field(beat0, 3, 1), "nplanes": field(beat0, 5, 4), "len": field(beat0, 9, 4),
+            "persp_ref": field(beat0, 85, 2)}
+
+
+def spread_tri(rhws, attr_count, rng, order=(0, 1, 2), attrs=None, draw_idx=0):
+    pos = [(100 * 256, 100 * 256), (260 * 256 + 40, 120 * 256), (130 * 256, 290 * 256 + 7)]
+    vs = []
+    for k in range(3):
+        x, y = pos[order[k]]
+        attr = attrs[k] if attrs is not None else [rng.uniform(-8.0, 8.0) for _ in range(8)]
+        vs.append(vertex(x, y, rng.randrange(1 << 24), rhws[k], attr))
+    return tri(vs, draw_idx=draw_idx, shade_ext=1, attr_count=attr_count, cull=0)
+
+
+def check_flags(bench, wants):
+    """Ranges, reference and length as the test states them, apart from the model."""
+    for index, (raw, want) in enumerate(zip(bench.records, wants)):
+        hdr = header(raw)
+        ranges, count, ref = want
+        length = (LEN_RANGES if ranges else LEN_PLANES)[count]
+        assert hdr["ranges"] == ranges, f"prim {index}: ranges {hdr['ranges']} want {ranges}"
+        assert hdr["len"] == length, f"prim {index}: length {hdr['len']} want {length}"
+        assert hdr["nplanes"] == count + 1, f"prim {index}: planes {hdr['nplanes']}"
+        if ref is not None:
+            assert hdr["persp_ref"] == ref, f"prim {index}: reference {hdr['persp_ref']} want {ref}"
+
+
+def after_swap(order, index):
+    """Record vertex of input vertex index for a triangle built by spread_tri with that order."""
+    swapped = order == (0, 2, 1)
+    return {0: 0, 1: 2, 2: 1}[index] if swapped else index
+
+
+@cocotb.test()
+async def test_range_spread_steps(dut):
+    """Largest rhw exponent 3, 4 and 5 above the second smallest, one and two small vertices at every place."""
+    bench = Bench(dut, seed=61)
+    await bench.start()
+    rng = random.Random(61)
+    prims = []
+    wants = []
+    count = 0
+    for spread in (3, 4, 5):
+        for big, small in ((1.0, 1.0), (1.5, 1.9), (1.99, 1.0)):
+            for where in range(3):
+                for two_small in (False, True):
+                    order = rng.choice([(0, 1, 2), (0, 2, 1)])
+                    rhws = [big] * 3
+                    rhws[where] = small * 2.0**-spread
+                    if two_small:
+                        rhws[(where + 1) % 3] = small * 2.0**-spread * 1.25 ** rng.randint(0, 1)
+                    smallest = min(range(3), key=lambda k: (rhws[k], after_swap(order, k)))
+                    count = count % 8 + 1
+                    prims.append(spread_tri(rhws, count, rng, order=order))
+                    exps = [(f32_bits(r) >> 23) & 0xFF for r in sorted(rhws)]
+                    wants.append((int(exps[2] - exps[1] >= 4), count, after_swap(order, smallest)))
+    # The same at small and large exponents, and ties of the smallest rhw
+    for scale in (2.0**-100, 2.0**60):
+        for spread in (3, 4):
+            prims.append(spread_tri([scale, scale * 2.0**-spread, scale * 2.0**-spread], 3, rng))
+            wants.append((int(spread >= 4), 3, 1))
+    for order in ((0, 1, 2), (0, 2, 1)):
+        prims.append(spread_tri([0.5, 0.25, 0.25], 2, rng, order=order))
+        wants.append((0, 2, 1))
+        prims.append(spread_tri([0.25, 0.25, 0.25], 2, rng, order=order))
+        wants.append((0, 2, 0))
+    await bench.run(prims)
+    check_flags(bench, wants)
+
+
+@cocotb.test()
+async def test_range_rhw_not_normal(dut):
+    """A zero or subnormal rhw leaves coverage, depth and the record's other fields as they are."""
+    bench = Bench(dut, seed=62)
+    await bench.start()
+    rng = random.Random(62)
+    cases = [[0.0, 1.0, 1.0], [1.0, -0.0, 1.0], [1.0, 1.0, 0.0], [0.0, 0.0, 0.0], [0.0, 1e-40, 1.0],
+             [1e-40, 1.0, 0.5], [-1.0, 1.0, 0.5]]
+    prims = []
+    for n, rhws in enumerate(cases):
+        prim = spread_tri(rhws, n % 8 + 1, rng)
+        prim["attrs_free"] = 1
+        prims.append(prim)
+    await bench.run(prims)
+    for index, raw in enumerate(bench.records):
+        hdr = header(raw)
+        table = LEN_RANGES if hdr["ranges"] else LEN_PLANES
+        assert hdr["len"] == table[hdr["nplanes"] - 1], f"prim {index}: length {hdr['len']} with ranges {hdr['ranges']}"
+        assert hdr["persp_ref"] < 3, f"prim {index}: reference {hdr['persp_ref']}"
+
+
+@cocotb.test()
+async def test_range_attr_counts(dut):
+    """0 to 8 attributes with and without ranges, ties of equal values and of both zeros."""
+    bench = Bench(dut, seed=63)
+    await bench.start()
+    rng = random.Random(63)
+    special = [0.0, -0.0, 1.0, -1.0, 3.5, 1e20, -1e20, 1e-30, -1e30]
+    prims = []
+    wants = []
+    for ranges in (0, 1):
+        for count in range(9):
+            for trial in range(3):
+                if trial == 0:
+                    attrs = [[rng.uniform(-100.0, 100.0) for _ in range(8)] for _ in range(3)]
+                elif trial == 1:
+                    attrs = [[rng.choice(special) for _ in range(8)] for _ in range(3)]
+                else:
+                    same = [rng.choice(special + [0.25]) for _ in range(8)]
+                    attrs = [list(same), list(same), [rng.choice([x, -x]) if x == 0 else x for x in same]]
+                rhws = [1.0, 2.0**-12, 2.0**-13] if ranges else [1.0, 0.75, 0.5]
+                rng.shuffle(rhws)
+                prims.append(spread_tri(rhws, count, rng, attrs=attrs, draw_idx=count))
+                wants.append((ranges, count, None))
+    await bench.run(prims)
+    check_flags(bench, wants)
+
+
+@cocotb.test()
+async def test_range_random(dut):
+    """Random triangles with 1/w spread over 2^-24 to 2^8 and random valid and ready."""
+    bench = Bench(dut, ready_rate=0.5, valid_rate=0.8, seed=64)
+    await bench.start()
+    rng = random.Random(64)
+    prims = []
+    for _ in range(200):
+        prim = rand_tri(rng, span=rng.choice([40 * 256, 600 * 256]), shade_ext=rng.random() < 0.8)
+        for v in prim["v"]:
+            v["rhw"] = f32_bits(rng.uniform(1.0, 2.0) * 2.0 ** rng.randint(-24, 8))
+        prims.append(prim)
+    await bench.run(prims)
+
+
+def record_geometry(raw):
+    beat1 = unpack_rec(raw)["beats"][1]
+    return [(to_signed(field(beat1, 40 * k, 20), 20), to_signed(field(beat1, 40 * k + 20, 20), 20)) for k in range(3)]
+
+
+def plane_value(raw, bits, plane, x, y):
+    """A record plane evaluated exactly at subpixel (x, y) from its reference vertex."""
+    x0, y0 = record_geometry(raw)[header(raw)["persp_ref"]]
+    word = bits >> (96 * plane)
+    v0, gx, gy = (Fraction(bits_f32((word >> (32 * k)) & 0xFFFFFFFF)) for k in range(3))
+    return v0 + gx * (x - x0) + gy * (y - y0)
+
+
+def exact_value(raw, prim, attr, x, y):
+    """Perspective-correct value at subpixel (x, y) from the snapped vertices, in the input order."""
+    pos = [((to_signed(v["x"], 32) + 8) >> 4, (to_signed(v["y"], 32) + 8) >> 4) for v in prim["v"]]
+    weights = []
+    for k in range(3):
+        (xa, ya), (xb, yb) = pos[(k + 1) % 3], pos[(k + 2) % 3]
+        weights.append((ya - yb) * (x - xa) + (xb - xa) * (y - ya))
+    rhw = [Fraction(bits_f32(v["rhw"])) for v in prim["v"]]
+    values = [Fraction(bits_f32(v["attr"][attr])) for v in prim["v"]]
+    num = sum(w * r * a for w, r, a in zip(weights, rhw, values))
+    den = sum(w * r for w, r in zip(weights, rhw))
+    return num / den
+
+
+@cocotb.test()
+async def test_range_spread_cases(dut):
+    """Triangles of the top-level perspective tests: the planes alone at the failing samples."""
+    bench = Bench(dut, seed=65)
+    await bench.start()
+    cases = [
+        [(2777, 984, 5.955989837646484, [1.52597487, 9.343083382, 0.800168991, 1.996829629]),
+         (5884, 3990, 5.226914882659912, [-1.192367077, 163.797744751, 0.892476618, 390474.8125]),
+         (4905, 4616, 4.1364983189851046e-06, [1.076785088, -41.781932831, 0.463601381, 5.407472134])],
+        [(7256, 7303, 1.9466423988342285, [2.019500017, 7.245935917, 0.897378147]),
+         (7722, 7271, 2.405015707015991, [-3.385439157, -175.282333374, 0.39556852]),
+         (7170, 7831, 1.5357043594121933e-05, [0.810340643, -222.210021973, 0.587398052])],
+        [(15986, -7655, 2.458896233292762e-07, [-3.020008087, 56.224163055, 0.677811742, -2519.608886719]),
+         (27390, 2081, 1.6492551565170288, [-3.616005421, -50.300476074, 0.678820908, 11315.850585938]),
+         (10993, 8247, 3.0376057225112163e-07, [3.204531908, -42.599887848, 0.068214461, 5.0463e-05])],
+        [(11565, 3700, 0.6709718108177185, [-0.29182905, -250.434402466, 0.562377512, 850.977905273]),
+         (13986, 8378, 8.504517609253526e-05, [1.571307778, -31.810918808, 0.402629346, 14066.567382812]),
+         (13775, 8481, 9.24009145819582e-05, [3.389672279, 140.469985962, 0.953035891, 45.95375824])],
+        [(2336, 4003, 1.3122310638427734, [3.687641144, -232.376876831, 0.012542665, -50.716762543]),
+         (13597, 11028, 3.1693886626271706e-07, [3.382632017, -257.806030273, 0.131391615, -12340.028320312]),
+         (13421, 11304, 4.035967720028566e-07, [-3.673892498, -44.430862427, 0.274831653, 0.611841142])],
+        [(9255, 4399, 762.38916015625, [-3.4642887, 1.3378614, -3.1731079, 2.9970121]),
+         (1506, 764, 0.004404312931001186, [-0.2759144, -0.2622689, -2.9877992, -0.2840778]),
+         (3657, 576, 0.012373482808470726, [3.8398655, -0.8090583, 1.8767105, -3.2168050])],
+        [(1861 * 16, 552 * 16, 5.337100787983218e-07,
+          [1.057124138, -123.992858887, 0.924839735, 0.185576737, 2.151679277, 295.566589355, 0.330397993,
+           -4.705e-06]),
+         (1769 * 16, 1280 * 16, 0.5924387574195862,
+          [-1.205699921, 237.526580811, 0.272470325, -249588.0, 1.293043733, -205.675674438, 0.640188754,
+           -174257.296875]),
+         (879 * 16, 1653 * 16, 5.008063794775808e-07,
+          [2.926315308, 256.632202148, 0.567391992, 0.090898678, -2.589729548, 174.908203125, 0.080569655,
+           -4194.541992188])],
+    ]
+    # Samples inside the range of the attribute, in subpixels. The last one lies on the edge
+    # between the triangle's two small vertices.
+    samples = [[], [], [((776, 232), 0)], [((863, 528), 1), ((864, 528), 1)], [((840, 696), 0)],
+               [((184, 40), attr) for attr in range(4)],
+               [((x, y), attr) for x, y in ((1855, 559), (1840, 544), (1855, 544), (1840, 559))
+                for attr in range(8)] + [((1327, 1151), 1)]]
+    prims = []
+    for verts in cases:
+        vs = [vertex(x, y, 0, rhw, attrs) for x, y, rhw, attrs in verts]
+        prims.append(tri(vs, shade_ext=1, attr_count=len(verts[0][3]), cull=0))
+    await bench.run(prims)
+    for index, (prim, raw) in enumerate(zip(prims, bench.records)):
+        bits = 0
+        for b in range(3, MAX_BEATS):
+            bits |= unpack_rec(raw)["beats"][b] << (128 * (b - 3))
+        for (x, y), attr in samples[index]:
+            got = plane_value(raw, bits, attr + 1, x, y) / plane_value(raw, bits, 0, x, y)
+            want_value = exact_value(raw, prim, attr, x, y)
+            values = [bits_f32(v["attr"][attr]) for v in prim["v"]]
+            tol = 2.0**-12 * max(1.0, max(abs(v) for v in values))
+            ratio = float(abs(got - want_value)) / tol
+            dut._log.info("case %d at (%d, %d) attribute %d: planes give %r, exact %r, %.3f of the bound",
+                          index, x, y, attr, float(got), float(want_value), ratio)
+            assert ratio <= 1.0, f"case {index}: the planes alone miss the bound at ({x}, {y})"

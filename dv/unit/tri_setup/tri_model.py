@@ -9,6 +9,7 @@ from recip_model import gradient, recip  # noqa: E402
 GUARD = 16384 * 256
 SUB_W = 20
 MAX_ATTRS = 8
+MAX_BEATS = 14
 
 
 def f32_bits(value):
@@ -106,7 +107,7 @@ def unpack_rec(value):
         "conservative": field(value, 3, 1),
         "edge_en": field(value, 4, 4),
         "edges": [],
-        "beats": [field(value, BEAT0 + 128 * b, 128) for b in range(10)],
+        "beats": [field(value, BEAT0 + 128 * b, 128) for b in range(MAX_BEATS)],
     }
     for k in range(4):
         e = field(value, 8 + 93 * k, 93)
@@ -118,6 +119,36 @@ def unpack_rec(value):
 # SETUP
 def snap(coord):
     return (coord + 8) >> 4
+
+
+def rhw_spread(vs):
+    """Biased exponent of the largest rhw 4 or more above that of the second smallest."""
+    by_value = sorted(vs, key=lambda v: bits_f32(v["rhw"]))
+    return ((by_value[2]["rhw"] >> 23) & 0xFF) - ((by_value[1]["rhw"] >> 23) & 0xFF) >= 4
+
+
+def persp_reference(vs):
+    """Vertex of the smallest rhw, the lowest-numbered of equal ones."""
+    values = [bits_f32(v["rhw"]) for v in vs]
+    return values.index(min(values))
+
+
+def order_key(bits):
+    """Binary32 order with both zeros equal. Subnormals count as zeros."""
+    if (bits >> 23) & 0xFF == 0:
+        return 0.0
+    return bits_f32(bits)
+
+
+def attr_ranges(vs, attr_count):
+    """Per attribute, the words that may stand as its smallest and as its largest vertex value."""
+    ranges = []
+    for i in range(attr_count):
+        words = [v["attr"][i] & 0xFFFFFFFF for v in vs]
+        low = min(order_key(w) for w in words)
+        high = max(order_key(w) for w in words)
+        ranges.append(({w for w in words if order_key(w) == low}, {w for w in words if order_key(w) == high}))
+    return ranges
 
 
 def setup(prim, width, height):
@@ -163,9 +194,12 @@ def setup(prim, width, height):
     flat = (not shade_ext) and colors[0] == colors[1] == colors[2]
 
     # header
+    ranges = bool(shade_ext) and rhw_spread(vs)
+    persp_ref = persp_reference(vs) if shade_ext else 0
     if shade_ext:
         nplanes = attr_count + 1
-        length = 3 + (96 * nplanes + 127) // 128
+        words = 3 * nplanes + (2 * attr_count if ranges else 0)
+        length = 3 + (32 * words + 127) // 128
     else:
         nplanes = 0
         length = 3 if flat else 5
@@ -173,9 +207,9 @@ def setup(prim, width, height):
     if flat:
         aux = colors[0][0] | colors[0][1] << 8 | colors[0][2] << 16 | colors[0][3] << 24
     hdr = Pack()
-    hdr.add(0, 2).add(int(bool(front)), 1).add(0, 1).add(int(flat), 1).add(nplanes, 4).add(length, 4)
+    hdr.add(0, 2).add(int(bool(front)), 1).add(int(ranges), 1).add(int(flat), 1).add(nplanes, 4).add(length, 4)
     hdr.add(prim["draw_idx"], 8).add(0, 16).add(x0, 12).add(x1, 12).add(y0, 12).add(y1, 12)
-    hdr.add(0, 3).add(aux, 40)
+    hdr.add(persp_ref, 2).add(0, 1).add(aux, 40)
     geom = Pack()
     for i in range(3):
         geom.add(X[i], 20).add(Y[i], 20)
@@ -188,7 +222,7 @@ def setup(prim, width, height):
     ny = dz2 * dx1 - dz1 * dx2
     zp = Pack().add(Z[0], 24).add(gradient(nx, r, e, 40), 40).add(gradient(ny, r, e, 40), 40).add(0, 24)
 
-    beats = [hdr.value, geom.value, zp.value] + [0] * 7
+    beats = [hdr.value, geom.value, zp.value] + [0] * (MAX_BEATS - 3)
     if shade_ext:
         persp = None  # checked with a tolerance
     elif not flat:
@@ -214,12 +248,13 @@ def setup(prim, width, height):
            "edge_en": 7, "edges": edges, "beats": beats, "length": length,
            "shade_ext": shade_ext, "nplanes": nplanes}
     if shade_ext:
-        rec["persp"] = persp_planes(vs, attr_count, dx1, dy1, dx2, dy2, area2)
+        rec["persp"] = persp_planes(vs, attr_count, dx1, dy1, dx2, dy2, area2, persp_ref)
+        rec["ranges"] = attr_ranges(vs, attr_count) if ranges else []
     return rec, None
 
 
-def persp_planes(vs, attr_count, dx1, dy1, dx2, dy2, area2):
-    """Exact planes in double precision: (v0, gx, gy) per plane, and a magnitude bound."""
+def persp_planes(vs, attr_count, dx1, dy1, dx2, dy2, area2, ref=0):
+    """Exact planes in double precision: (value at the reference, gx, gy) per plane, and a magnitude bound."""
     planes = []
     for p in range(attr_count + 1):
         q = []
@@ -231,5 +266,5 @@ def persp_planes(vs, attr_count, dx1, dy1, dx2, dy2, area2):
         gy = (d2 * dx1 - d1 * dx2) / area2
         bx = (abs(d1 * dy2) + abs(d2 * dy1)) / area2
         by = (abs(d2 * dx1) + abs(d1 * dx2)) / area2
-        planes.append((q[0], gx, gy, bx, by, max(abs(x) for x in q)))
+        planes.append((q[ref], gx, gy, bx, by, max(abs(x) for x in q)))
     return planes
