@@ -41,6 +41,8 @@ module mdr_interp
   localparam int unsigned BeatIdxW   = $clog2(MaxRecBeats);
   localparam int unsigned RefW       = 22;   // reference point offset from v0, 1/16 pixel
   localparam int unsigned ProbeGap   = 2;    // idle head cycles after a perspective primitive
+  localparam int unsigned PlaneHold  = 3;    // slot hold until the attribute planes load
+  localparam int unsigned RangeHold  = 8;    // slot hold until the first probe reaches the clamp
 
   logic active_q;
 
@@ -77,7 +79,9 @@ module mdr_interp
   // records are taken while the current primitive's quads flow. A primitive
   // without beats leaves a record already taken in place. The slot of a
   // perspective primitive stays held three cycles after it leaves, until the
-  // attribute planes have loaded it.
+  // attribute planes have loaded it. With ranges it stays held eight cycles,
+  // until the clamp stage has loaded the range words straight from it, so the
+  // range words need no register of their own.
   logic [BeatIdxW-1:0]                 beat_idx_q;
   logic [1:0]                          rec_ready_q;   // per slot
   logic [1:0]                          hold_q;        // per slot
@@ -171,11 +175,13 @@ module mdr_interp
   // A slot is filled only while neither ready nor held and used only while
   // ready, so the two updates below never meet in one slot.
   typedef struct packed {
-    logic valid;
-    logic slot;
+    logic       valid;
+    logic       ranges;
+    logic [3:0] nplanes;
+    logic       slot;
   } release_t;
 
-  release_t release_q [3];
+  release_t release_q [RangeHold];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -184,15 +190,24 @@ module mdr_interp
       fill_slot_q <= 1'b0;
       use_slot_q  <= 1'b0;
       beat_idx_q  <= '0;
-      release_q[0] <= '0;
-      release_q[1] <= '0;
-      release_q[2] <= '0;
+      for (int stage = 0; stage < RangeHold; stage++) begin
+        release_q[stage] <= '0;
+      end
     end else begin
-      release_q[0] <= '{valid: take_ext_prim && in_has_beats, slot: use_slot_q};
-      release_q[1] <= release_q[0];
-      release_q[2] <= release_q[1];
-      if (release_q[2].valid) begin
-        hold_q[release_q[2].slot] <= 1'b0;
+      release_q[0] <= '{
+        valid:   take_ext_prim && in_has_beats,
+        ranges:  in_hdr.ranges,
+        nplanes: in_hdr.nplanes,
+        slot:    use_slot_q
+      };
+      for (int stage = 1; stage < RangeHold; stage++) begin
+        release_q[stage] <= release_q[stage-1];
+      end
+      if (release_q[PlaneHold-1].valid && !release_q[PlaneHold-1].ranges) begin
+        hold_q[release_q[PlaneHold-1].slot] <= 1'b0;
+      end
+      if (release_q[RangeHold-1].valid && release_q[RangeHold-1].ranges) begin
+        hold_q[release_q[RangeHold-1].slot] <= 1'b0;
       end
       if (take_prim && in_has_beats) begin
         rec_ready_q[use_slot_q] <= 1'b0;
@@ -224,10 +239,11 @@ module mdr_interp
 
   // DEPTH AND GOURAUD COLOR
   // verilator lint_off UNUSEDSIGNAL
-  // Nine planes fill 864 of the 896 buffered bits
+  // Each read takes its own part of the buffer: colors, 1/w, attribute planes or ranges
   logic [BufBeats*DataW-1:0]  use_buf;
   logic [BufBeats*DataW-1:0]  rhw_buf;
   logic [BufBeats*DataW-1:0]  held_buf;
+  logic [BufBeats*DataW-1:0]  range_buf;
   // verilator lint_on UNUSEDSIGNAL
   logic                       gouraud;
   logic [DataW-1:0]           depth_beat;
@@ -237,7 +253,8 @@ module mdr_interp
 
   assign use_buf      = slot_buf_q[use_slot_q];
   assign rhw_buf      = slot_buf_q[release_q[0].slot];
-  assign held_buf     = slot_buf_q[release_q[2].slot];
+  assign held_buf     = slot_buf_q[release_q[PlaneHold-1].slot];
+  assign range_buf    = slot_buf_q[release_q[RangeHold-1].slot];
   assign gouraud      = (in_hdr.nplanes == '0) && !in_hdr.color_flat && in_has_beats;
   assign depth_beat   = in_has_beats ? zbeat_q[use_slot_q] : '0;
   assign color_planes = gouraud ? mdr_color_planes_t'(use_buf[2*DataW-1:0]) : '0;
@@ -328,6 +345,19 @@ module mdr_interp
   assign slot_planes[0] = rhw_buf[PerspPlanes*96-1:0];
   assign slot_planes[1] = held_buf[PerspPlanes*96-1:0];
 
+  // RANGE WORDS
+  // They follow the last plane word, so their place depends on the plane count.
+  logic [MaxAttrs-1:0][1:0][31:0] range_words;   // smallest, largest
+
+  always_comb begin
+    range_words = '0;
+    for (int planes = 2; planes <= PerspPlanes; planes++) begin
+      if (release_q[RangeHold-1].nplanes == 4'(planes)) begin
+        range_words = range_buf[96*planes +: 64*MaxAttrs];
+      end
+    end
+  end
+
   mdr_interp_persp u_persp (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -338,9 +368,11 @@ module mdr_interp
     .ref_y_i       (ref_y),
     .point_i       (point),
     .nplanes_i     (in_hdr.nplanes),
+    .ranges_i      (in_hdr.ranges),
     .sample_pos_i  (sample_pos_q),
     .rhw_plane_i   (slot_planes[0][0]),
     .attr_planes_i (slot_planes[1][PerspPlanes-1:1]),
+    .range_i       (range_words),
     .attr_valid_o  (persp_valid),
     .attr_o        (persp_attr),
     .idle_o        (persp_idle)
@@ -492,6 +524,10 @@ module mdr_interp
     take_prim && in_has_beats |-> rec_ready_q[use_slot_q]);
   a_second_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
     second_probe_q |-> !take);
+  // The range words are read from a slot that no record refills
+  a_range_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    release_q[RangeHold-1].valid && release_q[RangeHold-1].ranges |->
+    hold_q[release_q[RangeHold-1].slot]);
 `endif
 
 endmodule

@@ -26,11 +26,14 @@ module mdr_interp_persp
   input  logic signed [RefW-1:0]          ref_y_i,
   input  logic [Lanes-1:0][2:0]           point_i,         // 0 centre, 1 + s sample s
   input  logic [3:0]                      nplanes_i,       // with the first probe
+  input  logic                            ranges_i,        // with the first probe
   input  logic [3:0][7:0]                 sample_pos_i,    // with the first probe
 
   // Planes of the primitive whose first probe is in stage 1 (1/w) and in stage 3 (attributes)
   input  mdr_persp_plane_t                rhw_plane_i,
   input  mdr_persp_plane_t [MaxAttrs-1:0] attr_planes_i,
+  // Range of the record whose first probe is in stage 8, smallest first
+  input  logic [MaxAttrs-1:0][1:0][31:0]  range_i,
 
   output logic                            attr_valid_o,
   output mdr_attr_quad_t                  attr_o,
@@ -45,6 +48,7 @@ module mdr_interp_persp
     logic                  second;
     logic [Lanes-1:0][2:0] point;
     logic [3:0]            nplanes;
+    logic                  ranges;
   } ctl_t;
 
   // CONTROL PIPELINE
@@ -58,7 +62,8 @@ module mdr_interp_persp
     first:   first_probe_i,
     second:  second_probe_i,
     point:   point_i,
-    nplanes: nplanes_i
+    nplanes: nplanes_i,
+    ranges:  ranges_i
   };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -314,10 +319,21 @@ module mdr_interp_persp
 
   // STAGE 8: CLAMP TO THE VERTEX RANGE
   // The first probe leaves the range of v0 and v1 (lanes 1 and 0) and the
-  // second widens it by v2, before the primitive's first quad.
+  // second widens it by v2, before the primitive's first quad. A record with
+  // ranges loads its own instead and the probe values are dropped, because
+  // the planes cancel at a vertex whose 1/w lies far below the others.
   logic [MaxAttrs-1:0][31:0] range_lo_q;
   logic [MaxAttrs-1:0][31:0] range_hi_q;
   logic [3:0]                nplanes_q;
+  logic                      range_given_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      range_given_q <= 1'b0;
+    end else if (ctl_q[Stages].first) begin
+      range_given_q <= ctl_q[Stages].ranges;
+    end
+  end
 
   function automatic logic [31:0] fp_min(input logic [31:0] a, input logic [31:0] b);
     return fp_less(b, a) ? b : a;
@@ -329,10 +345,13 @@ module mdr_interp_persp
 
   always_ff @(posedge clk_i) begin
     for (int attr = 0; attr < MaxAttrs; attr++) begin
-      if (ctl_q[Stages].first) begin
+      if (ctl_q[Stages].first && ctl_q[Stages].ranges) begin
+        range_lo_q[attr] <= range_i[attr][0];
+        range_hi_q[attr] <= range_i[attr][1];
+      end else if (ctl_q[Stages].first) begin
         range_lo_q[attr] <= fp_min(prod_q[0][attr], prod_q[1][attr]);
         range_hi_q[attr] <= fp_max(prod_q[0][attr], prod_q[1][attr]);
-      end else if (ctl_q[Stages].second) begin
+      end else if (ctl_q[Stages].second && !range_given_q) begin
         range_lo_q[attr] <= fp_min(range_lo_q[attr], prod_q[0][attr]);
         range_hi_q[attr] <= fp_max(range_hi_q[attr], prod_q[0][attr]);
       end
