@@ -31,6 +31,10 @@ def bits_f32(bits):
     return struct.unpack("<f", struct.pack("<I", bits & 0xFFFFFFFF))[0]
 
 
+def biased_exponent(value):
+    return (f32_bits(value) >> 23) & 0xFF
+
+
 def sample_xy(sample_pos, s):
     byte = (sample_pos >> 8 * s) & 0xFF
     return byte & 0xF, byte >> 4
@@ -66,6 +70,10 @@ class Persp:
         if kind == "point":
             self.w = [self.w[0]] * 3
             self.a = [self.a[0]] * 3
+        # Setup gives the vertex range of a triangle or line whose 1/w exponents lie 8 or more apart
+        self.verts = 3 if kind == "tri" else 2 if kind == "line" else 1
+        exponents = [biased_exponent(w) for w in self.w[:self.verts]]
+        self.ranges = kind != "point" and max(exponents) - min(exponents) >= 8
         self.planes = []
         dx1, dy1 = X[1] - X[0], Y[1] - Y[0]
         dx2, dy2 = X[2] - X[0], Y[2] - Y[0]
@@ -88,6 +96,14 @@ class Persp:
             bits |= (f32_bits(v0) | f32_bits(gx) << 32 | f32_bits(gy) << 64) << (96 * p)
         return bits
 
+    def range_bits(self, nattr):
+        bits = 0
+        for i in range(nattr):
+            values = [self.a[k][i] for k in range(self.verts)]
+            pair = f32_bits(min(values)) | f32_bits(max(values)) << 32
+            bits |= pair << (64 * i)
+        return bits
+
     def geom_bits(self):
         X, Y = self.X, self.Y
         if self.kind == "tri":
@@ -97,8 +113,7 @@ class Persp:
 
     def expected(self, x, y, attr):
         """Exact perspective-correct value at subpixel (x, y) in double precision, clamped, and its bound."""
-        verts = 3 if self.kind == "tri" else 2 if self.kind == "line" else 1
-        values = [self.a[k][attr] for k in range(verts)]
+        values = [self.a[k][attr] for k in range(self.verts)]
         X, Y = self.X, self.Y
         if self.kind == "tri":
             l1 = ((x - X[0]) * (Y[2] - Y[0]) - (X[2] - X[0]) * (y - Y[0])) / self.area2
@@ -171,6 +186,7 @@ class Prim:
                      rnd.randint(-(1 << rnd.randint(0, cmag)), 1 << cmag)) for _ in range(4)]
         self.flat = flat
         self.persp = None
+        ranges = 0
         beats = [self.zp[0] | put(self.zp[1], 24, 40) | put(self.zp[2], 64, 40)]
         if ext:
             if persp_kind is None:
@@ -183,7 +199,14 @@ class Prim:
             self.persp = Persp(rnd, persp_kind, self.x0, self.y0, nattr, verts=verts, values=values)
             kind = 0 if persp_kind == "tri" else 1
             nplanes = nattr + 1
-            beats += words(self.persp.plane_bits(nplanes), (96 * nplanes + 127) // 128, 128)
+            bits, width = self.persp.plane_bits(nplanes), 96 * nplanes
+            if self.persp.ranges:
+                ranges = 1
+                bits |= self.persp.range_bits(nattr) << width
+                width += 64 * nattr
+            beats += words(bits, (width + 127) // 128, 128)
+            if ranges:
+                assert len(beats) + 2 == 3 + (32 * (5 * nattr + 3) + 127) // 128
             color_flat = 0
         elif flat is None:
             pair = join([c0 | put(gx, 8, 28) | put(gy, 36, 28) for c0, gx, gy in self.cps], 64)
@@ -197,8 +220,10 @@ class Prim:
         self.front = rnd.getrandbits(1)
         self.draw_idx = rnd.getrandbits(8)
         self.seq = seq & 0xFFFF
+        self.ranges = ranges
         self.hdr = pack_hdr(kind=kind, front=self.front, color_flat=color_flat, nplanes=nplanes,
                             length=2 + len(beats), draw_idx=self.draw_idx, seq=self.seq, aux=aux)
+        self.hdr |= put(ranges, 3, 1)
         if self.persp is not None:
             self.geom = self.persp.geom_bits()
         elif kind == 0:

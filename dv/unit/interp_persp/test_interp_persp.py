@@ -1,3 +1,4 @@
+import math
 import os
 import random
 import sys
@@ -232,9 +233,14 @@ def vertex_orders():
         yield order
 
 
-def spread_stream(rnd, tris, sample_pos):
-    """The quads around each triangle in every tile its box meets, fully covered, 4x at the pixel centres."""
-    toks, beats, expect = [], [], []
+def line_distance(X, Y, x, y):
+    dx, dy = X[1] - X[0], Y[1] - Y[0]
+    return abs(dx * (y - Y[0]) - dy * (x - X[0])) / (dx * dx + dy * dy) ** 0.5
+
+
+def spread_stream(rnd, tris, sample_pos, kind="tri", band=64):
+    """The quads around each primitive in every tile its box meets, fully covered, 4x at the pixel centres."""
+    toks, beats, expect, prims = [], [], [], []
     draw = pack_draw(msaa4=1, centroid=0, shade_ext=1, sample_pos=sample_pos)
     for n, (X, Y, rhw, attrs) in enumerate(tris):
         tiles = {(tx, ty) for tx in range(min(X) // 512, max(X) // 512 + 1)
@@ -243,19 +249,25 @@ def spread_stream(rnd, tris, sample_pos):
             tile = pack_tile(*txy, n % 2)
             toks += [RTOK.pack(kind=TOK_TILE_BEGIN, data=tile), RTOK.pack(kind=TOK_DRAW, data=draw)]
             expect += [("tok", TOK_TILE_BEGIN, tile), ("tok", TOK_DRAW, draw)]
-            prim = Prim(rnd, txy, draw, ext=1, kind=0, nattr=len(attrs[0]), persp_kind="tri",
-                        verts=(list(X), list(Y)), values=(list(rhw), [list(a) for a in attrs]), seq=n)
+            prim = Prim(rnd, txy, draw, ext=1, kind=0 if kind == "tri" else 1, nattr=len(attrs[0]),
+                        persp_kind=kind, verts=(list(X), list(Y)),
+                        values=(list(rhw), [list(a) for a in attrs]), seq=n)
+            prims.append(prim)
             toks.append(prim.token())
             expect.append(("tok", 2, prim.info()))
             beats += [(b, i == len(prim.beats) - 1) for i, b in enumerate(prim.beats)]
             for qy in range(16):
                 for qx in range(16):
                     centre = (512 * txy[0] + 32 * qx + 16, 512 * txy[1] + 32 * qy + 16)
-                    if prim.persp.near(*centre, margin=0.1):
-                        toks.append(prim.quad(qx, qy, 0xFFFF))
-                        expect.append(("quad", prim, qx, qy, 0xFFFF))
+                    if not prim.persp.near(*centre, margin=0.1):
+                        continue
+                    if kind == "line" and line_distance(X, Y, *centre) > band:
+                        continue
+                    toks.append(prim.quad(qx, qy, 0xFFFF))
+                    expect.append(("quad", prim, qx, qy, 0xFFFF))
             toks.append(RTOK.pack(kind=TOK_TILE_END, data=tile))
             expect.append(("tok", TOK_TILE_END, tile))
+    spread_stream.prims = prims
     return toks, beats, expect
 
 
@@ -306,3 +318,206 @@ async def test_spread_random(dut):
     await env.run(toks, beats, limit=400000)
     check(dut, env, expect, margin=0.05)
     assert env.checked >= 24 * 4 * 100
+
+
+# RANGES IN THE RECORD
+def word_with_exponent(rnd, exponent, mantissa=None):
+    return bits_f32(exponent << 23 | (rnd.getrandbits(23) if mantissa is None else mantissa))
+
+
+def thin_or_wide(rnd, thin):
+    """A triangle of positive area about 60 pixels across, or as long and 1.5 pixels wide."""
+    while True:
+        x0, y0 = rnd.randrange(1024, 2560), rnd.randrange(1024, 2560)
+        if thin:
+            length = rnd.randint(600, 1000)
+            angle = rnd.uniform(0, 6.2832)
+            ux, uy = math.cos(angle), math.sin(angle)
+            X = [x0, x0 + round(length * ux), x0 + round(length * ux / 2 - 24 * uy)]
+            Y = [y0, y0 + round(length * uy), y0 + round(length * uy / 2 + 24 * ux)]
+        else:
+            X = [x0] + [x0 + rnd.randint(-960, 960) for _ in range(2)]
+            Y = [y0] + [y0 + rnd.randint(-960, 960) for _ in range(2)]
+        area2 = (X[1] - X[0]) * (Y[2] - Y[0]) - (X[2] - X[0]) * (Y[1] - Y[0])
+        if area2 > (4000 if thin else 100000):
+            return X, Y
+
+
+def rotations(X, Y, rhw, attrs):
+    """The same triangle with each vertex at v0 in turn, winding kept."""
+    for shift in range(3):
+        order = [(k + shift) % 3 for k in range(3)]
+        yield tuple([seq[k] for k in order] for seq in (X, Y, rhw, attrs))
+
+
+def step_triangles(rnd, step, count):
+    """Triangles whose vertex 1/w exponents lie exactly step apart, thin and wide, small 1/w at each vertex."""
+    tris = []
+    for n in range(count):
+        top = rnd.randint(118, 136)
+        extreme = n % 2 == 1
+        high = word_with_exponent(rnd, top, (1 << 23) - 1 if extreme else None)
+        low = word_with_exponent(rnd, top - step, 0 if extreme else None)
+        middle = word_with_exponent(rnd, rnd.randint(top - step, top))
+        X, Y = thin_or_wide(rnd, thin=(n // 2) % 2 == 0)
+        attrs = [[rnd.uniform(-4, 4) for _ in range(4)] for _ in range(3)]
+        tris += list(rotations(X, Y, [low, high, middle], attrs))
+    return tris
+
+
+async def run_spread(dut, seed, tris, ranges, kind="tri", margin=0.05, min_checked=1000):
+    rnd = random.Random(seed)
+    toks, beats, expect = spread_stream(rnd, tris, rnd.getrandbits(32), kind=kind)
+    given = sum(p.ranges for p in spread_stream.prims)
+    dut._log.info(f"{given} of {len(spread_stream.prims)} records with ranges")
+    if ranges is not None:
+        assert all(p.ranges == ranges for p in spread_stream.prims)
+    env = Env(dut, seed)
+    await env.start()
+    await env.run(toks, beats, limit=400000)
+    check(dut, env, expect, margin=margin)
+    dut._log.info(f"{env.checked} attribute values checked, {env.skipped} outside skipped")
+    assert env.checked >= min_checked
+
+
+@cocotb.test()
+async def test_spread_two_small(dut):
+    """1/w of 1, 1e-5 and 1e-5 in every vertex order, on a wide and a thin triangle."""
+    rnd = random.Random(31)
+    tris = []
+    for thin in (False, True):
+        X, Y = thin_or_wide(rnd, thin)
+        attrs = [[rnd.uniform(-4, 4) for _ in range(3)] for _ in range(3)]
+        for order in vertex_orders():
+            verts = [[seq[k] for k in order] for seq in (X, Y, [1.0, 1e-5, 1e-5], attrs)]
+            tris.append(tuple(verts))
+    await run_spread(dut, 31, tris, ranges=True)
+
+
+@cocotb.test()
+async def test_spread_step_7(dut):
+    """Vertex 1/w exponents 7 apart, so the clamp takes the vertex probes, thin and wide triangles."""
+    await run_spread(dut, 32, step_triangles(random.Random(32), 7, 8), ranges=False)
+
+
+@cocotb.test()
+async def test_spread_step_8(dut):
+    """Vertex 1/w exponents 8 apart, the first step with the range in the record."""
+    await run_spread(dut, 33, step_triangles(random.Random(33), 8, 8), ranges=True)
+
+
+@cocotb.test()
+async def test_spread_step_9(dut):
+    """Vertex 1/w exponents 9 apart, with the range in the record."""
+    await run_spread(dut, 34, step_triangles(random.Random(34), 9, 8), ranges=True)
+
+
+@cocotb.test()
+async def test_spread_lines(dut):
+    """Lines in every direction with 1/w exponents 0 to 14 apart, with and without the range."""
+    rnd = random.Random(35)
+    lines = []
+    for n in range(32):
+        x0, y0 = rnd.randrange(1024, 2560), rnd.randrange(1024, 2560)
+        length = rnd.choice([120, 400, 900])
+        angle = 2 * math.pi * (n + rnd.random()) / 32
+        X = [x0, x0 + round(length * math.cos(angle)), x0]
+        Y = [y0, y0 + round(length * math.sin(angle)), y0]
+        top = rnd.randint(118, 136)
+        rhw = [word_with_exponent(rnd, top), word_with_exponent(rnd, top - n % 15)]
+        if n % 2:
+            rhw.reverse()
+        nattr = 1 + n % 8
+        attrs = [[rnd.uniform(-4, 4) for _ in range(nattr)] for _ in range(2)]
+        lines.append((X, Y, rhw + rhw[:1], attrs + attrs[:1]))
+    await run_spread(dut, 35, lines, ranges=None, kind="line")
+
+
+def handover_stream(rnd, pairs, txy=(3, 4)):
+    """Primitives back to back in one tile with one draw state, each with up to four quads near it."""
+    tile = pack_tile(*txy, 0)
+    draw = pack_draw(msaa4=1, centroid=0, shade_ext=1, sample_pos=rnd.getrandbits(32))
+    toks = [RTOK.pack(kind=TOK_TILE_BEGIN, data=tile), RTOK.pack(kind=TOK_DRAW, data=draw)]
+    expect = [("tok", TOK_TILE_BEGIN, tile), ("tok", TOK_DRAW, draw)]
+    beats, prims = [], []
+    for n, (ranged, nattr) in enumerate(pairs):
+        while True:
+            X = [512 * txy[0] + rnd.randrange(16, 496) for _ in range(3)]
+            Y = [512 * txy[1] + rnd.randrange(16, 496) for _ in range(3)]
+            if (X[1] - X[0]) * (Y[2] - Y[0]) - (X[2] - X[0]) * (Y[1] - Y[0]) > 20000:
+                break
+        top = rnd.randint(120, 134)
+        step = rnd.randint(8, 20) if ranged else rnd.randint(0, 2)
+        rhw = [word_with_exponent(rnd, top), word_with_exponent(rnd, top - step),
+               word_with_exponent(rnd, rnd.randint(top - step, top))]
+        rnd.shuffle(rhw)
+        scale = rnd.choice([0.5, 4.0, 50.0])
+        attrs = [[rnd.uniform(-scale, scale) for _ in range(nattr)] for _ in range(3)]
+        prim = Prim(rnd, txy, draw, ext=1, kind=0, nattr=nattr, persp_kind="tri", verts=(X, Y),
+                    values=(rhw, attrs), seq=n)
+        assert prim.ranges == ranged
+        prims.append(prim)
+        toks.append(prim.token())
+        expect.append(("tok", 2, prim.info()))
+        beats += [(b, i == len(prim.beats) - 1) for i, b in enumerate(prim.beats)]
+        near = [(qx, qy) for qy in range(16) for qx in range(16)
+                if prim.persp.near(512 * txy[0] + 32 * qx + 16, 512 * txy[1] + 32 * qy + 16, 0.1)]
+        for qx, qy in rnd.sample(near, min(len(near), rnd.randint(0, 4))):
+            toks.append(prim.quad(qx, qy, 0xFFFF))
+            expect.append(("quad", prim, qx, qy, 0xFFFF))
+    toks.append(RTOK.pack(kind=TOK_TILE_END, data=tile))
+    expect.append(("tok", TOK_TILE_END, tile))
+    return toks, beats, expect, prims
+
+
+def handover_pairs(rnd):
+    """Each count of 1 to 8 with the range, then one without at once, and the reverse, then runs of each."""
+    pairs = []
+    for nattr in range(1, 9):
+        pairs += [(True, nattr), (False, rnd.randint(1, 8))]
+    for nattr in range(1, 9):
+        pairs += [(False, nattr), (True, rnd.randint(1, 8))]
+    for _ in range(24):
+        pairs.append((rnd.random() < 0.5, rnd.randint(1, 8)))
+    return pairs
+
+
+@cocotb.test()
+async def test_range_handover(dut):
+    """Primitives with and without the range back to back, 1 to 8 attributes, at full rate."""
+    rnd = random.Random(36)
+    toks, beats, expect, prims = handover_stream(rnd, handover_pairs(rnd))
+    env = Env(dut, 36)
+    await env.start()
+    await env.run(toks, beats, limit=100000)
+    check(dut, env, expect, margin=0.05)
+    dut._log.info(f"{env.checked} attribute values checked, {env.skipped} outside skipped")
+    assert env.checked >= 1000
+
+
+@cocotb.test()
+async def test_range_handover_stalls(dut):
+    """The same with stalls on every port, so records wait on their beats and slots."""
+    rnd = random.Random(37)
+    toks, beats, expect, prims = handover_stream(rnd, handover_pairs(rnd))
+    env = Env(dut, 37, in_rate=0.8, plane_rate=0.6, out_rate=0.7, attr_rate=0.6)
+    await env.start()
+    await env.run(toks, beats, limit=100000)
+    check(dut, env, expect, margin=0.05)
+    assert env.checked >= 1000
+
+
+@cocotb.test()
+async def test_range_record_rate(dut):
+    """Back-to-back triangles with one attribute and the range, one quad each, within 6 cycles a primitive and 1 a quad."""
+    rnd = random.Random(38)
+    toks, beats, expect, prims = handover_stream(rnd, [(True, 1)] * 64)
+    count = sum(1 for e in expect if e[0] == "quad")
+    env = Env(dut, 38)
+    await env.start()
+    await env.run(toks, beats, limit=100000)
+    check(dut, env, expect, margin=0.05)
+    span = env.out_cycles[-1] - env.out_cycles[2]
+    dut._log.info(f"FIGURE {span} cycles for 64 primitives with the range and {count} quads, "
+                  f"{span / 64:.2f} a primitive")
+    assert span <= 6 * 64 + count
