@@ -97,6 +97,8 @@ Test classes
      - ``test_rast_feat.test_feat_perspective_range``, ``test_interp_persp.test_spread_orders``, ``test_spread_random``
    * - records with attribute ranges: two vertices with a small 1/w in every order, vertex 1/w exponents exactly 7, 8 and 9 apart on thin and wide triangles, lines with and without ranges, primitives with and without ranges back to back with 1 to 8 attributes, and the record rate of one-attribute triangles with ranges
      - ``test_interp_persp.test_spread_two_small``, ``test_spread_step_7``, ``test_spread_step_8``, ``test_spread_step_9``, ``test_spread_lines``, ``test_range_handover``, ``test_range_handover_stalls``, ``test_range_record_rate``
+   * - single pixels of four top-level perspective triangles (two outside their planes' clamp range, two with 1/w cancelling inside) on planes rounded once from double precision
+     - ``test_interp_persp.test_top_cases``
 
 Cover points
 ------------

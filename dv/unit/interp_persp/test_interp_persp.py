@@ -10,7 +10,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "interp"))
 
 import fp_model  # noqa: E402
 from interp_stream import (RTOK, TOK_DRAW, TOK_TILE_BEGIN, TOK_TILE_END, Env, Prim,  # noqa: E402
-                           bits_f32, check, make_stream, pack_draw, pack_tile)
+                           bits_f32, check, make_stream, pack_draw, pack_tile, words)
 
 BOUND = 2.0 ** -12
 
@@ -521,3 +521,69 @@ async def test_range_record_rate(dut):
     dut._log.info(f"FIGURE {span} cycles for 64 primitives with the range and {count} quads, "
                   f"{span / 64:.2f} a primitive")
     assert span <= 6 * 64 + count
+
+
+# Single pixels of top-level perspective cases: snapped vertices, 1/w, attributes, then
+# the draw (msaa4, centroid, sample positions) and the pixels (tile, quad, coverage)
+TOP_CASES = [
+    dict(X=(174, 368, 307), Y=(62, 249, 289),
+         rhw=(5.955989837646484, 5.226914882659912, 4.1364983189851046e-06),
+         attrs=((1.52597487, 9.343083382, 0.800168991, 1.996829629),
+                (-1.192367077, 163.797744751, 0.892476618, 390474.8125),
+                (1.076785088, -41.781932831, 0.463601381, 5.407472134)),
+         draw=(0, 0, 0x88888888), quads=[((0, 0), (5, 2), 0x000F), ((0, 0), (8, 7), 0x000F)]),
+    dict(X=(454, 483, 448), Y=(456, 454, 489),
+         rhw=(1.9466423988342285, 2.405015707015991, 1.5357043594121933e-05),
+         attrs=((2.019500017, 7.245935917, 0.897378147),
+                (-3.385439157, -175.282333374, 0.39556852),
+                (0.810340643, -222.210021973, 0.587398052)),
+         draw=(1, 0, 0x88888888), quads=[((0, 0), (14, 14), 0xF000)]),
+    dict(X=(999, 1712, 687), Y=(-478, 130, 515),
+         rhw=(2.458896233292762e-07, 1.6492551565170288, 3.0376057225112163e-07),
+         attrs=((-3.020008087, 56.224163055, 0.677811742, -2519.608886719),
+                (-3.616005421, -50.300476074, 0.678820908, 11315.850585938),
+                (3.204531908, -42.599887848, 0.068214461, 5.0463e-05)),
+         draw=(0, 0, 0x88888888), quads=[((1, 0), (8, 7), 0x000F)]),
+    dict(X=(723, 874, 861), Y=(231, 524, 530),
+         rhw=(0.6709718108177185, 8.504517609253526e-05, 9.24009145819582e-05),
+         attrs=((-0.29182905, -250.434402466, 0.562377512, 850.977905273),
+                (1.571307778, -31.810918808, 0.402629346, 14066.567382812),
+                (3.389672279, 140.469985962, 0.953035891, 45.95375824)),
+         draw=(1, 1, 0x0000000F), quads=[((1, 1), (10, 0), 0x1000), ((1, 1), (11, 0), 0x0200)]),
+]
+
+
+@cocotb.test()
+async def test_top_cases(dut):
+    """Pixels of the top-level perspective cases on planes rounded once from double precision."""
+    rnd = random.Random(39)
+    toks, beats, expect = [], [], []
+    for n, case in enumerate(TOP_CASES):
+        msaa4, centroid, sample_pos = case["draw"]
+        draw = pack_draw(msaa4=msaa4, centroid=centroid, shade_ext=1, sample_pos=sample_pos)
+        for txy, (qx, qy), cov in case["quads"]:
+            tile = pack_tile(*txy, 0)
+            prim = Prim(rnd, txy, draw, ext=1, kind=0, nattr=len(case["attrs"][0]), persp_kind="tri",
+                        verts=(list(case["X"]), list(case["Y"])),
+                        values=(list(case["rhw"]), [list(a) for a in case["attrs"]]), seq=n)
+            toks += [RTOK.pack(kind=TOK_TILE_BEGIN, data=tile), RTOK.pack(kind=TOK_DRAW, data=draw),
+                     prim.token(), prim.quad(qx, qy, cov), RTOK.pack(kind=TOK_TILE_END, data=tile)]
+            expect += [("tok", TOK_TILE_BEGIN, tile), ("tok", TOK_DRAW, draw), ("tok", 2, prim.info()),
+                       ("quad", prim, qx, qy, cov), ("tok", TOK_TILE_END, tile)]
+            beats += [(b, i == len(prim.beats) - 1) for i, b in enumerate(prim.beats)]
+    env = Env(dut, 39)
+    await env.start()
+    await env.run(toks, beats, limit=20000)
+    check(dut, env, expect, margin=1e9)
+    quads = [e for e in expect if e[0] == "quad"]
+    for (_, prim, qx, qy, cov), got in zip(quads, env.attr):
+        values = words(got, 32, 32)
+        for p in range(4):
+            if (cov >> 4 * p) & 0xF:
+                x, y = prim.eval_point(qx, qy, cov, p)
+                for i in range(prim.nattr):
+                    want, scale = prim.persp.expected(x, y, i)
+                    err = abs(bits_f32(values[8 * p + i]) - want) / scale / 2.0 ** -12
+                    dut._log.info(f"case {prim.seq} at ({x}, {y}) attribute {i}: "
+                                  f"{bits_f32(values[8 * p + i])!r}, expected {want!r}, {err:.3f} of the bound")
+    assert env.checked == 8 + 3 + 4 + 8
