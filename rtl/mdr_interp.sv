@@ -39,7 +39,7 @@ module mdr_interp
   localparam int unsigned PerspPlanes = MaxAttrs + 1;
   localparam int unsigned BufBeats   = MaxRecBeats - 3;
   localparam int unsigned BeatIdxW   = $clog2(MaxRecBeats);
-  localparam int unsigned RefW       = 22;   // reference point offset from v0, 1/16 pixel
+  localparam int unsigned RefW       = 22;   // offset from the reference vertex, 1/16 pixel
   localparam int unsigned ProbeGap   = 2;    // idle head cycles after a perspective primitive
   localparam int unsigned PlaneHold  = 3;    // slot hold until the attribute planes load
   localparam int unsigned RangeHold  = 8;    // slot hold until the first probe reaches the clamp
@@ -277,14 +277,22 @@ module mdr_interp
   );
 
   // PERSPECTIVE SLOTS
-  // A perspective primitive probes v1 and v0 in its own slot and v2 in the
-  // first idle cycle behind it. A quad's reference point is its top-left
-  // pixel centre.
+  // The planes are relative to the reference vertex that the header names.
+  // A perspective primitive probes the vertex after the reference and the
+  // reference itself in its own slot, and the third vertex in the first idle
+  // cycle behind it. A quad's reference point is its top-left pixel centre.
   logic signed [RefW-1:0] tile_dx_q;
   logic signed [RefW-1:0] tile_dy_q;
-  logic signed [RefW-1:0] v2_dx_q;
-  logic signed [RefW-1:0] v2_dy_q;
+  logic signed [RefW-1:0] third_dx_q;
+  logic signed [RefW-1:0] third_dy_q;
   logic                   second_probe_q;
+
+  logic signed [SubW-1:0] anchor_x;      // reference vertex
+  logic signed [SubW-1:0] anchor_y;
+  logic signed [SubW-1:0] next_x;        // vertex of the first probe
+  logic signed [SubW-1:0] next_y;
+  logic signed [SubW-1:0] third_x;       // vertex of the second probe
+  logic signed [SubW-1:0] third_y;
 
   logic signed [RefW-1:0] ref_x;
   logic signed [RefW-1:0] ref_y;
@@ -303,22 +311,52 @@ module mdr_interp
     end
   end
 
+  // A line's geometry holds its two ends where a triangle holds v0 and v1
+  always_comb begin
+    unique case (in_hdr.persp_ref)
+      2'd1: begin
+        anchor_x = $signed(in_geom.x1);
+        anchor_y = $signed(in_geom.y1);
+        next_x   = is_tri ? $signed(in_geom.x2) : $signed(in_geom.x0);
+        next_y   = is_tri ? $signed(in_geom.y2) : $signed(in_geom.y0);
+        third_x  = $signed(in_geom.x0);
+        third_y  = $signed(in_geom.y0);
+      end
+      2'd2: begin
+        anchor_x = $signed(in_geom.x2);
+        anchor_y = $signed(in_geom.y2);
+        next_x   = $signed(in_geom.x0);
+        next_y   = $signed(in_geom.y0);
+        third_x  = $signed(in_geom.x1);
+        third_y  = $signed(in_geom.y1);
+      end
+      default: begin
+        anchor_x = $signed(in_geom.x0);
+        anchor_y = $signed(in_geom.y0);
+        next_x   = $signed(in_geom.x1);
+        next_y   = $signed(in_geom.y1);
+        third_x  = $signed(in_geom.x2);
+        third_y  = $signed(in_geom.y2);
+      end
+    endcase
+  end
+
   always_ff @(posedge clk_i) begin
     if (take_prim) begin
-      tile_dx_q <= $signed(RefW'({tile_x_q, 9'd0})) - RefW'($signed(in_geom.x0));
-      tile_dy_q <= $signed(RefW'({tile_y_q, 9'd0})) - RefW'($signed(in_geom.y0));
-      v2_dx_q   <= RefW'($signed(in_geom.x2)) - RefW'($signed(in_geom.x0));
-      v2_dy_q   <= RefW'($signed(in_geom.y2)) - RefW'($signed(in_geom.y0));
+      tile_dx_q  <= $signed(RefW'({tile_x_q, 9'd0})) - RefW'(anchor_x);
+      tile_dy_q  <= $signed(RefW'({tile_y_q, 9'd0})) - RefW'(anchor_y);
+      third_dx_q <= RefW'(third_x) - RefW'(anchor_x);
+      third_dy_q <= RefW'(third_y) - RefW'(anchor_y);
     end
   end
 
   always_comb begin
     if (second_probe_q) begin
-      ref_x = v2_dx_q;
-      ref_y = v2_dy_q;
+      ref_x = third_dx_q;
+      ref_y = third_dy_q;
     end else if (tok_i.kind == TokPrim) begin
-      ref_x = is_point ? '0 : RefW'($signed(in_geom.x1)) - RefW'($signed(in_geom.x0));
-      ref_y = is_point ? '0 : RefW'($signed(in_geom.y1)) - RefW'($signed(in_geom.y0));
+      ref_x = is_point ? '0 : RefW'(next_x) - RefW'(anchor_x);
+      ref_y = is_point ? '0 : RefW'(next_y) - RefW'(anchor_y);
     end else begin
       ref_x = tile_dx_q + RefW'({in_quad.qx, 5'd8});
       ref_y = tile_dy_q + RefW'({in_quad.qy, 5'd8});
@@ -525,6 +563,8 @@ module mdr_interp
   a_second_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
     second_probe_q |-> !take);
   // The range words are read from a slot that no record refills
+  a_persp_ref : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    take_ext_prim |-> (in_hdr.persp_ref != 2'd3) && (is_tri || (in_hdr.persp_ref != 2'd2)));
   a_range_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
     release_q[RangeHold-1].valid && release_q[RangeHold-1].ranges |->
     hold_q[release_q[RangeHold-1].slot]);

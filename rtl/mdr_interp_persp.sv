@@ -5,7 +5,7 @@ module mdr_interp_persp
 #(
   localparam int unsigned Lanes  = 4,
   localparam int unsigned Stages = 8,    // slot in stage 1, attributes out of stage 8
-  localparam int unsigned RefW   = 22,   // reference offset from v0, 1/16 pixel, signed
+  localparam int unsigned RefW   = 22,   // offset from the reference vertex, 1/16 pixel, signed
   localparam int unsigned MagW   = 21,
   localparam int unsigned LenW   = 5,
   localparam int unsigned TopW   = 11,
@@ -20,9 +20,9 @@ module mdr_interp_persp
 
   // Slot entering stage 1: a quad, or a primitive's vertex probes
   input  logic                            quad_i,
-  input  logic                            first_probe_i,   // primitive: probes v1 and v0
-  input  logic                            second_probe_i,  // probes v2 of the primitive before
-  input  logic signed [RefW-1:0]          ref_x_i,         // offset from v0, 1/16 pixel
+  input  logic                            first_probe_i,   // primitive: the next vertex and the reference
+  input  logic                            second_probe_i,  // the third vertex of the primitive before
+  input  logic signed [RefW-1:0]          ref_x_i,         // offset from the reference vertex, 1/16 pixel
   input  logic signed [RefW-1:0]          ref_y_i,
   input  logic [Lanes-1:0][2:0]           point_i,         // 0 centre, 1 + s sample s
   input  logic [3:0]                      nplanes_i,       // with the first probe
@@ -318,8 +318,9 @@ module mdr_interp_persp
   end
 
   // STAGE 8: CLAMP TO THE VERTEX RANGE
-  // The first probe leaves the range of v0 and v1 (lanes 1 and 0) and the
-  // second widens it by v2, before the primitive's first quad. A record with
+  // The first probe leaves the range of the reference and the next vertex
+  // (lanes 1 and 0) and the second widens it by the third, before the
+  // primitive's first quad. A record with
   // ranges loads its own instead and the probe values are dropped, because
   // the planes cancel at a vertex whose 1/w lies far below the others.
   logic [MaxAttrs-1:0][31:0] range_lo_q;

@@ -29,7 +29,7 @@ module mdr_interp_persp_plane
   input  logic                             prim_s4_i,
   input  logic [3:0][7:0]                  sample_pos_i,   // with prim_s3_i and prim_s4_i
 
-  // Stage 2: offset of the reference point from v0, per axis (x, y)
+  // Stage 2: offset of the evaluation point from the reference vertex, per axis (x, y)
   input  logic [1:0][MagW-1:0]             ref_mag_i,      // leading one at the top
   input  logic [1:0][LenW-1:0]             ref_len_i,      // zero for a zero offset
   input  logic [1:0]                       ref_neg_i,
@@ -37,7 +37,7 @@ module mdr_interp_persp_plane
   // Stage 3: evaluation point per lane (0 centre, 1 + s sample s), vertex probes
   input  logic [Lanes-1:0][2:0]            point_s3_i,
   input  logic                             probe_s3_i,
-  // Stage 4: first probe, whose lane 1 takes v0
+  // Stage 4: first probe, whose lane 1 takes the reference vertex
   input  logic                             first_probe_s4_i,
 
   // Stage 5: lane values
@@ -91,7 +91,7 @@ module mdr_interp_persp_plane
     end
   end
 
-  // v0 for stages 3 and 4
+  // Value at the reference vertex for stages 3 and 4
   logic [23:0] mant_v_q;
   logic [7:0]  exp_v_q;
   logic        neg_v_q;
