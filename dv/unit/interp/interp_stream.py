@@ -70,10 +70,13 @@ class Persp:
         if kind == "point":
             self.w = [self.w[0]] * 3
             self.a = [self.a[0]] * 3
-        # Setup gives the vertex range of a triangle or line whose 1/w exponents lie 8 or more apart
+        # Planes are relative to the vertex with the smallest 1/w, the lowest-numbered of equal
+        # ones. A triangle whose second smallest 1/w lies 4 or more exponents below its largest
+        # carries its vertex range.
         self.verts = 3 if kind == "tri" else 2 if kind == "line" else 1
-        exponents = [biased_exponent(w) for w in self.w[:self.verts]]
-        self.ranges = kind != "point" and max(exponents) - min(exponents) >= 8
+        self.ref = min(range(self.verts), key=lambda k: (self.w[k], k))
+        exponents = sorted(biased_exponent(w) for w in self.w[:self.verts])
+        self.ranges = kind == "tri" and exponents[2] - exponents[1] >= 4
         self.planes = []
         dx1, dy1 = X[1] - X[0], Y[1] - Y[0]
         dx2, dy2 = X[2] - X[0], Y[2] - Y[0]
@@ -88,7 +91,7 @@ class Persp:
                 gx, gy = d1 * dx1 / length, d1 * dy1 / length
             else:
                 gx = gy = 0.0
-            self.planes.append((f32(q[0]), f32(gx), f32(gy)))
+            self.planes.append((f32(q[self.ref]), f32(gx), f32(gy)))
 
     def plane_bits(self, nplanes):
         bits = 0
@@ -223,7 +226,7 @@ class Prim:
         self.ranges = ranges
         self.hdr = pack_hdr(kind=kind, front=self.front, color_flat=color_flat, nplanes=nplanes,
                             length=2 + len(beats), draw_idx=self.draw_idx, seq=self.seq, aux=aux)
-        self.hdr |= put(ranges, 3, 1)
+        self.hdr |= put(ranges, 3, 1) | put(self.persp.ref if self.persp else 0, 85, 2)
         if self.persp is not None:
             self.geom = self.persp.geom_bits()
         elif kind == 0:

@@ -350,15 +350,20 @@ def rotations(X, Y, rhw, attrs):
         yield tuple([seq[k] for k in order] for seq in (X, Y, rhw, attrs))
 
 
-def step_triangles(rnd, step, count):
-    """Triangles whose vertex 1/w exponents lie exactly step apart, thin and wide, small 1/w at each vertex."""
+def step_triangles(rnd, step, count, second=False):
+    """Thin and wide triangles with one vertex 1/w exponent step below the largest and the other
+    within 3 of it, or with step setting the second smallest, each vertex in turn at v0."""
     tris = []
     for n in range(count):
-        top = rnd.randint(118, 136)
+        top = rnd.randint(120, 136)
         extreme = n % 2 == 1
         high = word_with_exponent(rnd, top, (1 << 23) - 1 if extreme else None)
-        low = word_with_exponent(rnd, top - step, 0 if extreme else None)
-        middle = word_with_exponent(rnd, rnd.randint(top - step, top))
+        if second:
+            middle = word_with_exponent(rnd, top - step, 0 if extreme else None)
+            low = word_with_exponent(rnd, top - step - rnd.randint(1, 12))
+        else:
+            low = word_with_exponent(rnd, top - step, 0 if extreme else None)
+            middle = word_with_exponent(rnd, rnd.randint(top - 3, top))
         X, Y = thin_or_wide(rnd, thin=(n // 2) % 2 == 0)
         attrs = [[rnd.uniform(-4, 4) for _ in range(4)] for _ in range(3)]
         tris += list(rotations(X, Y, [low, high, middle], attrs))
@@ -396,25 +401,43 @@ async def test_spread_two_small(dut):
 
 @cocotb.test()
 async def test_spread_step_7(dut):
-    """Vertex 1/w exponents 7 apart, so the clamp takes the vertex probes, thin and wide triangles."""
+    """One vertex 1/w exponent 7 below the others, the planes' reference, and the vertex probes."""
     await run_spread(dut, 32, step_triangles(random.Random(32), 7, 8), ranges=False)
 
 
 @cocotb.test()
 async def test_spread_step_8(dut):
-    """Vertex 1/w exponents 8 apart, the first step with the range in the record."""
-    await run_spread(dut, 33, step_triangles(random.Random(33), 8, 8), ranges=True)
+    """One vertex 1/w exponent 8 below the others."""
+    await run_spread(dut, 33, step_triangles(random.Random(33), 8, 8), ranges=False)
 
 
 @cocotb.test()
 async def test_spread_step_9(dut):
-    """Vertex 1/w exponents 9 apart, with the range in the record."""
-    await run_spread(dut, 34, step_triangles(random.Random(34), 9, 8), ranges=True)
+    """One vertex 1/w exponent 9 below the others."""
+    await run_spread(dut, 34, step_triangles(random.Random(34), 9, 8), ranges=False)
+
+
+@cocotb.test()
+async def test_second_small_3(dut):
+    """The second smallest 1/w exponent 3 below the largest, so the clamp takes the vertex probes."""
+    await run_spread(dut, 40, step_triangles(random.Random(40), 3, 8, second=True), ranges=False)
+
+
+@cocotb.test()
+async def test_second_small_4(dut):
+    """The second smallest 1/w exponent 4 below the largest, the first step with the range in the record."""
+    await run_spread(dut, 41, step_triangles(random.Random(41), 4, 8, second=True), ranges=True)
+
+
+@cocotb.test()
+async def test_second_small_5(dut):
+    """The second smallest 1/w exponent 5 below the largest, with the range in the record."""
+    await run_spread(dut, 42, step_triangles(random.Random(42), 5, 8, second=True), ranges=True)
 
 
 @cocotb.test()
 async def test_spread_lines(dut):
-    """Lines in every direction with 1/w exponents 0 to 14 apart, with and without the range."""
+    """Lines in every direction with 1/w exponents 0 to 14 apart, each end the reference in turn, never with the range."""
     rnd = random.Random(35)
     lines = []
     for n in range(32):
@@ -430,7 +453,7 @@ async def test_spread_lines(dut):
         nattr = 1 + n % 8
         attrs = [[rnd.uniform(-4, 4) for _ in range(nattr)] for _ in range(2)]
         lines.append((X, Y, rhw + rhw[:1], attrs + attrs[:1]))
-    await run_spread(dut, 35, lines, ranges=None, kind="line")
+    await run_spread(dut, 35, lines, ranges=False, kind="line")
 
 
 def handover_stream(rnd, pairs, txy=(3, 4)):
@@ -446,10 +469,10 @@ def handover_stream(rnd, pairs, txy=(3, 4)):
             Y = [512 * txy[1] + rnd.randrange(16, 496) for _ in range(3)]
             if (X[1] - X[0]) * (Y[2] - Y[0]) - (X[2] - X[0]) * (Y[1] - Y[0]) > 20000:
                 break
-        top = rnd.randint(120, 134)
-        step = rnd.randint(8, 20) if ranged else rnd.randint(0, 2)
-        rhw = [word_with_exponent(rnd, top), word_with_exponent(rnd, top - step),
-               word_with_exponent(rnd, rnd.randint(top - step, top))]
+        top = rnd.randint(124, 136)
+        second = rnd.randint(4, 12) if ranged else rnd.randint(0, 3)
+        rhw = [word_with_exponent(rnd, top), word_with_exponent(rnd, top - second),
+               word_with_exponent(rnd, top - second - rnd.randint(1, 12))]
         rnd.shuffle(rhw)
         scale = rnd.choice([0.5, 4.0, 50.0])
         attrs = [[rnd.uniform(-scale, scale) for _ in range(nattr)] for _ in range(3)]
