@@ -95,8 +95,8 @@ Test classes
      - ``test_rast_feat.test_feat_ring_wrap``, ``test_feat_empty_first_tile``
    * - perspective-correct attributes with vertex 1/w differing by up to 10^4 and 10^6, with and without centroid, and by 10^4 to 10^7 with the smallest 1/w at each vertex in turn
      - ``test_rast_feat.test_feat_perspective_range``, ``test_interp_persp.test_spread_orders``, ``test_spread_random``
-   * - records with attribute ranges: two vertices with a small 1/w in every order, vertex 1/w exponents exactly 7, 8 and 9 apart on thin and wide triangles, lines with and without ranges, primitives with and without ranges back to back with 1 to 8 attributes, and the record rate of one-attribute triangles with ranges
-     - ``test_interp_persp.test_spread_two_small``, ``test_spread_step_7``, ``test_spread_step_8``, ``test_spread_step_9``, ``test_spread_lines``, ``test_range_handover``, ``test_range_handover_stalls``, ``test_range_record_rate``
+   * - perspective planes relative to the vertex with the smallest 1/w and records with attribute ranges: two vertices with a small 1/w in every order, one vertex 1/w exponent 7, 8 and 9 below the others and the second smallest exactly 3, 4 and 5 below the largest on thin and wide triangles, lines with either end as the reference, primitives with and without ranges back to back with 1 to 8 attributes, and the record rate of one-attribute triangles with ranges
+     - ``test_interp_persp.test_spread_two_small``, ``test_spread_step_7``, ``test_spread_step_8``, ``test_spread_step_9``, ``test_second_small_3``, ``test_second_small_4``, ``test_second_small_5``, ``test_spread_lines``, ``test_range_handover``, ``test_range_handover_stalls``, ``test_range_record_rate``
    * - single pixels of four top-level perspective triangles (two outside their planes' clamp range, two with 1/w cancelling inside) on planes rounded once from double precision
      - ``test_interp_persp.test_top_cases``
 
