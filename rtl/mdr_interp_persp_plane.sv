@@ -5,13 +5,14 @@ module mdr_interp_persp_plane
   localparam int unsigned Lanes     = 4,
   localparam int unsigned MagW      = 21,         // normalized reference offset
   localparam int unsigned LenW      = 5,          // bit length of a reference offset
-  localparam int unsigned Frac      = 30,         // window bits below its top
+  localparam int unsigned Frac      = 34,         // window bits below its top
   localparam int unsigned WinW      = Frac + 3,   // signed sum of four window terms
   localparam int unsigned ProdW     = Frac,       // product bits kept for the window
-  localparam int unsigned LaneGuard = 2,          // lane grid bits below the larger gradient
+  localparam int unsigned LaneGuard = 6,          // lane grid bits below the larger gradient
   localparam int unsigned GridW     = 24 + LaneGuard,  // gradient magnitude on the lane grid
   localparam int unsigned LaneW     = 31 + LaneGuard,
-  localparam int unsigned ShiftW    = 5,
+  localparam int unsigned LaneFrac  = 30 + LaneGuard,  // lane grid bits below the lane offset bound
+  localparam int unsigned ShiftW    = 6,          // aligns a term out of the window entirely
   localparam int unsigned TopW      = 11,         // biased exponent with headroom, signed
   localparam int unsigned MantW     = 20          // lane mantissa with its leading one
 ) (
@@ -220,7 +221,7 @@ module mdr_interp_persp_plane
                                           sample + lane_t'({grid_mag_q[1], 4'd0});
         default: offset = sample + pixel_xy_q;
       endcase
-      offset = offset >>> (32'(shift_q[3]) + LaneGuard);
+      offset = offset >>> (32'(shift_q[3]) + LaneFrac - Frac);
       lane_off_q[lane] <= probe_s3_i ? lane_t'(0) : offset;
     end
     top_s4_q <= top_s3_q;
