@@ -573,12 +573,18 @@ TOP_CASES = [
                 (1.571307778, -31.810918808, 0.402629346, 14066.567382812),
                 (3.389672279, 140.469985962, 0.953035891, 45.95375824)),
          draw=(1, 1, 0x0000000F), quads=[((1, 1), (10, 0), 0x1000), ((1, 1), (11, 0), 0x0200)]),
+    dict(X=(578, 94, 229), Y=(275, 48, 36),
+         rhw=(762.38916015625, 0.004404312931001186, 0.012373482808470726),
+         attrs=((-3.4642887, 1.3378614, -3.1731079, 2.9970121),
+                (-0.2759144, -0.2622689, -2.9877992, -0.2840778),
+                (3.8398655, -0.8090583, 1.8767105, -3.2168050)),
+         draw=(1, 1, 0x88888888), quads=[((0, 0), (5, 1), 0x0090)]),
 ]
 
 
 @cocotb.test()
 async def test_top_cases(dut):
-    """Pixels of the top-level perspective cases on planes rounded once from double precision."""
+    """Pixels of the top-level perspective cases on planes rounded once from double precision, the last on the edge between two small 1/w."""
     rnd = random.Random(39)
     toks, beats, expect = [], [], []
     for n, case in enumerate(TOP_CASES):
@@ -609,4 +615,4 @@ async def test_top_cases(dut):
                     err = abs(bits_f32(values[8 * p + i]) - want) / scale / 2.0 ** -12
                     dut._log.info(f"case {prim.seq} at ({x}, {y}) attribute {i}: "
                                   f"{bits_f32(values[8 * p + i])!r}, expected {want!r}, {err:.3f} of the bound")
-    assert env.checked == 8 + 3 + 4 + 8
+    assert env.checked == 8 + 3 + 4 + 8 + 4
