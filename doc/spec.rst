@@ -407,9 +407,9 @@ The perspective stage evaluates each plane once per quad at the quad's origin an
 
 The interpolator's head takes a token only against a credit of its token queue (four entries, behind two stages), and a quad of an external-shading draw also against one of its attribute queue (64 entries in RAM). So at most 64 such quads are between the head and the shading dispatch, and the head waits while all 64 are there. Depth and Gouraud color of a quad reach the token queue two cycles after the head takes it, and its attributes are written to the attribute queue eight cycles after. Read data of the RAM lands in a two-entry output queue in flops, so that no macro drives the attribute stream, and an entry is offered there three cycles after it is written at the earliest.
 
-Each plane is evaluated once per quad, at the centre of the quad's top-left pixel, as a fixed-point sum in a window whose top bounds every term: the value at the reference, the two gradient products and the lane offsets. The offset of that point from the perspective reference vertex is an exact integer, each gradient product is exact before it is aligned, and the window keeps 30 bits below its top, so the evaluation adds less error than the rounding of the setup's binary32 planes. The pixel and sample offsets of the four lanes are exact sums of the gradients on the grid of the larger gradient with two guard bits. Each lane is normalized once, to a 20-bit mantissa. The vertex values for the clamp come from the same stage: the primitive's own slot probes the reference vertex and the vertex after it, and the slot behind it probes the third, so the head takes no token in the two cycles after an external-shading primitive. A record with ``ranges`` gives the range instead, and the probes' values are not used. Its range words stay in the record slot with the plane beats, and the slot is held until the primitive's first probe reaches the clamp stage, eight cycles after the head takes it instead of three, so the clamp loads the range from the slot and the range needs no registers of its own. Records with ``ranges`` of fewer than nine plane beats therefore follow each other at about ``(beats + 9) / 2`` cycles a record on the plane stream.
+Each plane is evaluated once per quad, at the centre of the quad's top-left pixel, as a fixed-point sum in a window whose top bounds every term: the value at the reference, the two gradient products and the lane offsets. The offset of that point from the perspective reference vertex is an exact integer, each gradient product is exact before it is aligned, and the window keeps 34 bits below its top, so the evaluation adds less error than the rounding of the setup's binary32 planes, also where the sum cancels to a small fraction of its largest term. The pixel and sample offsets of the four lanes are exact sums of the gradients on the grid of the larger gradient with six guard bits. Each lane is normalized once, to a 20-bit mantissa. The vertex values for the clamp come from the same stage: the primitive's own slot probes the reference vertex and the vertex after it, and the slot behind it probes the third, so the head takes no token in the two cycles after an external-shading primitive. A record with ``ranges`` gives the range instead, and the probes' values are not used. Its range words stay in the record slot with the plane beats, and the slot is held until the primitive's first probe reaches the clamp stage, eight cycles after the head takes it instead of three, so the clamp loads the range from the slot and the range needs no registers of its own. Records with ``ranges`` of fewer than nine plane beats therefore follow each other at about ``(beats + 9) / 2`` cycles a record on the plane stream.
 
-The reciprocal of ``rhw`` is a seed from a 128-entry table and one Newton-Raphson step, 18 bits with the leading one. The step never overshoots, so half of its largest shortfall (2^-17) is added back, and a mantissa of exactly one gives exactly one. For a mantissa just under two the estimate falls below one half, and its leading one is taken one bit lower. The product keeps 19 fraction bits of the attribute and 17 of the reciprocal. The largest error measured by the unit tests that pass is 0.36 of the bound (``make unit-interp_persp``).
+The reciprocal of ``rhw`` is a seed from a 128-entry table and one Newton-Raphson step, 18 bits with the leading one. The step never overshoots, so half of its largest shortfall (2^-17) is added back, and a mantissa of exactly one gives exactly one. For a mantissa just under two the estimate falls below one half, and its leading one is taken one bit lower. The product keeps 19 fraction bits of the attribute and 17 of the reciprocal. The largest error measured by the unit tests that pass is 0.78 of the bound, on a pixel between two small 1/w where the binary32 planes themselves, evaluated exactly, miss by as much (``make unit-interp_persp``).
 
 Tile store
 ~~~~~~~~~~
