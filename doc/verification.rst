@@ -103,6 +103,10 @@ Test classes
      - ``test_rast_feat.test_feat_perspective_range``, ``test_interp_persp.test_spread_orders``, ``test_spread_random``
    * - perspective-correct attributes with vertex 1/w spread from 1 to 10^7, small at one vertex or at two, largest and smallest rhw exponents 7, 8 and 9 apart, largest and second smallest 3, 4 and 5 apart around the rule for ``ranges``, an rhw of zero, subnormal, negative, infinite or NaN (attributes unchecked, coverage and image checked), none to eight attributes, one minimum and two maximum vertices and the reverse, conservative mode, thin triangles, aliased, wide and anti-aliased lines, outline edges, points, subnormal and signed-zero attribute values, and a tile of 64 small triangles with one small 1/w beside a tile of 64 with two, whose records all carry ``ranges``, tied smallest 1/w in both windings, 1/w scaled from 2^-100 to 2^110, mixed draws of every attribute count and line mode on a 128x128 target, and apart from them two triangles whose pixels between two small 1/w binary32 planes cannot hold to the bound, 1x and 4x with centroid
      - ``test_rast_persp``
+   * - perspective planes relative to the vertex with the smallest 1/w and records with attribute ranges: two vertices with a small 1/w in every order, one vertex 1/w exponent 7, 8 and 9 below the others and the second smallest exactly 3, 4 and 5 below the largest on thin and wide triangles, lines with either end as the reference, primitives with and without ranges back to back with 1 to 8 attributes, and the record rate of one-attribute triangles with ranges
+     - ``test_interp_persp.test_spread_two_small``, ``test_spread_step_7``, ``test_spread_step_8``, ``test_spread_step_9``, ``test_second_small_3``, ``test_second_small_4``, ``test_second_small_5``, ``test_spread_lines``, ``test_range_handover``, ``test_range_handover_stalls``, ``test_range_record_rate``
+   * - single pixels of four top-level perspective triangles (two outside their planes' clamp range, two with 1/w cancelling inside) on planes rounded once from double precision
+     - ``test_interp_persp.test_top_cases``
 
 Cover points
 ------------

@@ -1,3 +1,4 @@
+import math
 import os
 import random
 import sys
@@ -9,7 +10,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "interp"))
 
 import fp_model  # noqa: E402
 from interp_stream import (RTOK, TOK_DRAW, TOK_TILE_BEGIN, TOK_TILE_END, Env, Prim,  # noqa: E402
-                           bits_f32, check, make_stream, pack_draw, pack_tile)
+                           bits_f32, check, make_stream, pack_draw, pack_tile, words)
 
 BOUND = 2.0 ** -12
 
@@ -232,9 +233,14 @@ def vertex_orders():
         yield order
 
 
-def spread_stream(rnd, tris, sample_pos):
-    """The quads around each triangle in every tile its box meets, fully covered, 4x at the pixel centres."""
-    toks, beats, expect = [], [], []
+def line_distance(X, Y, x, y):
+    dx, dy = X[1] - X[0], Y[1] - Y[0]
+    return abs(dx * (y - Y[0]) - dy * (x - X[0])) / (dx * dx + dy * dy) ** 0.5
+
+
+def spread_stream(rnd, tris, sample_pos, kind="tri", band=64):
+    """The quads around each primitive in every tile its box meets, fully covered, 4x at the pixel centres."""
+    toks, beats, expect, prims = [], [], [], []
     draw = pack_draw(msaa4=1, centroid=0, shade_ext=1, sample_pos=sample_pos)
     for n, (X, Y, rhw, attrs) in enumerate(tris):
         tiles = {(tx, ty) for tx in range(min(X) // 512, max(X) // 512 + 1)
@@ -243,19 +249,25 @@ def spread_stream(rnd, tris, sample_pos):
             tile = pack_tile(*txy, n % 2)
             toks += [RTOK.pack(kind=TOK_TILE_BEGIN, data=tile), RTOK.pack(kind=TOK_DRAW, data=draw)]
             expect += [("tok", TOK_TILE_BEGIN, tile), ("tok", TOK_DRAW, draw)]
-            prim = Prim(rnd, txy, draw, ext=1, kind=0, nattr=len(attrs[0]), persp_kind="tri",
-                        verts=(list(X), list(Y)), values=(list(rhw), [list(a) for a in attrs]), seq=n)
+            prim = Prim(rnd, txy, draw, ext=1, kind=0 if kind == "tri" else 1, nattr=len(attrs[0]),
+                        persp_kind=kind, verts=(list(X), list(Y)),
+                        values=(list(rhw), [list(a) for a in attrs]), seq=n)
+            prims.append(prim)
             toks.append(prim.token())
             expect.append(("tok", 2, prim.info()))
             beats += [(b, i == len(prim.beats) - 1) for i, b in enumerate(prim.beats)]
             for qy in range(16):
                 for qx in range(16):
                     centre = (512 * txy[0] + 32 * qx + 16, 512 * txy[1] + 32 * qy + 16)
-                    if prim.persp.near(*centre, margin=0.1):
-                        toks.append(prim.quad(qx, qy, 0xFFFF))
-                        expect.append(("quad", prim, qx, qy, 0xFFFF))
+                    if not prim.persp.near(*centre, margin=0.1):
+                        continue
+                    if kind == "line" and line_distance(X, Y, *centre) > band:
+                        continue
+                    toks.append(prim.quad(qx, qy, 0xFFFF))
+                    expect.append(("quad", prim, qx, qy, 0xFFFF))
             toks.append(RTOK.pack(kind=TOK_TILE_END, data=tile))
             expect.append(("tok", TOK_TILE_END, tile))
+    spread_stream.prims = prims
     return toks, beats, expect
 
 
@@ -306,3 +318,301 @@ async def test_spread_random(dut):
     await env.run(toks, beats, limit=400000)
     check(dut, env, expect, margin=0.05)
     assert env.checked >= 24 * 4 * 100
+
+
+# RANGES IN THE RECORD
+def word_with_exponent(rnd, exponent, mantissa=None):
+    return bits_f32(exponent << 23 | (rnd.getrandbits(23) if mantissa is None else mantissa))
+
+
+def thin_or_wide(rnd, thin):
+    """A triangle of positive area about 60 pixels across, or as long and 1.5 pixels wide."""
+    while True:
+        x0, y0 = rnd.randrange(1024, 2560), rnd.randrange(1024, 2560)
+        if thin:
+            length = rnd.randint(600, 1000)
+            angle = rnd.uniform(0, 6.2832)
+            ux, uy = math.cos(angle), math.sin(angle)
+            X = [x0, x0 + round(length * ux), x0 + round(length * ux / 2 - 24 * uy)]
+            Y = [y0, y0 + round(length * uy), y0 + round(length * uy / 2 + 24 * ux)]
+        else:
+            X = [x0] + [x0 + rnd.randint(-960, 960) for _ in range(2)]
+            Y = [y0] + [y0 + rnd.randint(-960, 960) for _ in range(2)]
+        area2 = (X[1] - X[0]) * (Y[2] - Y[0]) - (X[2] - X[0]) * (Y[1] - Y[0])
+        if area2 > (4000 if thin else 100000):
+            return X, Y
+
+
+def rotations(X, Y, rhw, attrs):
+    """The same triangle with each vertex at v0 in turn, winding kept."""
+    for shift in range(3):
+        order = [(k + shift) % 3 for k in range(3)]
+        yield tuple([seq[k] for k in order] for seq in (X, Y, rhw, attrs))
+
+
+def step_triangles(rnd, step, count, second=False):
+    """Thin and wide triangles with one vertex 1/w exponent step below the largest and the other
+    within 3 of it, or with step setting the second smallest, each vertex in turn at v0."""
+    tris = []
+    for n in range(count):
+        top = rnd.randint(120, 136)
+        extreme = n % 2 == 1
+        high = word_with_exponent(rnd, top, (1 << 23) - 1 if extreme else None)
+        if second:
+            middle = word_with_exponent(rnd, top - step, 0 if extreme else None)
+            low = word_with_exponent(rnd, top - step - rnd.randint(1, 12))
+        else:
+            low = word_with_exponent(rnd, top - step, 0 if extreme else None)
+            middle = word_with_exponent(rnd, rnd.randint(top - 3, top))
+        X, Y = thin_or_wide(rnd, thin=(n // 2) % 2 == 0)
+        attrs = [[rnd.uniform(-4, 4) for _ in range(4)] for _ in range(3)]
+        tris += list(rotations(X, Y, [low, high, middle], attrs))
+    return tris
+
+
+async def run_spread(dut, seed, tris, ranges, kind="tri", margin=0.05, min_checked=1000):
+    rnd = random.Random(seed)
+    toks, beats, expect = spread_stream(rnd, tris, rnd.getrandbits(32), kind=kind)
+    given = sum(p.ranges for p in spread_stream.prims)
+    dut._log.info(f"{given} of {len(spread_stream.prims)} records with ranges")
+    if ranges is not None:
+        assert all(p.ranges == ranges for p in spread_stream.prims)
+    env = Env(dut, seed)
+    await env.start()
+    await env.run(toks, beats, limit=400000)
+    check(dut, env, expect, margin=margin)
+    dut._log.info(f"{env.checked} attribute values checked, {env.skipped} outside skipped")
+    assert env.checked >= min_checked
+
+
+@cocotb.test()
+async def test_spread_two_small(dut):
+    """1/w of 1, 1e-5 and 1e-5 in every vertex order, on a wide and a thin triangle."""
+    rnd = random.Random(31)
+    tris = []
+    for thin in (False, True):
+        X, Y = thin_or_wide(rnd, thin)
+        attrs = [[rnd.uniform(-4, 4) for _ in range(3)] for _ in range(3)]
+        for order in vertex_orders():
+            verts = [[seq[k] for k in order] for seq in (X, Y, [1.0, 1e-5, 1e-5], attrs)]
+            tris.append(tuple(verts))
+    await run_spread(dut, 31, tris, ranges=True)
+
+
+@cocotb.test()
+async def test_spread_step_7(dut):
+    """One vertex 1/w exponent 7 below the others, the planes' reference, and the vertex probes."""
+    await run_spread(dut, 32, step_triangles(random.Random(32), 7, 8), ranges=False)
+
+
+@cocotb.test()
+async def test_spread_step_8(dut):
+    """One vertex 1/w exponent 8 below the others."""
+    await run_spread(dut, 33, step_triangles(random.Random(33), 8, 8), ranges=False)
+
+
+@cocotb.test()
+async def test_spread_step_9(dut):
+    """One vertex 1/w exponent 9 below the others."""
+    await run_spread(dut, 34, step_triangles(random.Random(34), 9, 8), ranges=False)
+
+
+@cocotb.test()
+async def test_second_small_3(dut):
+    """The second smallest 1/w exponent 3 below the largest, so the clamp takes the vertex probes."""
+    await run_spread(dut, 40, step_triangles(random.Random(40), 3, 8, second=True), ranges=False)
+
+
+@cocotb.test()
+async def test_second_small_4(dut):
+    """The second smallest 1/w exponent 4 below the largest, the first step with the range in the record."""
+    await run_spread(dut, 41, step_triangles(random.Random(41), 4, 8, second=True), ranges=True)
+
+
+@cocotb.test()
+async def test_second_small_5(dut):
+    """The second smallest 1/w exponent 5 below the largest, with the range in the record."""
+    await run_spread(dut, 42, step_triangles(random.Random(42), 5, 8, second=True), ranges=True)
+
+
+@cocotb.test()
+async def test_spread_lines(dut):
+    """Lines in every direction with 1/w exponents 0 to 14 apart, each end the reference in turn, never with the range."""
+    rnd = random.Random(35)
+    lines = []
+    for n in range(32):
+        x0, y0 = rnd.randrange(1024, 2560), rnd.randrange(1024, 2560)
+        length = rnd.choice([120, 400, 900])
+        angle = 2 * math.pi * (n + rnd.random()) / 32
+        X = [x0, x0 + round(length * math.cos(angle)), x0]
+        Y = [y0, y0 + round(length * math.sin(angle)), y0]
+        top = rnd.randint(118, 136)
+        rhw = [word_with_exponent(rnd, top), word_with_exponent(rnd, top - n % 15)]
+        if n % 2:
+            rhw.reverse()
+        nattr = 1 + n % 8
+        attrs = [[rnd.uniform(-4, 4) for _ in range(nattr)] for _ in range(2)]
+        lines.append((X, Y, rhw + rhw[:1], attrs + attrs[:1]))
+    await run_spread(dut, 35, lines, ranges=False, kind="line")
+
+
+def handover_stream(rnd, pairs, txy=(3, 4)):
+    """Primitives back to back in one tile with one draw state, each with up to four quads near it."""
+    tile = pack_tile(*txy, 0)
+    draw = pack_draw(msaa4=1, centroid=0, shade_ext=1, sample_pos=rnd.getrandbits(32))
+    toks = [RTOK.pack(kind=TOK_TILE_BEGIN, data=tile), RTOK.pack(kind=TOK_DRAW, data=draw)]
+    expect = [("tok", TOK_TILE_BEGIN, tile), ("tok", TOK_DRAW, draw)]
+    beats, prims = [], []
+    for n, (ranged, nattr) in enumerate(pairs):
+        while True:
+            X = [512 * txy[0] + rnd.randrange(16, 496) for _ in range(3)]
+            Y = [512 * txy[1] + rnd.randrange(16, 496) for _ in range(3)]
+            if (X[1] - X[0]) * (Y[2] - Y[0]) - (X[2] - X[0]) * (Y[1] - Y[0]) > 20000:
+                break
+        top = rnd.randint(124, 136)
+        second = rnd.randint(4, 12) if ranged else rnd.randint(0, 3)
+        rhw = [word_with_exponent(rnd, top), word_with_exponent(rnd, top - second),
+               word_with_exponent(rnd, top - second - rnd.randint(1, 12))]
+        rnd.shuffle(rhw)
+        scale = rnd.choice([0.5, 4.0, 50.0])
+        attrs = [[rnd.uniform(-scale, scale) for _ in range(nattr)] for _ in range(3)]
+        prim = Prim(rnd, txy, draw, ext=1, kind=0, nattr=nattr, persp_kind="tri", verts=(X, Y),
+                    values=(rhw, attrs), seq=n)
+        assert prim.ranges == ranged
+        prims.append(prim)
+        toks.append(prim.token())
+        expect.append(("tok", 2, prim.info()))
+        beats += [(b, i == len(prim.beats) - 1) for i, b in enumerate(prim.beats)]
+        near = [(qx, qy) for qy in range(16) for qx in range(16)
+                if prim.persp.near(512 * txy[0] + 32 * qx + 16, 512 * txy[1] + 32 * qy + 16, 0.1)]
+        for qx, qy in rnd.sample(near, min(len(near), rnd.randint(0, 4))):
+            toks.append(prim.quad(qx, qy, 0xFFFF))
+            expect.append(("quad", prim, qx, qy, 0xFFFF))
+    toks.append(RTOK.pack(kind=TOK_TILE_END, data=tile))
+    expect.append(("tok", TOK_TILE_END, tile))
+    return toks, beats, expect, prims
+
+
+def handover_pairs(rnd):
+    """Each count of 1 to 8 with the range, then one without at once, and the reverse, then runs of each."""
+    pairs = []
+    for nattr in range(1, 9):
+        pairs += [(True, nattr), (False, rnd.randint(1, 8))]
+    for nattr in range(1, 9):
+        pairs += [(False, nattr), (True, rnd.randint(1, 8))]
+    for _ in range(24):
+        pairs.append((rnd.random() < 0.5, rnd.randint(1, 8)))
+    return pairs
+
+
+@cocotb.test()
+async def test_range_handover(dut):
+    """Primitives with and without the range back to back, 1 to 8 attributes, at full rate."""
+    rnd = random.Random(36)
+    toks, beats, expect, prims = handover_stream(rnd, handover_pairs(rnd))
+    env = Env(dut, 36)
+    await env.start()
+    await env.run(toks, beats, limit=100000)
+    check(dut, env, expect, margin=0.05)
+    dut._log.info(f"{env.checked} attribute values checked, {env.skipped} outside skipped")
+    assert env.checked >= 1000
+
+
+@cocotb.test()
+async def test_range_handover_stalls(dut):
+    """The same with stalls on every port, so records wait on their beats and slots."""
+    rnd = random.Random(37)
+    toks, beats, expect, prims = handover_stream(rnd, handover_pairs(rnd))
+    env = Env(dut, 37, in_rate=0.8, plane_rate=0.6, out_rate=0.7, attr_rate=0.6)
+    await env.start()
+    await env.run(toks, beats, limit=100000)
+    check(dut, env, expect, margin=0.05)
+    assert env.checked >= 1000
+
+
+@cocotb.test()
+async def test_range_record_rate(dut):
+    """Back-to-back triangles with one attribute and the range, one quad each, within 6 cycles a primitive and 1 a quad."""
+    rnd = random.Random(38)
+    toks, beats, expect, prims = handover_stream(rnd, [(True, 1)] * 64)
+    count = sum(1 for e in expect if e[0] == "quad")
+    env = Env(dut, 38)
+    await env.start()
+    await env.run(toks, beats, limit=100000)
+    check(dut, env, expect, margin=0.05)
+    span = env.out_cycles[-1] - env.out_cycles[2]
+    dut._log.info(f"FIGURE {span} cycles for 64 primitives with the range and {count} quads, "
+                  f"{span / 64:.2f} a primitive")
+    assert span <= 6 * 64 + count
+
+
+# Single pixels of top-level perspective cases: snapped vertices, 1/w, attributes, then
+# the draw (msaa4, centroid, sample positions) and the pixels (tile, quad, coverage)
+TOP_CASES = [
+    dict(X=(174, 368, 307), Y=(62, 249, 289),
+         rhw=(5.955989837646484, 5.226914882659912, 4.1364983189851046e-06),
+         attrs=((1.52597487, 9.343083382, 0.800168991, 1.996829629),
+                (-1.192367077, 163.797744751, 0.892476618, 390474.8125),
+                (1.076785088, -41.781932831, 0.463601381, 5.407472134)),
+         draw=(0, 0, 0x88888888), quads=[((0, 0), (5, 2), 0x000F), ((0, 0), (8, 7), 0x000F)]),
+    dict(X=(454, 483, 448), Y=(456, 454, 489),
+         rhw=(1.9466423988342285, 2.405015707015991, 1.5357043594121933e-05),
+         attrs=((2.019500017, 7.245935917, 0.897378147),
+                (-3.385439157, -175.282333374, 0.39556852),
+                (0.810340643, -222.210021973, 0.587398052)),
+         draw=(1, 0, 0x88888888), quads=[((0, 0), (14, 14), 0xF000)]),
+    dict(X=(999, 1712, 687), Y=(-478, 130, 515),
+         rhw=(2.458896233292762e-07, 1.6492551565170288, 3.0376057225112163e-07),
+         attrs=((-3.020008087, 56.224163055, 0.677811742, -2519.608886719),
+                (-3.616005421, -50.300476074, 0.678820908, 11315.850585938),
+                (3.204531908, -42.599887848, 0.068214461, 5.0463e-05)),
+         draw=(0, 0, 0x88888888), quads=[((1, 0), (8, 7), 0x000F)]),
+    dict(X=(723, 874, 861), Y=(231, 524, 530),
+         rhw=(0.6709718108177185, 8.504517609253526e-05, 9.24009145819582e-05),
+         attrs=((-0.29182905, -250.434402466, 0.562377512, 850.977905273),
+                (1.571307778, -31.810918808, 0.402629346, 14066.567382812),
+                (3.389672279, 140.469985962, 0.953035891, 45.95375824)),
+         draw=(1, 1, 0x0000000F), quads=[((1, 1), (10, 0), 0x1000), ((1, 1), (11, 0), 0x0200)]),
+    dict(X=(578, 94, 229), Y=(275, 48, 36),
+         rhw=(762.38916015625, 0.004404312931001186, 0.012373482808470726),
+         attrs=((-3.4642887, 1.3378614, -3.1731079, 2.9970121),
+                (-0.2759144, -0.2622689, -2.9877992, -0.2840778),
+                (3.8398655, -0.8090583, 1.8767105, -3.2168050)),
+         draw=(1, 1, 0x88888888), quads=[((0, 0), (5, 1), 0x0090)]),
+]
+
+
+@cocotb.test()
+async def test_top_cases(dut):
+    """Pixels of the top-level perspective cases on planes rounded once from double precision, the last on the edge between two small 1/w."""
+    rnd = random.Random(39)
+    toks, beats, expect = [], [], []
+    for n, case in enumerate(TOP_CASES):
+        msaa4, centroid, sample_pos = case["draw"]
+        draw = pack_draw(msaa4=msaa4, centroid=centroid, shade_ext=1, sample_pos=sample_pos)
+        for txy, (qx, qy), cov in case["quads"]:
+            tile = pack_tile(*txy, 0)
+            prim = Prim(rnd, txy, draw, ext=1, kind=0, nattr=len(case["attrs"][0]), persp_kind="tri",
+                        verts=(list(case["X"]), list(case["Y"])),
+                        values=(list(case["rhw"]), [list(a) for a in case["attrs"]]), seq=n)
+            toks += [RTOK.pack(kind=TOK_TILE_BEGIN, data=tile), RTOK.pack(kind=TOK_DRAW, data=draw),
+                     prim.token(), prim.quad(qx, qy, cov), RTOK.pack(kind=TOK_TILE_END, data=tile)]
+            expect += [("tok", TOK_TILE_BEGIN, tile), ("tok", TOK_DRAW, draw), ("tok", 2, prim.info()),
+                       ("quad", prim, qx, qy, cov), ("tok", TOK_TILE_END, tile)]
+            beats += [(b, i == len(prim.beats) - 1) for i, b in enumerate(prim.beats)]
+    env = Env(dut, 39)
+    await env.start()
+    await env.run(toks, beats, limit=20000)
+    check(dut, env, expect, margin=1e9)
+    quads = [e for e in expect if e[0] == "quad"]
+    for (_, prim, qx, qy, cov), got in zip(quads, env.attr):
+        values = words(got, 32, 32)
+        for p in range(4):
+            if (cov >> 4 * p) & 0xF:
+                x, y = prim.eval_point(qx, qy, cov, p)
+                for i in range(prim.nattr):
+                    want, scale = prim.persp.expected(x, y, i)
+                    err = abs(bits_f32(values[8 * p + i]) - want) / scale / 2.0 ** -12
+                    dut._log.info(f"case {prim.seq} at ({x}, {y}) attribute {i}: "
+                                  f"{bits_f32(values[8 * p + i])!r}, expected {want!r}, {err:.3f} of the bound")
+    assert env.checked == 8 + 3 + 4 + 8 + 4
