@@ -9,12 +9,10 @@ Each row is a failing test, a missed target or a feature not yet built, with its
 
    * - item
      - reason
-   * - ``test_rast_feat.test_feat_perspective_range``
-     - When a vertex other than v0 has a 1/w far below the others (a spread of about 10^5 and more), attributes on ``sh_out`` at sample positions outside the triangle leave the range of the vertex values (3.351 where the largest is 3.107), and miss the bound of 2^-12 of the largest vertex value. The interpolator takes the clamp range from the binary32 planes evaluated at the vertices, and at such a vertex the planes cancel to a small value, so they do not hold its attribute values within the bound. Planes rounded once from double precision and evaluated exactly still miss the vertex values of this triangle by 5 times the bound. Inside the triangle the values are within 0.04 of the bound. A fix needs the smallest and largest vertex value of each attribute in the setup record, which would lengthen records of four attributes past the 6 beats that the tile bound allows. It has not been made.
-   * - ``test_interp_persp.test_spread_orders``
-     - The triangle of ``test_feat_perspective_range`` in all six vertex orders, in the interpolator alone. It fails by 5.5 times the bound, for the reason of that row, in the orders that do not put the small 1/w at v0.
-   * - ``test_interp_persp.test_spread_random``
-     - Triangles with vertex 1/w spreads of 10^4 to 10^7. It fails by up to 1973 times the bound at samples outside the triangle when the small 1/w is at v1 or v2, for the reason of the ``test_feat_perspective_range`` row. With the clamp taken from the true vertex values the same outputs are within 0.077 of the bound.
+   * - ``test_rast_persp.test_persp_two_small_limit``
+     - Perspective-correct attributes near a second small 1/w miss the specification's tolerance, a limit of the binary32 plane format. Two triangles with two small 1/w (1.8e-5 and 1.2e-6 against 3.8 and 1.2) miss it at pixels on the edge between their two small vertices, where rhw(X, Y) falls to 1.6e-4 and 1.1e-5 of the largest vertex rhw, by up to 6.1 times. Binary32 planes about the reference vertex, rounded once from exact differences and evaluated exactly, miss it by up to 15.8 times on the same pixels, and two equally valid roundings of those planes differ by 2 bounds there. The clamp keeps every value within the vertex range (attribute ranges in the record). Planes relative to the smallest 1/w and the ranges were the second attempt at this target. Carrying wider gradients would take records of eight attributes past the 15 beats that a bin entry can hold.
+   * - ``test_interp_persp.test_spread_two_small``
+     - The same limit in the interpolator alone: triangles whose vertex 1/w are 1, 1e-5 and 1e-5, in every vertex order, miss the bound by up to 10.49 times on the edge between the two small vertices (attribute 2 at (1304, 1448): -2.9860325, exact -2.9939719). The test's planes, rounded once from double precision and evaluated exactly, give -2.9860256 there, 10.50 times the bound.
    * - ``test_rast_sys.test_sys_setup_rate_scattered``
      - 6.26 cycles a record against 4 for indexed strips of three constant-color triangles, each strip on a tile that the 15 strips before it did not touch. The binner keeps 3.96 cycles a record when every record misses its cache (``test_binner.test_rate_scattered_misses``), so the miss lies before it. Index and vertex reads take 3.58 beats a record on the 16-byte read port, and at each strip's restart setup waits for the first triangle's three vertices.
    * - ``test_rast_sys.test_sys_setup_rate_gouraud``
