@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it and read only the requirements and the plan. They worked concrete cases through it (operations that meet on the same state, full queues, errors and resets in mid-operation) and recomputed its budgets. A second reading of the plan against the requirements added the R2 cases, and a review of the rebuilt render path's plan (narrow tokens, the attribute stream, the late queue in the depth unit and two depth lanes) added the R3 cases. Each finding below has its failing case, severity, the fix now in the specification, and the test or run that covers it.
+The architecture was reviewed before design work by reviewers who had no part in it and read only the requirements and the plan. They worked concrete cases through it (operations that meet on the same state, full queues, errors and resets in mid-operation) and recomputed its budgets. A second reading of the plan against the requirements added the R2 cases, and a review of the rebuilt render path's plan (narrow tokens, the attribute stream, the late queue in the depth unit and two depth lanes) added the R3 cases. The R4 cases come from a review of two later changes: attribute ranges in the setup record, and a shorter path for the window of an empty first tile. Each finding below has its failing case, severity, the fix now in the specification, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -172,6 +172,31 @@ The architecture was reviewed before design work by reviewers who had no part in
      - high
      - The write history forgets every entry when a tile end leaves the color write stage, after all writes of the tile are accepted. The depth lanes push their history every cycle, so their entries age out long before a half is reused.
      - ``test_rast_sys.test_sys_color_load_turnover``
+   * - R4-1
+     - Vertex 1/w of 1, 1 and 1e-5 with attributes 0, 1 and 0.5, and a covered pixel centred on the small vertex. Planes about v0 give 0.500747 there for an exact 0.5, 3.06 times the tolerance, and 95 % of such random triangles miss it. Attribute ranges in the record fix the clamp but not these covered pixels.
+     - medium
+     - Setup forms the perspective planes about the vertex with the smallest 1/w, which the header names (``persp_ref``), and rounds each gradient once from an exact numerator. Ranges are kept for a triangle whose second smallest 1/w is also small. Near such a second small vertex binary32 planes still miss the tolerance (listed in the known issues).
+     - ``test_rast_persp.test_persp_spread_orders``, ``test_persp_ties``, ``test_persp_mixed``, ``test_persp_two_small_limit`` (listed), ``test_rast_feat.test_feat_perspective_range``, ``test_interp_persp.test_spread_orders``, ``test_spread_random``, ``test_spread_two_small`` (listed)
+   * - R4-2
+     - A thin triangle (3 square pixels over 60 pixels) whose small 1/w is 7 exponents down gets no ranges and misses the tolerance by 4.87 times. Vertex 1/w of 1e-38, 1e-38 and 1e-43 are subnormal, so their exponents do not measure the spread.
+     - medium
+     - The thin case is fixed by the reference vertex of R4-1. Every rhw must be a positive normal binary32, and for any other rhw the attributes on ``sh_out`` carry any value while coverage, depth and color are unaffected.
+     - ``test_rast_persp.test_persp_thin``, ``test_persp_threshold``, ``test_persp_zero_rhw``, ``test_persp_subnormal``, ``test_persp_extreme_rhw``, ``test_interp_persp.test_spread_step_7``
+   * - R4-3
+     - A color-load pass of 1280x1024 whose tiles each hold 20 small triangles with 6-beat records. The render-phase recurrence lets each tile load stream under the store two tiles before, but the load shares the one read port with the load before it and with the bin-list and record reads, which go first: at least 380 port cycles a tile against the recurrence's 358.
+     - medium
+     - The render-phase bound has a chain of its own for the read port in a color-load pass, which the tile-bound monitor computes on every pass.
+     - ``test_rast_phase`` (five passes measured up to 1,265 cycles over the former bound), ``test_rast_feat.test_feat_empty_first_tile_color_load_store_off``
+   * - R4-4
+     - A 14-beat record 4 beats below a 4 KB boundary needs two read bursts, and an abort between them would leave the interpolator waiting for the planes of the second.
+     - none
+     - No fault: no record straddles a 4 KB page (DR-1), so every record is one burst.
+     - ``test_rast_sys.test_sys_page_crossing``, the bin-list check of every ``test_rast_sys`` test
+   * - R4-5
+     - A strip of Gouraud triangles writes 5-beat records, so the write port holds setup to 5 cycles a triangle. A tile of 30 one-quad triangles with eight attributes and ranges needs 420 record beats against an allowance of 274 cycles.
+     - medium
+     - No change in the design: both are bound by a 16-byte port at one beat a cycle. The customer's targets stay as written, and both cases are listed in the known issues.
+     - ``test_rast_sys.test_sys_setup_rate_gouraud`` (listed), ``test_rast_flow.test_attr_eight_small``, ``test_rast_persp.test_persp_small_tile``
    * - R4-6
      - The short path of empty tiles is a second writer of the rasterizer's output queue. With the stages empty, 7 of the 8 entries full and the interpolator holding off, an empty tile's begin and end would be written into one free entry, so a tile token is lost and the tile never closes.
      - high
