@@ -80,12 +80,12 @@ def draw_get(draw, name):
 
 
 def pack_hdr(kind=0, front=1, color_flat=0, nplanes=0, length=3, draw_idx=0, seq=0,
-             box=(0, 0, 0, 0), aux=0, late_mark=0):
+             box=(0, 0, 0, 0), aux=0, ranges=0, persp_ref=0):
     xmin, xmax, ymin, ymax = box
-    return (put(kind, 0, 2) | put(front, 2, 1) | put(late_mark, 3, 1) | put(color_flat, 4, 1)
+    return (put(kind, 0, 2) | put(front, 2, 1) | put(ranges, 3, 1) | put(color_flat, 4, 1)
             | put(nplanes, 5, 4) | put(length, 9, 4) | put(draw_idx, 13, 8) | put(seq, 21, 16)
             | put(xmin, 37, 12) | put(xmax, 49, 12) | put(ymin, 61, 12) | put(ymax, 73, 12)
-            | put(aux, 88, 40))
+            | put(persp_ref, 85, 2) | put(aux, 88, 40))
 
 
 def pack_tile(tx, ty, half, last=0):
