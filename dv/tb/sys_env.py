@@ -215,16 +215,27 @@ def rhw_exponent(rhw):
     return exponent if (bits >> 31) == 0 and 0 < exponent < 0xFF else None
 
 
+def record_ranges(rec):
+    """Whether a triangle record carries attribute ranges, or None where the spec leaves it open (an rhw that
+    is not positive normal)."""
+    if not rec.state.shade_ext or rec.kind != "tri":
+        return False
+    exponents = [rhw_exponent(v.rhw) for v in rec.verts]
+    if None in exponents:
+        return None
+    exponents.sort()
+    return exponents[2] - exponents[1] >= 4
+
+
 def record_beats(rec):
-    """Beats of a triangle record, or None where the spec leaves it open (an rhw that is not positive normal)."""
+    """Beats of a triangle record, or None where the spec leaves it open."""
     st = rec.state
     if st.shade_ext:
         n = st.attr_count
-        exponents = [rhw_exponent(v.rhw) for v in rec.verts]
-        if None in exponents:
+        ranges = record_ranges(rec)
+        if ranges is None:
             return None
-        exponents.sort()
-        if exponents[2] - exponents[1] >= 4:
+        if ranges:
             return 3 + -(-32 * (5 * n + 3) // 128)
         return 3 + -(-96 * (n + 1) // 128)
     colors = {tuple(unorm8(b) for b in v.attr_bits[:4]) for v in rec.verts}
