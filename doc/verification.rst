@@ -139,7 +139,7 @@ Coverage exclusions
 Other checks
 ------------
 
-- ``make formal`` proves fragment order through the color unit, bin-chain integrity, the FIFO wrapper and the AXI burst rules with SymbiYosys (``formal/README.rst``).
+- ``make formal`` proves fragment order through the color unit, bin-chain integrity, the FIFO wrapper, the AXI burst rules and the order of the rasterizer's tokens through the empty-tile bypass with SymbiYosys (``formal/README.rst``).
 - ``make mutants`` runs the one-line faults of ``dv/mutants/table.tsv`` against their unit tests. A survivor is either proved equivalent, with its kept proof result in ``dv/mutants/equiv``, or waived by argument, and at most two may be waived by argument (``dv/mutants/README.rst``).
 - ``make coverage`` runs the top-level tests on Verilator for line and branch coverage and the cover points above.
 - ``make gate`` runs the full-size netlist of ``make synth`` with the kit's cell and SRAM models in four states (``dv/gate``). Every register starts unknown. The testbench checks that every valid and ready output and ``irq_o`` is low during reset and known for 64 cycles after it, then runs one frame of two triangles through its own AXI memory model, and ``dv/gate/gate_case.py`` compares the final memory image with the model's, as the top-level scoreboard does. The gate-level run does not check the render-time bound or the ``sh_out`` quads, because the frame has no external shading.

@@ -1,0 +1,28 @@
+[options]
+mode prove
+depth 6
+timeout 900
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL --top raster_check mdr_pkg.sv mdr_ring_ptr.sv raster_front_stub.sv raster_coarse_stub.sv raster_fine_stub.sv raster_emit_stub.sv mdr_raster_smooth.sv mdr_raster.sv raster_check.sv
+prep -top raster_check
+chformal -remove raster_check/a_source raster_check/a_order raster_check/a_unique
+memory_map
+setundef -zero -init
+opt -full
+techmap
+opt -fast
+
+[files]
+../rtl/mdr_pkg.sv
+../rtl/mdr_ring_ptr.sv
+../rtl/mdr_raster_smooth.sv
+../rtl/mdr_raster.sv
+raster_front_stub.sv
+raster_coarse_stub.sv
+raster_fine_stub.sv
+raster_emit_stub.sv
+raster_check.sv
