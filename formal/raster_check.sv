@@ -54,30 +54,6 @@ module raster_check
     rst_ni = 1'b1;
     #1 rst_ni = 1'b0;
   end
-
-  // RANDOM STIMULUS
-  // Driven on the falling edge so that no input changes at the sampling edge. In
-  // sparse stretches the stages drain and most tiles are empty, so that the bypass is
-  // taken. Elsewhere the output stalls in long stretches so that the queues fill.
-  always @(negedge clk_i) begin
-    sparse     = (cycle[9:8] == 2'd1);
-    offer      = sparse ? ($urandom_range(15) == 0) : ($urandom_range(3) != 0);
-    choice     = ($urandom_range(sparse ? 0 : 2) == 0) ? 2'd3 : 2'($urandom_range(2));
-    slot       = 1'($urandom_range(1));
-    mark_draw  = ($urandom_range(3) == 0);
-    mark_token = ($urandom_range(3) == 0);
-    abort      = ($urandom_range(255) == 0);
-    ready      = ($urandom_range(3) != 0) ^ (cycle[8:7] == 2'd2);
-    cycle = cycle + 1;
-    if (cycle == 4) begin
-      rst_ni = 1'b1;
-    end
-    if (cycle == Cycles) begin
-      $display("raster_check: %0d cycles, %0d tokens tracked, %0d tiles bypassed, no assertion failed",
-               Cycles, tracked, bypassed);
-      $finish;
-    end
-  end
 `endif
 
   // SCHEDULER TOKENS
@@ -98,6 +74,33 @@ module raster_check
   logic           arm_draw;
   logic           arm_token;
   mdr_rec_hdr_t   tok_hdr;
+
+`ifndef FORMAL
+  // RANDOM STIMULUS
+  // Driven on the falling edge so that no input changes at the sampling edge. In
+  // sparse stretches every tile is empty and its begin comes after the stages have
+  // drained, so that the bypass is taken. Elsewhere the output stalls in long
+  // stretches so that the queues fill.
+  always @(negedge clk_i) begin
+    sparse     = cycle[9];
+    offer      = sparse ? (in_tile_q || ($urandom_range(15) == 0)) : ($urandom_range(3) != 0);
+    choice     = ($urandom_range(sparse ? 0 : 2) == 0) ? 2'd3 : 2'($urandom_range(2));
+    slot       = 1'($urandom_range(1));
+    mark_draw  = ($urandom_range(3) == 0);
+    mark_token = ($urandom_range(3) == 0);
+    abort      = ($urandom_range(255) == 0);
+    ready      = ($urandom_range(3) != 0) ^ (cycle[8:7] == 2'd2);
+    cycle = cycle + 1;
+    if (cycle == 4) begin
+      rst_ni = 1'b1;
+    end
+    if (cycle == Cycles) begin
+      $display("raster_check: %0d cycles, %0d tokens tracked, %0d tiles bypassed, no assertion failed",
+               Cycles, tracked, bypassed);
+      $finish;
+    end
+  end
+`endif
 
   always_comb begin
     new_tok = '0;
