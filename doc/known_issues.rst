@@ -31,5 +31,7 @@ Each row is a failing test, a missed target or a feature not yet built, with its
      - Four drawn rows of ``make mutants`` survive. Three are proved equal to the original module by eqy and carry that proof in ``dv/mutants/waivers.tsv``: 14 (``mdr_raster_fine``), 15 (``mdr_bin_cache``) and 31 (``mdr_line_back``). Row 32 is waived by argument (next row). We read the customer's limit of two waived as counting the survivors without a proof, which is one. Read as counting every survivor, the four exceed it. A row leaves the table only if it does not build or its line is gone, so all four stay.
    * - mutant 32 waived by argument
      - Row 32 of ``make mutants`` (``mdr_line_back``, the per-line registers written on ``in_valid_i || in_first_i``) survives every line setup test and is waived by argument. No test can kill it while the primitive is held at the port. The sequential miter ``dv/mutants/equiv/m32.sby`` proves without bound that every per-line register that can still be read agrees between the two versions and that every read of one finds the same value (tasks ``order`` and ``values``). Its tasks ``stage1``, ``stage2`` and ``outputs``, which carry this through the identical multipliers behind the reads to the record store, were not decided within 600 s each, so the row is not counted as proved.
+   * - token order through the rasterizer's empty-tile bypass proved to 18 cycles only
+     - The proof ``raster`` of ``make formal`` checks the order, uniqueness and source of tokens through the bypass to a depth of 18 cycles, with the front end, coarse, fine and quad-walk stages replaced by models that carry only token kinds. The first bypass behind a tile with a primitive is reached only in cycle 18, so the dropped copies of such a tile are checked by the simulator run of the same harness (``tools/formal_sim.sh``) and by ``test_raster``, not by the proof. ``abc pdr`` gave no result within ten minutes and the order properties are not k-inductive at depth 6. The room of the output queue (``raster_room``) is proved without bound.
    * - layout of the top level and of the block as a whole
      - ``make pnr`` lays out all fourteen units at the product configuration. The register slices between the units and at the ports (9,090 registers of two-entry slices with no other logic) and the reset synchronizer belong to the top level and are not laid out, and neither is the block as a whole (1.4 million cells), which is only synthesized.
