@@ -192,12 +192,14 @@ class Model:
                 in_pass = True
                 pass_info = self._begin(PassLayout.from_words(words[1:26]))
                 pass_info["abort"] = self.abort_plan.get(self.begin_count)
+                pass_info["counts_before"] = (self.cnt_cull, self.cnt_reject)
                 self.begin_count += 1
             elif op == OP_DRAW:
                 self._draw(pass_info, words)
             elif op == OP_END_PASS and in_pass and pass_info["abort"]:
                 # an aborted pass renders into a copy, and settle_abort() later keeps the tiles the block stored
                 in_pass = False
+                pass_info["counts_after"] = (self.cnt_cull, self.cnt_reject)
                 kept = (bytearray(self.mem), self.last_tile, self.last_binned)
                 self._render(pass_info)
                 pass_info["full_mem"] = self.mem

@@ -150,6 +150,8 @@ class SysEnv(Env):
         binned = info["binned"] if render else words[3]
         self.log.info(f"{tag}: {len(stored)} of {len(info['tile_pq'])} tiles stored, LAST_TILE {last_tile}, "
                       f"{words[3]} binned, {self.shader.accepted} quads out")
+        if not render:
+            await self.settle_counters(info, tag)
         self.model.settle_abort(info, sorted(stored), last_tile, binned)
         self.model.patch_fence(addr, self.model.last_tile, binned)
         await self.check_image()
@@ -160,6 +162,21 @@ class SysEnv(Env):
         self.log.info(f"IRQ_STATUS after the abort {irq:#x}")
         self.quads.drop_partial()
         self.bound.resync()
+
+    async def settle_counters(self, info, tag):
+        """Takes CNT_CULL and CNT_REJECT of a pass aborted in its geometry phase, where they lie between
+        the counts before the pass and the counts of the whole pass.
+
+        The primitives set up before such an abort are not fixed, so neither are the counts.
+        """
+        for k, (reg, name, attr) in enumerate(((REG_CNT_CULL, "CNT_CULL", "cnt_cull"),
+                                                (REG_CNT_REJECT, "CNT_REJECT", "cnt_reject"))):
+            low, high = info["counts_before"][k], info["counts_after"][k]
+            got = await self.rd(reg)
+            if not low <= got <= high:
+                self._fail(f"{tag}: {name} {got}, expected {low} to {high}")
+            else:
+                setattr(self.model, attr, getattr(self.model, attr) + got - high)
 
     async def check_image(self, counters=True):
         m = self.model
