@@ -20,7 +20,8 @@ TOP_TESTS := \
   test_rast_order \
   test_rast_feat \
   test_rast_phase \
-  test_rast_persp
+  test_rast_persp \
+  test_rast_mix
 
 .PHONY: all lint elab test test-model test-units test-top coverage formal mutants synth pnr gate clean
 
