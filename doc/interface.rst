@@ -381,7 +381,7 @@ Pass sequence
 Abort
 -----
 
-A pass is aborted by a host write of ``CTRL.ABORT``, a bus error response, a command error, a ring read error, or the render-time limit (counted in cycles from ``BEGIN_PASS``). On abort no new memory reads, records or tiles are started, every burst in flight completes, and every quad already sent on ``sh_out`` is still taken back on ``sh_ret``. Tiles not yet stored are not stored, except that a store already started completes. A tile that the scheduler began before the abort reached it still passes through the render units, so its window can open after the abort's register write, and it ends without a store. The tile-state table is swept. After a host abort, bus error or time limit the command processor skips ring commands up to and including the aborted pass's ``END_PASS`` and continues with the next command. After a command error or a ring read error it stops parsing, sets ``RING_HALT`` with ``RING_RPTR`` at the failing command, and resumes only when the host writes ``RING_RPTR``. In both cases the next ``FENCE`` reports the abort status. An abort outside a pass is ignored.
+A pass is aborted by a host write of ``CTRL.ABORT``, a bus error response, a command error, a ring read error, or the render-time limit (counted in cycles from ``BEGIN_PASS``). On abort no new memory reads, records or tiles are started, every burst in flight completes, and every quad already sent on ``sh_out`` is still taken back on ``sh_ret``. Tiles not yet stored are not stored, except that a store already started completes. A tile that the scheduler began before the abort reached it still passes through the render units, so its window can open after the abort's register write, and it ends without a store. The tile-state table is swept. After a host abort, bus error or time limit the command processor skips ring commands up to and including the aborted pass's ``END_PASS`` and continues with the next command. After a command error or a ring read error it stops parsing, sets ``RING_HALT`` with ``RING_RPTR`` at the failing command, and resumes only when the host writes ``RING_RPTR``. In both cases the next ``FENCE`` reports the abort status. An abort outside a pass is ignored. ``CNT_CULL`` and ``CNT_REJECT`` count only the primitives that setup took before the abort, so after an abort in the geometry phase each lies between its value before the pass and the value the whole pass would give.
 
 Reset
 -----

@@ -103,6 +103,8 @@ Test classes
      - ``test_rast_feat.test_feat_perspective_range``, ``test_interp_persp.test_spread_orders``, ``test_spread_random``
    * - perspective-correct attributes with vertex 1/w spread from 1 to 10^7, small at one vertex or at two, largest and smallest rhw exponents 7, 8 and 9 apart, largest and second smallest 3, 4 and 5 apart around the rule for ``ranges``, an rhw of zero, subnormal, negative, infinite or NaN (attributes unchecked, coverage and image checked), none to eight attributes, one minimum and two maximum vertices and the reverse, conservative mode, thin triangles, aliased, wide and anti-aliased lines, outline edges, points, subnormal and signed-zero attribute values, and a tile of 64 small triangles with one small 1/w beside a tile of 64 with two, whose records all carry ``ranges``, tied smallest 1/w in both windings, 1/w scaled from 2^-100 to 2^110, mixed draws of every attribute count and line mode on a 128x128 target, and apart from them two triangles whose pixels between two small 1/w binary32 planes cannot hold to the bound, 1x and 4x with centroid
      - ``test_rast_persp``
+   * - random scenes on fixed seeds that mix, within a pass and across passes, triangle lists, strips and fans with restart, aliased, wide and anti-aliased lines, line strips and points, 1x and 4x at random sample positions with and without centroid, fill, conservative and outline modes with edge flags and stipple, external shading with 0 to 8 attributes and one vertex 1/w up to 10^6 below the others beside Gouraud bypass, early and late depth with stencil, blending, logic operations, channel masks and clip rectangles, on 64x64 to 128x128 targets, with empty first tiles, runs of empty tiles, passes without a draw or binned to no tile, color-load passes and passes with store off, random shading latency with kills, memory backpressure, and a host abort at a random cycle of a pass with a clean pass after it
+     - ``test_rast_mix``
 
 Cover points
 ------------
