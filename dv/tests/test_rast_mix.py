@@ -414,17 +414,25 @@ class test_mix_abort(SysTest):
             delay = rng.randrange(8, max(9, length - 80))
             env.model.abort_plan[env.model.begin_count] = PASS_HOST_ABORT
             fence = self.scene_pass(sc, 1 + k % 3, seed, 0x4680 + k, color_load)
+            bound = env.bound
+            before = bound.cycle
             passes = await env.start_frame(sc)
             start = env.doorbell
             while env.memory.cycle < start + delay:
                 await RisingEdge(env.clk)
-            done = sum(1 for c in responses if c > start) == writes
+
+            # The render phase has begun once a window of this pass has opened. Binner write responses do
+            # not tell, since their count can differ between two runs of the same pass.
+            rendering = any(cycle > before for cycle, _ in bound.open.values()) or \
+                any(w["open"] > before for w in bound.windows + bound.closed)
+            binned = sum(1 for c in responses if c > start)
             await env.wr(REG_CTRL, 3)
             env.log.info(f"round {k}: abort {delay} cycles after the doorbell of a pass of {length} cycles, "
-                         f"geometry {'done' if done else 'running'}")
+                         f"{'render phase' if rendering else 'before the first window'}, {binned} of {writes} "
+                         f"binner write responses of the pass without an abort")
             if not await env.wait_fence_or_fail(*fence, 40_000, f"abort in round {k}"):
                 return
-            await env.check_abort(passes[0], fence, PASS_HOST_ABORT, 0, render=done)
+            await env.check_abort(passes[0], fence, PASS_HOST_ABORT, 0, render=rendering)
 
             # a different pass after it
             self.scene_pass(sc, 4 + k % 3, seed + 5, 0x46C0 + k)
