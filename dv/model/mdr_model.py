@@ -673,11 +673,15 @@ class Model:
         cov &= (inbox & self._clip_mask(st, layout, px, py))[:, :, None]
         ny, nx = cov.shape[:2]
         if smooth is not None:
+            # A logic operation takes the coverage-scaled alpha bit by bit, so an alpha within 1/16 of the
+            # exact area can give any alpha in the image.
             tol = info["tolerance"]
+            alpha = 255 if st.logic_en and st.color_mask & 8 else 17
             for j in range(ny):
                 for i in range(nx):
                     if inbox[j, i]:
-                        tol[(int(px[i]), int(py[j]))] = 17
+                        key = (int(px[i]), int(py[j]))
+                        tol[key] = tuple(max(a, b) for a, b in zip(tol.get(key, (0, 0, 0, 0)), (17, 17, 17, alpha)))
             smooth_val = np.rint(smooth * 255).astype(np.int64)
 
         quad_any = cov.reshape(ny // 2, 2, nx // 2, 2, 4).any(axis=(1, 3, 4))
@@ -758,7 +762,25 @@ class Model:
         dst = buf["color"][sl]
         out = self._color_op(st, np.broadcast_to(src[:, :, None], dst.shape), dst)
         dst[...] = np.where(write, out, dst)
+        self._spread_tolerance(info, st, px, py, write)
         return q
+
+    @staticmethod
+    def _spread_tolerance(info, st, px, py, write):
+        """A pixel whose alpha can take any value passes that on to color that blends with it."""
+        tol = info["tolerance"]
+        if not tol or st.logic_en or not st.blend_en:
+            return
+        reads_rgb = {st.blend_src_rgb, st.blend_dst_rgb} & {8, 9, 12}
+        reads_alpha = {st.blend_src_a, st.blend_dst_a} & {8, 9}
+        if not reads_rgb and not reads_alpha:
+            return
+        written = write.any(axis=2)
+        for j in range(len(py)):
+            for i in range(len(px)):
+                key = (int(px[i]), int(py[j]))
+                if written[j, i] and tol.get(key, (0, 0, 0, 0))[3] == 255:
+                    tol[key] = (255, 255, 255, 255) if reads_rgb else tol[key]
 
     def _color_op(self, st, s, d):
         if st.logic_en:

@@ -103,13 +103,15 @@ def compare_memory(actual, expected, exclude, targets, tolerance, log, max_repor
         got = struct.unpack_from("<I", actual, w)[0]
         want = struct.unpack_from("<I", expected, w)[0]
         pixel = None
-        tol = 0
+        tol = (0, 0, 0, 0)
         for layout, tols in targets:
             off = w - layout.target_base
             if 0 <= off < layout.stride * layout.height and off % layout.stride < 4 * layout.width:
                 pixel = ((off % layout.stride) // 4, off // layout.stride)
-                tol = max(tol, tols.get(pixel, 0))
-        if tol and all(abs((got >> (8 * k) & 255) - (want >> (8 * k) & 255)) <= tol for k in range(4)):
+                found = tols.get(pixel, 0)
+                found = (found,) * 4 if isinstance(found, int) else found
+                tol = tuple(max(a, b) for a, b in zip(tol, found))
+        if any(tol) and all(abs((got >> (8 * k) & 255) - (want >> (8 * k) & 255)) <= tol[k] for k in range(4)):
             continue
         what = f"pixel {pixel}" if pixel else f"word {w:#x}"
         errors.append(f"{what}: {got:#010x}, expected {want:#010x}")
