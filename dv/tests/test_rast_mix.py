@@ -461,3 +461,33 @@ class test_mix_small_rhw_at_v1(MixTest):
         sc.end_pass()
         sc.fence(0x4107)
         return sc
+
+
+# 8. ANTI-ALIASED LINES UNDER LOGIC OPERATIONS
+
+@pyuvm.test()
+class test_mix_smooth_logic(MixTest):
+    # Anti-aliased lines under every logic operation over a Gouraud background, 1x and 4x, shaded and in
+    # bypass, then a blend that reads the destination alpha over the whole target. Each line's alpha is only
+    # bound to 1/16 of the exact area, so the image holds any alpha on its pixels and any color where the
+    # last blend read it.
+    kill_rate = 16
+
+    def make_scene(self):
+        rng = random.Random(4108)
+        sc = Scene()
+        sc.begin_pass(layout_at(0, 96, 64, rng))
+        area = Area(96, 64)
+        for k in range(6):
+            add_draw(sc, rng, area, "tris", DrawState(), count=6)
+        for op in range(16):
+            st = DrawState(line_mode=2, line_width=rng.choice((8, 16, 24, 40)), msaa4=op % 2,
+                           sample_pos=sample_positions(rng), shade_ext=op % 3 == 0, attr_count=4, logic_en=1,
+                           logic_op=op, color_mask=rng.choice((0xF, 0xF, 0x8, 0x7)))
+            add_draw(sc, rng, area, "lines" if op % 4 else "line_strip", st)
+        sc.set_state(DrawState(blend_en=1, blend_src_rgb=8, blend_dst_rgb=9, blend_src_a=1, blend_dst_a=8))
+        sc.draw(TOPO_TRIS, [Vtx(-1, -1, attrs=(0.2, 0.6, 0.9, 0.5)), Vtx(200, -1, attrs=(0.2, 0.6, 0.9, 0.5)),
+                            Vtx(-1, 200, attrs=(0.2, 0.6, 0.9, 0.5))])
+        sc.end_pass()
+        sc.fence(0x4108)
+        return sc
