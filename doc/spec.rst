@@ -148,7 +148,7 @@ Perspective-correct attributes
 
 With external shading, setup forms binary32 planes of ``q_i = a_i * rhw`` and of rhw (the vertex's 1/w) over subpixel positions relative to the perspective reference vertex, the one with the smallest rhw (the lowest-numbered of equal ones), which the header names in ``persp_ref``. A plane is exact only at its reference, so the vertex where both planes are smallest is the one where they cannot cancel. The interpolator evaluates at the pixel centre, or centroid as above, ``a_i = q_i(X, Y) / rhw(X, Y)``, and clamps the result to the range of the primitive's vertex values of ``a_i``. The value sent on ``sh_out`` must lie within ``2^-12 * max(1, max |a_i|)`` of the exact perspective-correct value, computed in double precision from the snapped vertex positions and clamped the same way. Pixels with no covered sample carry any value.
 
-The range is ordered as binary32 with both zeros equal. Without ``ranges`` in the header the interpolator takes the vertex values from its own planes. At a vertex other than the reference whose rhw lies far below the largest, the planes of ``q_i`` and rhw both cancel to small values that binary32 gradients cannot hold to the bound, so the range read from them can be wrong there. A triangle with external shading therefore carries its range in the record, with ``ranges`` set, when the biased exponent of its largest rhw exceeds that of its second smallest by 4 or more. A line's reference is the end with the smaller rhw, so a line never needs ``ranges``. Near such a second small vertex the planes also miss the bound on covered pixels, and ``ranges`` only keeps the values within the vertex range. Every rhw must be a positive normal binary32; for a primitive with any other rhw the attributes on ``sh_out`` carry any value, and coverage, depth and color are unaffected.
+The range is ordered as binary32 with both zeros equal, and subnormal values count as zeros. Where vertex values are equal in this order, either of their words can stand in the range. Without ``ranges`` in the header the interpolator takes the vertex values from its own planes. At a vertex other than the reference whose rhw lies far below the largest, the planes of ``q_i`` and rhw both cancel to small values that binary32 gradients cannot hold to the bound, so the range read from them can be wrong there. A triangle with external shading therefore carries its range in the record, with ``ranges`` set, when the biased exponent of its largest rhw exceeds that of its second smallest by 4 or more. A line's reference is the end with the smaller rhw, so a line never needs ``ranges``. Near such a second small vertex the planes also miss the bound on covered pixels, and ``ranges`` only keeps the values within the vertex range. Every rhw must be a positive normal binary32; for a primitive with any other rhw the attributes on ``sh_out`` carry any value, and coverage, depth and color are unaffected.
 
 Depth and stencil
 -----------------
@@ -419,9 +419,9 @@ The perspective stage evaluates each plane once per quad at the quad's origin an
 
 The interpolator's head takes a token only against a credit of its token queue (four entries, behind two stages), and a quad of an external-shading draw also against one of its attribute queue (64 entries in RAM). So at most 64 such quads are between the head and the shading dispatch, and the head waits while all 64 are there. Depth and Gouraud color of a quad reach the token queue two cycles after the head takes it, and its attributes are written to the attribute queue eight cycles after. Read data of the RAM lands in a two-entry output queue in flops, so that no macro drives the attribute stream, and an entry is offered there three cycles after it is written at the earliest.
 
-Each plane is evaluated once per quad, at the centre of the quad's top-left pixel, as a fixed-point sum in a window whose top bounds every term: v0, the two gradient products and the lane offsets. The offset of that point from the perspective reference vertex is an exact integer, each gradient product is exact before it is aligned, and the window keeps 30 bits below its top, so the evaluation adds less error than the rounding of the setup's binary32 planes. The pixel and sample offsets of the four lanes are exact sums of the gradients on the grid of the larger gradient with two guard bits. Each lane is normalized once, to a 20-bit mantissa. The vertex values for the clamp come from the same stage: the primitive's own slot probes v1 and v0 and the slot behind it probes v2, so the head takes no token in the two cycles after an external-shading primitive. A record with ``ranges`` gives the range instead, and the probes' values are not used.
+Each plane is evaluated once per quad, at the centre of the quad's top-left pixel, as a fixed-point sum in a window whose top bounds every term: the value at the reference, the two gradient products and the lane offsets. The offset of that point from the perspective reference vertex is an exact integer, each gradient product is exact before it is aligned, and the window keeps 34 bits below its top, so the evaluation adds less error than the rounding of the setup's binary32 planes, also where the sum cancels to a small fraction of its largest term. The pixel and sample offsets of the four lanes are exact sums of the gradients on the grid of the larger gradient with six guard bits. Each lane is normalized once, to a 20-bit mantissa. The vertex values for the clamp come from the same stage: the primitive's own slot probes the reference vertex and the vertex after it, and the slot behind it probes the third, so the head takes no token in the two cycles after an external-shading primitive. A record with ``ranges`` gives the range instead, and the probes' values are not used. Its range words stay in the record slot with the plane beats, and the slot is held until the primitive's first probe reaches the clamp stage, eight cycles after the head takes it instead of three, so the clamp loads the range from the slot and the range needs no registers of its own. Records with ``ranges`` of fewer than nine plane beats therefore follow each other at about ``(beats + 9) / 2`` cycles a record on the plane stream.
 
-The reciprocal of ``rhw`` is a seed from a 128-entry table and one Newton-Raphson step, 18 bits with the leading one. The step never overshoots, so half of its largest shortfall (2^-17) is added back, and a mantissa of exactly one gives exactly one. For a mantissa just under two the estimate falls below one half, and its leading one is taken one bit lower. The product keeps 19 fraction bits of the attribute and 17 of the reciprocal. The largest error measured by the unit tests is 0.07 of the bound (``make unit-interp_persp``).
+The reciprocal of ``rhw`` is a seed from a 128-entry table and one Newton-Raphson step, 18 bits with the leading one. The step never overshoots, so half of its largest shortfall (2^-17) is added back, and a mantissa of exactly one gives exactly one. For a mantissa just under two the estimate falls below one half, and its leading one is taken one bit lower. The product keeps 19 fraction bits of the attribute and 17 of the reciprocal. The largest error measured by the unit tests that pass is 0.78 of the bound, on a pixel between two small 1/w where the binary32 planes themselves, evaluated exactly, miss by as much (``make unit-interp_persp``).
 
 Tile store
 ~~~~~~~~~~

@@ -39,8 +39,10 @@ module mdr_interp
   localparam int unsigned PerspPlanes = MaxAttrs + 1;
   localparam int unsigned BufBeats   = MaxRecBeats - 3;
   localparam int unsigned BeatIdxW   = $clog2(MaxRecBeats);
-  localparam int unsigned RefW       = 22;   // reference point offset from v0, 1/16 pixel
+  localparam int unsigned RefW       = 22;   // offset from the reference vertex, 1/16 pixel
   localparam int unsigned ProbeGap   = 2;    // idle head cycles after a perspective primitive
+  localparam int unsigned PlaneHold  = 3;    // slot hold until the attribute planes load
+  localparam int unsigned RangeHold  = 8;    // slot hold until the first probe reaches the clamp
 
   logic active_q;
 
@@ -77,7 +79,9 @@ module mdr_interp
   // records are taken while the current primitive's quads flow. A primitive
   // without beats leaves a record already taken in place. The slot of a
   // perspective primitive stays held three cycles after it leaves, until the
-  // attribute planes have loaded it.
+  // attribute planes have loaded it. With ranges it stays held eight cycles,
+  // until the clamp stage has loaded the range words straight from it, so the
+  // range words need no register of their own.
   logic [BeatIdxW-1:0]                 beat_idx_q;
   logic [1:0]                          rec_ready_q;   // per slot
   logic [1:0]                          hold_q;        // per slot
@@ -171,11 +175,13 @@ module mdr_interp
   // A slot is filled only while neither ready nor held and used only while
   // ready, so the two updates below never meet in one slot.
   typedef struct packed {
-    logic valid;
-    logic slot;
+    logic       valid;
+    logic       ranges;
+    logic [3:0] nplanes;
+    logic       slot;
   } release_t;
 
-  release_t release_q [3];
+  release_t release_q [RangeHold];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -184,15 +190,24 @@ module mdr_interp
       fill_slot_q <= 1'b0;
       use_slot_q  <= 1'b0;
       beat_idx_q  <= '0;
-      release_q[0] <= '0;
-      release_q[1] <= '0;
-      release_q[2] <= '0;
+      for (int stage = 0; stage < RangeHold; stage++) begin
+        release_q[stage] <= '0;
+      end
     end else begin
-      release_q[0] <= '{valid: take_ext_prim && in_has_beats, slot: use_slot_q};
-      release_q[1] <= release_q[0];
-      release_q[2] <= release_q[1];
-      if (release_q[2].valid) begin
-        hold_q[release_q[2].slot] <= 1'b0;
+      release_q[0] <= '{
+        valid:   take_ext_prim && in_has_beats,
+        ranges:  in_hdr.ranges,
+        nplanes: in_hdr.nplanes,
+        slot:    use_slot_q
+      };
+      for (int stage = 1; stage < RangeHold; stage++) begin
+        release_q[stage] <= release_q[stage-1];
+      end
+      if (release_q[PlaneHold-1].valid && !release_q[PlaneHold-1].ranges) begin
+        hold_q[release_q[PlaneHold-1].slot] <= 1'b0;
+      end
+      if (release_q[RangeHold-1].valid && release_q[RangeHold-1].ranges) begin
+        hold_q[release_q[RangeHold-1].slot] <= 1'b0;
       end
       if (take_prim && in_has_beats) begin
         rec_ready_q[use_slot_q] <= 1'b0;
@@ -224,10 +239,11 @@ module mdr_interp
 
   // DEPTH AND GOURAUD COLOR
   // verilator lint_off UNUSEDSIGNAL
-  // Nine planes fill 864 of the 896 buffered bits
+  // Each read takes its own part of the buffer: colors, 1/w, attribute planes or ranges
   logic [BufBeats*DataW-1:0]  use_buf;
   logic [BufBeats*DataW-1:0]  rhw_buf;
   logic [BufBeats*DataW-1:0]  held_buf;
+  logic [BufBeats*DataW-1:0]  range_buf;
   // verilator lint_on UNUSEDSIGNAL
   logic                       gouraud;
   logic [DataW-1:0]           depth_beat;
@@ -237,7 +253,8 @@ module mdr_interp
 
   assign use_buf      = slot_buf_q[use_slot_q];
   assign rhw_buf      = slot_buf_q[release_q[0].slot];
-  assign held_buf     = slot_buf_q[release_q[2].slot];
+  assign held_buf     = slot_buf_q[release_q[PlaneHold-1].slot];
+  assign range_buf    = slot_buf_q[release_q[RangeHold-1].slot];
   assign gouraud      = (in_hdr.nplanes == '0) && !in_hdr.color_flat && in_has_beats;
   assign depth_beat   = in_has_beats ? zbeat_q[use_slot_q] : '0;
   assign color_planes = gouraud ? mdr_color_planes_t'(use_buf[2*DataW-1:0]) : '0;
@@ -260,14 +277,22 @@ module mdr_interp
   );
 
   // PERSPECTIVE SLOTS
-  // A perspective primitive probes v1 and v0 in its own slot and v2 in the
-  // first idle cycle behind it. A quad's reference point is its top-left
-  // pixel centre.
+  // The planes are relative to the reference vertex that the header names.
+  // A perspective primitive probes the vertex after the reference and the
+  // reference itself in its own slot, and the third vertex in the first idle
+  // cycle behind it. A quad's reference point is its top-left pixel centre.
   logic signed [RefW-1:0] tile_dx_q;
   logic signed [RefW-1:0] tile_dy_q;
-  logic signed [RefW-1:0] v2_dx_q;
-  logic signed [RefW-1:0] v2_dy_q;
+  logic signed [RefW-1:0] third_dx_q;
+  logic signed [RefW-1:0] third_dy_q;
   logic                   second_probe_q;
+
+  logic signed [SubW-1:0] anchor_x;      // reference vertex
+  logic signed [SubW-1:0] anchor_y;
+  logic signed [SubW-1:0] next_x;        // vertex of the first probe
+  logic signed [SubW-1:0] next_y;
+  logic signed [SubW-1:0] third_x;       // vertex of the second probe
+  logic signed [SubW-1:0] third_y;
 
   logic signed [RefW-1:0] ref_x;
   logic signed [RefW-1:0] ref_y;
@@ -286,22 +311,52 @@ module mdr_interp
     end
   end
 
+  // A line's geometry holds its two ends where a triangle holds v0 and v1
+  always_comb begin
+    unique case (in_hdr.persp_ref)
+      2'd1: begin
+        anchor_x = $signed(in_geom.x1);
+        anchor_y = $signed(in_geom.y1);
+        next_x   = is_tri ? $signed(in_geom.x2) : $signed(in_geom.x0);
+        next_y   = is_tri ? $signed(in_geom.y2) : $signed(in_geom.y0);
+        third_x  = $signed(in_geom.x0);
+        third_y  = $signed(in_geom.y0);
+      end
+      2'd2: begin
+        anchor_x = $signed(in_geom.x2);
+        anchor_y = $signed(in_geom.y2);
+        next_x   = $signed(in_geom.x0);
+        next_y   = $signed(in_geom.y0);
+        third_x  = $signed(in_geom.x1);
+        third_y  = $signed(in_geom.y1);
+      end
+      default: begin
+        anchor_x = $signed(in_geom.x0);
+        anchor_y = $signed(in_geom.y0);
+        next_x   = $signed(in_geom.x1);
+        next_y   = $signed(in_geom.y1);
+        third_x  = $signed(in_geom.x2);
+        third_y  = $signed(in_geom.y2);
+      end
+    endcase
+  end
+
   always_ff @(posedge clk_i) begin
     if (take_prim) begin
-      tile_dx_q <= $signed(RefW'({tile_x_q, 9'd0})) - RefW'($signed(in_geom.x0));
-      tile_dy_q <= $signed(RefW'({tile_y_q, 9'd0})) - RefW'($signed(in_geom.y0));
-      v2_dx_q   <= RefW'($signed(in_geom.x2)) - RefW'($signed(in_geom.x0));
-      v2_dy_q   <= RefW'($signed(in_geom.y2)) - RefW'($signed(in_geom.y0));
+      tile_dx_q  <= $signed(RefW'({tile_x_q, 9'd0})) - RefW'(anchor_x);
+      tile_dy_q  <= $signed(RefW'({tile_y_q, 9'd0})) - RefW'(anchor_y);
+      third_dx_q <= RefW'(third_x) - RefW'(anchor_x);
+      third_dy_q <= RefW'(third_y) - RefW'(anchor_y);
     end
   end
 
   always_comb begin
     if (second_probe_q) begin
-      ref_x = v2_dx_q;
-      ref_y = v2_dy_q;
+      ref_x = third_dx_q;
+      ref_y = third_dy_q;
     end else if (tok_i.kind == TokPrim) begin
-      ref_x = is_point ? '0 : RefW'($signed(in_geom.x1)) - RefW'($signed(in_geom.x0));
-      ref_y = is_point ? '0 : RefW'($signed(in_geom.y1)) - RefW'($signed(in_geom.y0));
+      ref_x = is_point ? '0 : RefW'(next_x) - RefW'(anchor_x);
+      ref_y = is_point ? '0 : RefW'(next_y) - RefW'(anchor_y);
     end else begin
       ref_x = tile_dx_q + RefW'({in_quad.qx, 5'd8});
       ref_y = tile_dy_q + RefW'({in_quad.qy, 5'd8});
@@ -328,6 +383,19 @@ module mdr_interp
   assign slot_planes[0] = rhw_buf[PerspPlanes*96-1:0];
   assign slot_planes[1] = held_buf[PerspPlanes*96-1:0];
 
+  // RANGE WORDS
+  // They follow the last plane word, so their place depends on the plane count.
+  logic [MaxAttrs-1:0][1:0][31:0] range_words;   // smallest, largest
+
+  always_comb begin
+    range_words = '0;
+    for (int planes = 2; planes <= PerspPlanes; planes++) begin
+      if (release_q[RangeHold-1].nplanes == 4'(planes)) begin
+        range_words = range_buf[96*planes +: 64*MaxAttrs];
+      end
+    end
+  end
+
   mdr_interp_persp u_persp (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -338,9 +406,11 @@ module mdr_interp
     .ref_y_i       (ref_y),
     .point_i       (point),
     .nplanes_i     (in_hdr.nplanes),
+    .ranges_i      (in_hdr.ranges),
     .sample_pos_i  (sample_pos_q),
     .rhw_plane_i   (slot_planes[0][0]),
     .attr_planes_i (slot_planes[1][PerspPlanes-1:1]),
+    .range_i       (range_words),
     .attr_valid_o  (persp_valid),
     .attr_o        (persp_attr),
     .idle_o        (persp_idle)
@@ -492,6 +562,12 @@ module mdr_interp
     take_prim && in_has_beats |-> rec_ready_q[use_slot_q]);
   a_second_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
     second_probe_q |-> !take);
+  // The range words are read from a slot that no record refills
+  a_persp_ref : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    take_ext_prim |-> (in_hdr.persp_ref != 2'd3) && (is_tri || (in_hdr.persp_ref != 2'd2)));
+  a_range_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    release_q[RangeHold-1].valid && release_q[RangeHold-1].ranges |->
+    hold_q[release_q[RangeHold-1].slot]);
 `endif
 
 endmodule

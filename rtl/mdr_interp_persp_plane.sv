@@ -5,13 +5,14 @@ module mdr_interp_persp_plane
   localparam int unsigned Lanes     = 4,
   localparam int unsigned MagW      = 21,         // normalized reference offset
   localparam int unsigned LenW      = 5,          // bit length of a reference offset
-  localparam int unsigned Frac      = 30,         // window bits below its top
+  localparam int unsigned Frac      = 34,         // window bits below its top
   localparam int unsigned WinW      = Frac + 3,   // signed sum of four window terms
   localparam int unsigned ProdW     = Frac,       // product bits kept for the window
-  localparam int unsigned LaneGuard = 2,          // lane grid bits below the larger gradient
+  localparam int unsigned LaneGuard = 6,          // lane grid bits below the larger gradient
   localparam int unsigned GridW     = 24 + LaneGuard,  // gradient magnitude on the lane grid
   localparam int unsigned LaneW     = 31 + LaneGuard,
-  localparam int unsigned ShiftW    = 5,
+  localparam int unsigned LaneFrac  = 30 + LaneGuard,  // lane grid bits below the lane offset bound
+  localparam int unsigned ShiftW    = 6,          // aligns a term out of the window entirely
   localparam int unsigned TopW      = 11,         // biased exponent with headroom, signed
   localparam int unsigned MantW     = 20          // lane mantissa with its leading one
 ) (
@@ -29,7 +30,7 @@ module mdr_interp_persp_plane
   input  logic                             prim_s4_i,
   input  logic [3:0][7:0]                  sample_pos_i,   // with prim_s3_i and prim_s4_i
 
-  // Stage 2: offset of the reference point from v0, per axis (x, y)
+  // Stage 2: offset of the evaluation point from the reference vertex, per axis (x, y)
   input  logic [1:0][MagW-1:0]             ref_mag_i,      // leading one at the top
   input  logic [1:0][LenW-1:0]             ref_len_i,      // zero for a zero offset
   input  logic [1:0]                       ref_neg_i,
@@ -37,7 +38,7 @@ module mdr_interp_persp_plane
   // Stage 3: evaluation point per lane (0 centre, 1 + s sample s), vertex probes
   input  logic [Lanes-1:0][2:0]            point_s3_i,
   input  logic                             probe_s3_i,
-  // Stage 4: first probe, whose lane 1 takes v0
+  // Stage 4: first probe, whose lane 1 takes the reference vertex
   input  logic                             first_probe_s4_i,
 
   // Stage 5: lane values
@@ -91,7 +92,7 @@ module mdr_interp_persp_plane
     end
   end
 
-  // v0 for stages 3 and 4
+  // Value at the reference vertex for stages 3 and 4
   logic [23:0] mant_v_q;
   logic [7:0]  exp_v_q;
   logic        neg_v_q;
@@ -220,7 +221,7 @@ module mdr_interp_persp_plane
                                           sample + lane_t'({grid_mag_q[1], 4'd0});
         default: offset = sample + pixel_xy_q;
       endcase
-      offset = offset >>> (32'(shift_q[3]) + LaneGuard);
+      offset = offset >>> (32'(shift_q[3]) + LaneFrac - Frac);
       lane_off_q[lane] <= probe_s3_i ? lane_t'(0) : offset;
     end
     top_s4_q <= top_s3_q;

@@ -43,8 +43,9 @@ module mdr_tri_setup
   localparam int unsigned TArea     = 2;
   localparam int unsigned TDecide   = 3;
   localparam int unsigned TSwap     = 4;
+  localparam int unsigned TNumIn    = 5;
+  localparam int unsigned TNumOut   = 7;
   localparam int unsigned TRecipOut = 14;
-  localparam int unsigned TScale    = 15;
   localparam int unsigned TNumer    = 16;
 
   localparam int unsigned DiffW  = SubW + 1;
@@ -160,6 +161,26 @@ module mdr_tri_setup
     return 8'(rounded >> shift);
   endfunction
 
+  // Biased exponent of the largest rhw 4 or more above that of the second
+  // smallest. The exponents of positive normal values order as the values.
+  function automatic logic wide_spread(input mdr_vertex_t [2:0] verts);
+    logic [9:0] exp0;
+    logic [9:0] exp1;
+    logic [9:0] exp2;
+    logic [9:0] high;
+    logic [9:0] low;
+    logic [9:0] middle;
+    exp0   = 10'(verts[0].rhw[30:23]);
+    exp1   = 10'(verts[1].rhw[30:23]);
+    exp2   = 10'(verts[2].rhw[30:23]);
+    high   = (exp0 > exp1) ? exp0 : exp1;
+    high   = (exp2 > high) ? exp2 : high;
+    low    = (exp0 < exp1) ? exp0 : exp1;
+    low    = (exp2 < low) ? exp2 : low;
+    middle = exp0 + exp1 + exp2 - high - low;
+    return (high - middle) >= 10'd4;
+  endfunction
+
   // Positions, guard band and draw state at offset 0
   sub_t [2:0]          x_q;
   sub_t [2:0]          y_q;
@@ -170,6 +191,7 @@ module mdr_tri_setup
   logic                front_cw_q;
   logic [1:0]          cull_q;
   logic [3:0]          attr_count_q;
+  logic                ranges_q;
   logic [DrawIdxW-1:0] draw_idx_q;
 
   // Loaded in every cycle in which no triangle still reads them, so also at
@@ -193,6 +215,7 @@ module mdr_tri_setup
       cull_q         <= prim_i.state.cull;
       attr_count_q   <= (prim_i.state.attr_count > 4'(MaxAttrs)) ? 4'(MaxAttrs) :
                         prim_i.state.attr_count;
+      ranges_q       <= prim_i.state.shade_ext && wide_spread(prim_i.v);
       draw_idx_q     <= prim_i.draw_idx;
     end
   end
@@ -359,9 +382,10 @@ module mdr_tri_setup
   assign geom[5] = swap_q ? y_q[1] : y_q[2];
 
   // PLANE INPUTS
-  // What the gradient stages read from offset 15 to 19, held in one entry per
-  // triangle from offset 5. A triangle enters at most every four cycles, so
-  // four entries cover the fifteen cycles.
+  // What the perspective numerators read at offsets 5 to 7 and the gradient
+  // stages from offset 16 to 19, held in one entry per triangle from offset 5.
+  // A triangle enters at most every four cycles, so four entries cover the
+  // fifteen cycles.
   typedef struct packed {
     diff_t                  dx1;
     diff_t                  dy1;
@@ -371,16 +395,25 @@ module mdr_tri_setup
     dz_t                    dz2;
     logic [3:0][CDiffW-1:0] dc1;
     logic [3:0][CDiffW-1:0] dc2;
+    logic signed [DiffW:0]  dxa;   // the vertices after the perspective reference, from it
+    logic signed [DiffW:0]  dya;
+    logic signed [DiffW:0]  dxb;
+    logic signed [DiffW:0]  dyb;
   } plane_in_t;
 
   localparam int unsigned PlaneInEntries = 4;
 
+  logic [1:0] persp_ref;   // perspective reference after the swap, offsets 3 to 5
+
   plane_in_t plane_in_q [PlaneInEntries];
   plane_in_t plane_in_new;
-  plane_in_t grad_in;
-  // The plane scale reads the position differences only
+  // The depth and color gradients read the differences from v0 only
   // verilator lint_off UNUSEDSIGNAL
-  plane_in_t scale_in;
+  plane_in_t grad_in;
+  // verilator lint_on UNUSEDSIGNAL
+  // The perspective numerators read the differences from the reference only
+  // verilator lint_off UNUSEDSIGNAL
+  plane_in_t num_in;
   // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
@@ -388,6 +421,26 @@ module mdr_tri_setup
     plane_in_new.dy1 = swap_q ? dy2_q : dy1_q;
     plane_in_new.dx2 = swap_q ? dx1_q : dx2_q;
     plane_in_new.dy2 = swap_q ? dy1_q : dy2_q;
+    unique case (persp_ref)
+      2'd1: begin
+        plane_in_new.dxa = (DiffW+1)'(plane_in_new.dx2) - (DiffW+1)'(plane_in_new.dx1);
+        plane_in_new.dya = (DiffW+1)'(plane_in_new.dy2) - (DiffW+1)'(plane_in_new.dy1);
+        plane_in_new.dxb = -(DiffW+1)'(plane_in_new.dx1);
+        plane_in_new.dyb = -(DiffW+1)'(plane_in_new.dy1);
+      end
+      2'd2: begin
+        plane_in_new.dxa = -(DiffW+1)'(plane_in_new.dx2);
+        plane_in_new.dya = -(DiffW+1)'(plane_in_new.dy2);
+        plane_in_new.dxb = (DiffW+1)'(plane_in_new.dx1) - (DiffW+1)'(plane_in_new.dx2);
+        plane_in_new.dyb = (DiffW+1)'(plane_in_new.dy1) - (DiffW+1)'(plane_in_new.dy2);
+      end
+      default: begin
+        plane_in_new.dxa = (DiffW+1)'(plane_in_new.dx1);
+        plane_in_new.dya = (DiffW+1)'(plane_in_new.dy1);
+        plane_in_new.dxb = (DiffW+1)'(plane_in_new.dx2);
+        plane_in_new.dyb = (DiffW+1)'(plane_in_new.dy2);
+      end
+    endcase
     plane_in_new.dz1 = DzW'({1'b0, swap_q ? z_q[2] : z_q[1]}) - DzW'({1'b0, z_q[0]});
     plane_in_new.dz2 = DzW'({1'b0, swap_q ? z_q[1] : z_q[2]}) - DzW'({1'b0, z_q[0]});
     for (int chan = 0; chan < 4; chan++) begin
@@ -416,7 +469,7 @@ module mdr_tri_setup
     end
   end
 
-  assign scale_in = plane_in_q[tag[TScale].slot[1:0]];
+  assign num_in   = plane_in_q[tag_within(tok, tag, TNumIn, 3).slot[1:0]];
   assign grad_in  = plane_in_q[grad_entry_q];
 
   // RECIPROCAL OF AREA2
@@ -475,23 +528,30 @@ module mdr_tri_setup
 
   // PERSPECTIVE PLANES
   logic [2:0][31:0] persp_v0;
+  logic             swap_now;
+  logic [2:0][63:0] persp_range;
   logic [2:0][63:0] persp_grad;
+
+  // The swap is decided in the cycle of offset 3 and registered for offset 4 on
+  assign swap_now = tok[TDecide] ? (area2_q < 0) : swap_q;
 
   mdr_tri_persp u_persp (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .tok_i       (tok),
-    .ring_write_i(tag_within(tok, tag, TSwap, 3).ring),
+    .ring_write_i(tag_within(tok, tag, TNumOut, 3).ring),
     .ring_read_i (tag_within(tok, tag, TNumer, 3).ring),
     .vtx_i       (prim_i.v),
-    .swap_i      (swap_q),
-    .dx1_i       (scale_in.dx1),
-    .dy1_i       (scale_in.dy1),
-    .dx2_i       (scale_in.dx2),
-    .dy2_i       (scale_in.dy2),
+    .swap_now_i  (swap_now),
+    .dxa_i       (num_in.dxa),
+    .dya_i       (num_in.dya),
+    .dxb_i       (num_in.dxb),
+    .dyb_i       (num_in.dyb),
     .r_i         (recip_r),
     .e_i         (recip_e),
     .v0_o        (persp_v0),
+    .ref_o       (persp_ref),
+    .range_o     (persp_range),
     .grad_o      (persp_grad)
   );
 
@@ -518,6 +578,8 @@ module mdr_tri_setup
     .edge_first_i  (edge_first),
     .edge_next_i   (edge_next),
     .v0_i          (persp_v0),
+    .persp_ref_i   (persp_ref),
+    .range_i       (persp_range),
     .present_i     (!drop_q),
     .draw_idx_i    (draw_idx_q),
     .front_i       (front_q),
@@ -526,6 +588,7 @@ module mdr_tri_setup
     .shade_ext_i   (shade_ext_q),
     .flat_i        (flat_q),
     .attr_count_i  (attr_count_q),
+    .ranges_i      (ranges_q),
     .persp_grad_i  (persp_grad),
     .zgrad_i       (zgrad),
     .cgrad_i       (cgrad),
