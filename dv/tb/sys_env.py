@@ -137,7 +137,9 @@ class SysEnv(Env):
             self._fail(f"{tag}: fence record {[hex(w) for w in words]}, expected value {value:#x} status {status}")
         if not render and stored:
             self._fail(f"{tag}: tiles {sorted(stored)} stored by a pass aborted in the geometry phase")
-        if stored and stored != set(range(max(stored) + 1)):
+        # a color-load pass renders and stores only its binned tiles
+        walk = [t for t, (p, _) in enumerate(info["tile_pq"]) if p or not info["layout"].color_load]
+        if stored and stored != set(walk[:len(stored)]):
             self._fail(f"{tag}: stored tiles {sorted(stored)} are not a prefix of the tile walk")
         if stored and last_tile != max(stored):
             self._fail(f"{tag}: LAST_TILE {last_tile}, last tile stored {max(stored)}")
