@@ -491,3 +491,24 @@ class test_mix_smooth_logic(MixTest):
         sc.end_pass()
         sc.fence(0x4108)
         return sc
+
+
+# 9. AN ANTI-ALIASED LINE WHOSE WIDENED BAND ENDS IN THE LAST ROW
+
+@pyuvm.test()
+class test_mix_smooth_line_last_row(MixTest):
+    # An x-major anti-aliased line below a 64-row target. Its band of half width H + 16 reaches row 63 only
+    # past the lower cap, where the cap is extended by 8 subpixels and the band moves up with the slope
+    # (lowest corner at y = 1017.6 subpixels), so its box holds row 63 and the line takes a sequence number.
+    # No pixel gets coverage. Taken from test_mix_smooth_logic on seed 5108.
+    kill_rate = 0
+
+    def make_scene(self):
+        sc = Scene()
+        sc.begin_pass(PassLayout(width=96, height=64, clear_color=0xFF000000))
+        sc.set_state(DrawState(line_mode=2, line_width=40))
+        sc.draw(TOPO_LINES, [Vtx(0, 0, raw_xy=(18565, 19269), attrs=(0.5, 0.25, 0.75, 1.0)),
+                             Vtx(0, 0, raw_xy=(15667, 16963), attrs=(0.5, 0.25, 0.75, 1.0))])
+        sc.end_pass()
+        sc.fence(0x4109)
+        return sc
