@@ -1,3 +1,4 @@
+import math
 import struct
 from dataclasses import dataclass, field
 from fractions import Fraction
@@ -429,14 +430,20 @@ class Model:
         count = abs((b.X >> 4) - (a.X >> 4)) if x_major else abs((b.Y >> 4) - (a.Y >> 4))
         self._s0 = s0 + count
 
+        # corners of the band, whose caps an anti-aliased line extends by 8 subpixels along the major axis,
+        # so that the band's minor extent there moves with the slope
         hb, ext = (h + 16, 8) if smooth else (h, 0)
         if x_major:
-            xs = [a.X - ext * np.sign(dx), b.X + ext * np.sign(dx)]
-            ys = [a.Y - hb - ext, a.Y + hb + ext, b.Y - hb - ext, b.Y + hb + ext]
+            step = ext * (1 if dx > 0 else -1)
+            ends = [(a.X - step, a.Y - Fraction(dy * step, dx)), (b.X + step, b.Y + Fraction(dy * step, dx))]
+            xs = [major for major, _ in ends]
+            ys = [minor + side for _, minor in ends for side in (-hb, hb)]
         else:
-            ys = [a.Y - ext * np.sign(dy), b.Y + ext * np.sign(dy)]
-            xs = [a.X - hb - ext, a.X + hb + ext, b.X - hb - ext, b.X + hb + ext]
-        box = self._box(int(min(xs)), int(max(xs)), int(min(ys)), int(max(ys)), layout)
+            step = ext * (1 if dy > 0 else -1)
+            ends = [(a.Y - step, a.X - Fraction(dx * step, dy)), (b.Y + step, b.X + Fraction(dx * step, dy))]
+            ys = [major for major, _ in ends]
+            xs = [minor + side for _, minor in ends for side in (-hb, hb)]
+        box = self._box(math.floor(min(xs)), math.floor(max(xs)), math.floor(min(ys)), math.floor(max(ys)), layout)
         if box is None:
             self.cnt_cull += 1
             return None
