@@ -404,7 +404,7 @@ class test_mix_abort(SysTest):
             color_load = k % 2
 
             # the pass to its end gives its duration and its binner write responses
-            fence = self.scene_pass(sc, 0, seed, 0x4600 + k, color_load)
+            self.scene_pass(sc, 0, seed, 0x4600 + k, color_load)
             await env.run_frame(sc, max_cycles=self.max_cycles)
             start = env.doorbell
             writes = sum(1 for c in responses if c > start)
