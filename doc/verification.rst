@@ -107,6 +107,8 @@ Test classes
      - ``test_interp_persp.test_spread_two_small``, ``test_spread_step_7``, ``test_spread_step_8``, ``test_spread_step_9``, ``test_second_small_3``, ``test_second_small_4``, ``test_second_small_5``, ``test_spread_lines``, ``test_range_handover``, ``test_range_handover_stalls``, ``test_range_record_rate``
    * - single pixels of four top-level perspective triangles (two outside their planes' clamp range, two with 1/w cancelling inside) on planes rounded once from double precision
      - ``test_interp_persp.test_top_cases``
+   * - random scenes on fixed seeds that mix, within a pass and across passes, triangle lists, strips and fans with restart, aliased, wide and anti-aliased lines, line strips and points, 1x and 4x at random sample positions with and without centroid, fill, conservative and outline modes with edge flags and stipple, external shading with 0 to 8 attributes and one vertex 1/w up to 10^6 below the others beside Gouraud bypass, early and late depth with stencil, blending, logic operations, channel masks and clip rectangles, on 64x64 to 128x128 targets, with empty first tiles, runs of empty tiles, passes without a draw or binned to no tile, color-load passes and passes with store off, random shading latency with kills, memory backpressure, and a host abort at a random cycle of a pass with a clean pass after it
+     - ``test_rast_mix``
 
 Cover points
 ------------

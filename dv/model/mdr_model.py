@@ -1,3 +1,4 @@
+import math
 import struct
 from dataclasses import dataclass, field
 from fractions import Fraction
@@ -192,12 +193,14 @@ class Model:
                 in_pass = True
                 pass_info = self._begin(PassLayout.from_words(words[1:26]))
                 pass_info["abort"] = self.abort_plan.get(self.begin_count)
+                pass_info["counts_before"] = (self.cnt_cull, self.cnt_reject)
                 self.begin_count += 1
             elif op == OP_DRAW:
                 self._draw(pass_info, words)
             elif op == OP_END_PASS and in_pass and pass_info["abort"]:
                 # an aborted pass renders into a copy, and settle_abort() later keeps the tiles the block stored
                 in_pass = False
+                pass_info["counts_after"] = (self.cnt_cull, self.cnt_reject)
                 kept = (bytearray(self.mem), self.last_tile, self.last_binned)
                 self._render(pass_info)
                 pass_info["full_mem"] = self.mem
@@ -427,14 +430,20 @@ class Model:
         count = abs((b.X >> 4) - (a.X >> 4)) if x_major else abs((b.Y >> 4) - (a.Y >> 4))
         self._s0 = s0 + count
 
+        # corners of the band, whose caps an anti-aliased line extends by 8 subpixels along the major axis,
+        # so that the band's minor extent there moves with the slope
         hb, ext = (h + 16, 8) if smooth else (h, 0)
         if x_major:
-            xs = [a.X - ext * np.sign(dx), b.X + ext * np.sign(dx)]
-            ys = [a.Y - hb - ext, a.Y + hb + ext, b.Y - hb - ext, b.Y + hb + ext]
+            step = ext * (1 if dx > 0 else -1)
+            ends = [(a.X - step, a.Y - Fraction(dy * step, dx)), (b.X + step, b.Y + Fraction(dy * step, dx))]
+            xs = [major for major, _ in ends]
+            ys = [minor + side for _, minor in ends for side in (-hb, hb)]
         else:
-            ys = [a.Y - ext * np.sign(dy), b.Y + ext * np.sign(dy)]
-            xs = [a.X - hb - ext, a.X + hb + ext, b.X - hb - ext, b.X + hb + ext]
-        box = self._box(int(min(xs)), int(max(xs)), int(min(ys)), int(max(ys)), layout)
+            step = ext * (1 if dy > 0 else -1)
+            ends = [(a.Y - step, a.X - Fraction(dx * step, dy)), (b.Y + step, b.X + Fraction(dx * step, dy))]
+            ys = [major for major, _ in ends]
+            xs = [minor + side for _, minor in ends for side in (-hb, hb)]
+        box = self._box(math.floor(min(xs)), math.floor(max(xs)), math.floor(min(ys)), math.floor(max(ys)), layout)
         if box is None:
             self.cnt_cull += 1
             return None
@@ -671,11 +680,15 @@ class Model:
         cov &= (inbox & self._clip_mask(st, layout, px, py))[:, :, None]
         ny, nx = cov.shape[:2]
         if smooth is not None:
+            # A logic operation takes the coverage-scaled alpha bit by bit, so an alpha within 1/16 of the
+            # exact area can give any alpha in the image.
             tol = info["tolerance"]
+            alpha = 255 if st.logic_en and st.color_mask & 8 else 17
             for j in range(ny):
                 for i in range(nx):
                     if inbox[j, i]:
-                        tol[(int(px[i]), int(py[j]))] = 17
+                        key = (int(px[i]), int(py[j]))
+                        tol[key] = tuple(max(a, b) for a, b in zip(tol.get(key, (0, 0, 0, 0)), (17, 17, 17, alpha)))
             smooth_val = np.rint(smooth * 255).astype(np.int64)
 
         quad_any = cov.reshape(ny // 2, 2, nx // 2, 2, 4).any(axis=(1, 3, 4))
@@ -756,7 +769,25 @@ class Model:
         dst = buf["color"][sl]
         out = self._color_op(st, np.broadcast_to(src[:, :, None], dst.shape), dst)
         dst[...] = np.where(write, out, dst)
+        self._spread_tolerance(info, st, px, py, write)
         return q
+
+    @staticmethod
+    def _spread_tolerance(info, st, px, py, write):
+        """A pixel whose alpha can take any value passes that on to color that blends with it."""
+        tol = info["tolerance"]
+        if not tol or st.logic_en or not st.blend_en:
+            return
+        reads_rgb = {st.blend_src_rgb, st.blend_dst_rgb} & {8, 9, 12}
+        reads_alpha = {st.blend_src_a, st.blend_dst_a} & {8, 9}
+        if not reads_rgb and not reads_alpha:
+            return
+        written = write.any(axis=2)
+        for j in range(len(py)):
+            for i in range(len(px)):
+                key = (int(px[i]), int(py[j]))
+                if written[j, i] and tol.get(key, (0, 0, 0, 0))[3] == 255:
+                    tol[key] = (255, 255, 255, 255) if reads_rgb else tol[key]
 
     def _color_op(self, st, s, d):
         if st.logic_en:
