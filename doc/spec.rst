@@ -76,7 +76,7 @@ H is the half width in subpixels measured along the minor axis: 8 for aliased li
 
 A point at (X0, Y0) with ``S = point_size >> 1`` (at least 1) covers the samples with ``X0 - S <= X < X0 + S`` and ``Y0 - S <= Y < Y0 + S``.
 
-The bounding box of a line or point is the pixel box of its four corners, computed as for triangles from the minimum and maximum subpixel coordinates of the corners. For an anti-aliased line the corners are those of its widened band (below): the caps are moved 8 subpixels outward along the major axis, and at each moved cap the band reaches ``H + 16`` either side of the line along the minor axis, so the minor coordinate of a corner is in general a fraction of a subpixel, which the box rounds down.
+The bounding box of a line or point is the pixel box of its four corners, computed as for triangles from the minimum and maximum subpixel coordinates of the corners. For an anti-aliased line the box holds its whole widened band (below) with no division: the caps are moved 8 subpixels outward along the major axis, and the corners lie ``H + 24`` either side of the unmoved ends along the minor axis, since at a moved cap the band's minor extent of ``H + 16`` can shift by up to 8 subpixels with the slope.
 
 Stipple
 ~~~~~~~

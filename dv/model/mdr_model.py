@@ -1,4 +1,3 @@
-import math
 import struct
 from dataclasses import dataclass, field
 from fractions import Fraction
@@ -430,20 +429,16 @@ class Model:
         count = abs((b.X >> 4) - (a.X >> 4)) if x_major else abs((b.Y >> 4) - (a.Y >> 4))
         self._s0 = s0 + count
 
-        # corners of the band, whose caps an anti-aliased line extends by 8 subpixels along the major axis,
-        # so that the band's minor extent there moves with the slope
-        hb, ext = (h + 16, 8) if smooth else (h, 0)
+        # an anti-aliased line's caps move 8 subpixels out along the major axis, and the band's minor
+        # extent there, H + 16, shifts by up to 8 with the slope, so the box takes H + 24 at the unmoved ends
+        hb, ext = (h + 24, 8) if smooth else (h, 0)
         if x_major:
-            step = ext * (1 if dx > 0 else -1)
-            ends = [(a.X - step, a.Y - Fraction(dy * step, dx)), (b.X + step, b.Y + Fraction(dy * step, dx))]
-            xs = [major for major, _ in ends]
-            ys = [minor + side for _, minor in ends for side in (-hb, hb)]
+            xs = [a.X - ext * np.sign(dx), b.X + ext * np.sign(dx)]
+            ys = [a.Y - hb, a.Y + hb, b.Y - hb, b.Y + hb]
         else:
-            step = ext * (1 if dy > 0 else -1)
-            ends = [(a.Y - step, a.X - Fraction(dx * step, dy)), (b.Y + step, b.X + Fraction(dx * step, dy))]
-            ys = [major for major, _ in ends]
-            xs = [minor + side for _, minor in ends for side in (-hb, hb)]
-        box = self._box(math.floor(min(xs)), math.floor(max(xs)), math.floor(min(ys)), math.floor(max(ys)), layout)
+            ys = [a.Y - ext * np.sign(dy), b.Y + ext * np.sign(dy)]
+            xs = [a.X - hb, a.X + hb, b.X - hb, b.X + hb]
+        box = self._box(int(min(xs)), int(max(xs)), int(min(ys)), int(max(ys)), layout)
         if box is None:
             self.cnt_cull += 1
             return None

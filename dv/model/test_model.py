@@ -267,13 +267,15 @@ def test_smooth_area_reference():
     assert polygon_area(clip_box(band, 0, 0, 16, 16)) == 128
 
 
-def test_smooth_line_box_from_band_corners():
-    # x-major, the band's lower corner at the moved cap lies at y = 1017.6 subpixels, in row 63
+def test_smooth_line_box_holds_the_band():
+    # x-major, the band's lower corner at the moved cap lies at y = 1017.6 subpixels, in row 63, and the box
+    # takes H + 24 below the unmoved end, y = 1016
     state = DrawState(line_mode=2, line_width=40)
     m, info = records_of(state, TOPO_LINES, [Vtx(0, 0, raw_xy=(18565, 19269)), Vtx(0, 0, raw_xy=(15667, 16963))])
     assert [rec.box for rec in info["records"]] == [(60, 63, 63, 63)] and m.cnt_cull == 0
 
-    # y-major, the band's right corner at the moved cap lies at x = -3.6 subpixels, left of the target
+    # y-major, the band's right corner at the moved cap lies at x = -3.6 subpixels, left of the target, and
+    # the box takes H + 24 right of the unmoved end, x = 3, so the line is kept
     state = DrawState(line_mode=2, line_width=24)
     m, info = records_of(state, TOPO_LINES, [Vtx(0, 0, raw_xy=(-528, 21136)), Vtx(0, 0, raw_xy=(-1488, 15712))])
-    assert info["records"] == [] and m.cnt_cull == 1
+    assert [rec.box for rec in info["records"]] == [(0, 0, 60, 63)] and m.cnt_cull == 0
