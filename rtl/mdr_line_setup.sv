@@ -394,12 +394,14 @@ module mdr_line_setup
   logic signed [PixW-1:0] pix [4];
   logic signed [PixW-1:0] limit_x;
   logic signed [PixW-1:0] limit_y;
-  logic [12:0]            s2_band;
+  logic [12:0]            s2_band;         // minor reach of the box
   logic [3:0]             s2_cap;
   logic                   s2_empty;
   logic [3:0][CoordW-2:0] s2_box;
 
-  assign s2_band = {1'b0, s2_q.half} + (s2_q.smooth ? 13'd16 : 13'd0);
+  // The box takes the widened band 8 subpixels further along the minor axis, because at
+  // a moved cap the band shifts by up to 8 with the slope.
+  assign s2_band = {1'b0, s2_q.half} + (s2_q.smooth ? 13'd24 : 13'd0);
   assign s2_cap  = s2_q.smooth ? 4'd8 : 4'd0;
   assign limit_x = PixW'(pass_i.target_w) - PixW'(1);
   assign limit_y = PixW'(pass_i.target_h) - PixW'(1);

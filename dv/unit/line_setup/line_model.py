@@ -133,13 +133,14 @@ class LineSetupModel:
         band = half + (16 if smooth else 0)
         cap = 8 if smooth else 0
 
-        # Box
+        # Box, which reaches H + 24 along the minor axis for an anti-aliased line to hold its widened band
+        reach = half + (24 if smooth else 0)
         if point:
             xr = yr = half
         elif x_major:
-            xr, yr = cap, band
+            xr, yr = cap, reach
         else:
-            xr, yr = band, cap
+            xr, yr = reach, cap
         box = [(min(x0, x1) - xr) >> 4, (max(x0, x1) + xr) >> 4, (min(y0, y1) - yr) >> 4, (max(y0, y1) + yr) >> 4]
         if box[1] < 0 or box[0] > self.width - 1 or box[3] < 0 or box[2] > self.height - 1:
             self.culls += 1
