@@ -13,18 +13,17 @@ module mdr_tri_persp
   input  logic                         rst_ni,
   // verilator lint_on SYNCASYNCNET
   input  logic [TLast:0]               tok_i,
-  input  logic [1:0]                   ring_write_i,  // ring tag of the triangle at offsets 7 to 9
-  input  logic [1:0]                   ring_read_i,   // ring tag of the triangle at offsets 16 to 19
+  input  logic [1:0]                   ring_write_i,  // ring tag of the triangle at offsets 8 to 10
+  input  logic [1:0]                   ring_read_i,   // ring tag of the triangle at offsets 15 to 17
   // Read at offsets 1 to 3 only: the edge flags, positions and depth are not used here
   // verilator lint_off UNUSEDSIGNAL
   input  mdr_vertex_t [2:0]            vtx_i,
   // verilator lint_on UNUSEDSIGNAL
   input  logic                         swap_now_i,    // swap of the triangle at offsets 3 to 5
-  // Offsets 5 to 7: positions of the two vertices after the reference, in winding order, from it
-  input  logic signed [DiffW:0]        dxa_i,
-  input  logic signed [DiffW:0]        dya_i,
-  input  logic signed [DiffW:0]        dxb_i,
-  input  logic signed [DiffW:0]        dyb_i,
+  // Offsets 5 to 7: positions a and b of the two vertices after the reference, in winding
+  // order, from it, as the magnitude and sign of each numerator factor
+  input  logic [3:0][DiffW:0]          factor_mag_i,  // |dyb|, |dya|, |dxa|, |dxb|
+  input  logic [3:0]                   factor_neg_i,  // dyb < 0, dya > 0, dxa < 0, dxb > 0
   input  logic [31:0]                  r_i,           // offset 14
   input  logic [5:0]                   e_i,
   output logic [Groups-1:0][31:0]      v0_o,          // value at the reference of plane g + 3j at offset 3 + g
@@ -36,15 +35,15 @@ module mdr_tri_persp
   // Group g holds planes g, g + 3 and g + 6, so that position j of a group is
   // the plane of engine j. Plane 0 is rhw itself, plane p > 0 attribute p - 1
   // times rhw. A group moves through the vertex products, differences and
-  // numerators a cycle apart from the next, and through the engines nine
-  // cycles after its numerators.
+  // numerators a cycle apart from the next, and through the engines seven
+  // cycles after its numerators reach the ring.
   localparam int unsigned TLoad     = 1;   // group g of the attributes at 1 + g
   localparam int unsigned TProd     = 2;
   localparam int unsigned TDiff     = 3;
   localparam int unsigned TStore    = 4;
-  localparam int unsigned TNumOut   = 7;
+  localparam int unsigned TNumOut   = 8;
   localparam int unsigned TRecipOut = 14;
-  localparam int unsigned TFetch    = 16;
+  localparam int unsigned TFetch    = 15;
   localparam int unsigned RingSize  = 3;
 
   typedef logic [Groups-1:0][31:0] group_word_t;
@@ -184,29 +183,66 @@ module mdr_tri_persp
     return (swap && (vertex != 2'd0)) ? 2'd3 - vertex : vertex;
   endfunction
 
-  logic [1:0] vert_a;
-  logic [1:0] vert_b;
-
-  assign vert_a = before_swap((ref_post == 2'd2) ? 2'd0 : ref_post + 2'd1, swap_now_i);
-  assign vert_b = before_swap((ref_post == 2'd0) ? 2'd2 : ref_post - 2'd1, swap_now_i);
-
-  // The vertex indices are 0 to 2, so the read names each product
-  function automatic group_word_t vertex_word(input group_word_t [2:0] words, input logic [1:0] vertex);
+  // The vertex indices are 0 to 2, so the select names each product
+  function automatic logic [2:0] vertex_one_hot(input logic [1:0] vertex);
     unique case (vertex)
-      2'd1:    return words[1];
-      2'd2:    return words[2];
-      default: return words[0];
+      2'd1:    return 3'b010;
+      2'd2:    return 3'b100;
+      default: return 3'b001;
     endcase
   endfunction
+
+  // One-hot selects of the reference and of a and b, in the vertex order
+  // before the swap. Both outcomes of the swap are prepared with the
+  // reference, so that the swap decided at offset 3 only picks one.
+  typedef struct packed {
+    logic [2:0] vertex_ref;
+    logic [2:0] vertex_a;
+    logic [2:0] vertex_b;
+  } vertex_sel_t;
+
+  function automatic vertex_sel_t vertex_selects(input logic [1:0] ref_pre_swap, input logic swap);
+    vertex_sel_t sel;
+    logic [1:0]  post;
+    post           = before_swap(ref_pre_swap, swap);
+    sel.vertex_ref = vertex_one_hot(ref_pre_swap);
+    sel.vertex_a   = vertex_one_hot(before_swap((post == 2'd2) ? 2'd0 : post + 2'd1, swap));
+    sel.vertex_b   = vertex_one_hot(before_swap((post == 2'd0) ? 2'd2 : post - 2'd1, swap));
+    return sel;
+  endfunction
+
+  function automatic group_word_t vertex_word(input group_word_t [2:0] words, input logic [2:0] select);
+    group_word_t word;
+    word = '0;
+    for (int vtx = 0; vtx < 3; vtx++) begin
+      if (select[vtx]) begin
+        word = word | words[vtx];
+      end
+    end
+    return word;
+  endfunction
+
+  vertex_sel_t sel_plain_q;
+  vertex_sel_t sel_swap_q;
+  vertex_sel_t sel_now;
+
+  always_ff @(posedge clk_i) begin
+    if (tok_i[TProd]) begin
+      sel_plain_q <= vertex_selects(smallest(rhw_q, 2'd1, 2'd2), 1'b0);
+      sel_swap_q  <= vertex_selects(smallest(rhw_q, 2'd2, 2'd1), 1'b1);
+    end
+  end
+
+  assign sel_now = swap_now_i ? sel_swap_q : sel_plain_q;
 
   group_word_t               q_a;
   group_word_t               q_b;
   group_word_t               q_ref;
   fp_raw_t [Groups-1:0][1:0] diff_raw_q;
 
-  assign q_a   = vertex_word(q_q, vert_a);
-  assign q_b   = vertex_word(q_q, vert_b);
-  assign q_ref = vertex_word(q_q, ref_pre);
+  assign q_a   = vertex_word(q_q, sel_now.vertex_a);
+  assign q_b   = vertex_word(q_q, sel_now.vertex_b);
+  assign q_ref = vertex_word(q_q, sel_now.vertex_ref);
   assign v0_o  = q_ref;
 
   always_ff @(posedge clk_i) begin
@@ -265,9 +301,21 @@ module mdr_tri_persp
 
   // Sum of two products of a binary32 and an integer, each under 2^45 in
   // its mantissa. The operand of the smaller exponent loses bits only when it
-  // lies 48 places down, so far below the rounding point of the sum.
-  function automatic wide_raw_t wide_add(input fp_raw_t a, input fp_raw_t b);
-    wide_raw_t                result;
+  // lies 48 places down, so far below the rounding point of the sum. The
+  // alignment and the addition take a cycle each.
+  typedef struct packed {
+    logic                     nan;
+    logic                     infinite;
+    logic                     inf_sign;
+    logic                     big_sign;
+    logic                     little_sign;
+    logic signed [FpExpW-1:0] exp;
+    logic [FpRawW-1:0]        big_mant;      // upper half of the window, the lower half is zero
+    logic [WideW-1:0]         little_mant;   // shifted, with the sticky bit at the bottom
+  } wide_align_t;
+
+  function automatic wide_align_t wide_align(input fp_raw_t a, input fp_raw_t b);
+    wide_align_t              result;
     // The flags of both operands are read from the arguments
     // verilator lint_off UNUSEDSIGNAL
     fp_raw_t                  big;
@@ -275,11 +323,9 @@ module mdr_tri_persp
     // verilator lint_on UNUSEDSIGNAL
     logic signed [FpExpW-1:0] diff;
     logic [7:0]               shift;
-    logic [WideW-1:0]         big_mant;
-    logic [WideW-1:0]         little_mant;
     logic [WideW-1:0]         lost_mask;
     logic                     sticky;
-    logic [WideW:0]           total;
+    logic [WideW-1:0]         little_mant;
 
     if ((a.mant == '0) || ((b.mant != '0) && (b.exp > a.exp))) begin
       big    = b;
@@ -291,37 +337,50 @@ module mdr_tri_persp
     diff  = big.exp - little.exp;
     shift = (little.mant == '0) ? 8'd0 : (diff > FpExpW'(WideW)) ? 8'(WideW) : 8'(diff);
 
-    big_mant    = {big.mant, {FpRawW{1'b0}}};
     lost_mask   = ~({WideW{1'b1}} << shift);
     sticky      = (shift == 8'(WideW)) ? (little.mant != '0) :
                   (({little.mant, {FpRawW{1'b0}}} & lost_mask) != '0);
     little_mant = (shift == 8'(WideW)) ? '0 : ({little.mant, {FpRawW{1'b0}}} >> shift);
-    little_mant = little_mant | WideW'(sticky);
 
-    result.sign = big.sign;
-    if (big.sign == little.sign) begin
-      total = {1'b0, big_mant} + {1'b0, little_mant};
-    end else if (big_mant >= little_mant) begin
-      total = {1'b0, big_mant - little_mant};
+    result.little_mant = little_mant | WideW'(sticky);
+    result.big_mant    = big.mant;
+    result.big_sign    = big.sign;
+    result.little_sign = little.sign;
+    result.exp         = big.exp;
+    result.nan         = a.nan || b.nan || (a.infinite && b.infinite && (a.sign != b.sign));
+    result.infinite    = a.infinite || b.infinite;
+    result.inf_sign    = a.infinite ? a.sign : b.sign;
+    return result;
+  endfunction
+
+  function automatic wide_raw_t wide_sum(input wide_align_t align);
+    wide_raw_t        result;
+    logic [WideW-1:0] big_mant;
+    logic [WideW:0]   total;
+
+    big_mant    = {align.big_mant, {FpRawW{1'b0}}};
+    result.sign = align.big_sign;
+    if (align.big_sign == align.little_sign) begin
+      total = {1'b0, big_mant} + {1'b0, align.little_mant};
+    end else if (big_mant >= align.little_mant) begin
+      total = {1'b0, big_mant - align.little_mant};
     end else begin
-      total       = {1'b0, little_mant - big_mant};
-      result.sign = little.sign;
+      total       = {1'b0, align.little_mant - big_mant};
+      result.sign = align.little_sign;
     end
 
     // A carry out of the window halves the mantissa, keeping its lowest bit as sticky
     if (total[WideW]) begin
       result.mant = total[WideW:1] | WideW'(total[0]);
-      result.exp  = big.exp + FpExpW'(1);
+      result.exp  = align.exp + FpExpW'(1);
     end else begin
       result.mant = total[WideW-1:0];
-      result.exp  = big.exp;
+      result.exp  = align.exp;
     end
-    result.nan      = a.nan || b.nan || (a.infinite && b.infinite && (a.sign != b.sign));
-    result.infinite = a.infinite || b.infinite;
-    if (a.infinite) begin
-      result.sign = a.sign;
-    end else if (b.infinite) begin
-      result.sign = b.sign;
+    result.nan      = align.nan;
+    result.infinite = align.infinite;
+    if (align.infinite) begin
+      result.sign = align.inf_sign;
     end else if (result.mant == '0) begin
       result.sign = 1'b0;
     end
@@ -359,37 +418,82 @@ module mdr_tri_persp
 
   // A numerator times the reciprocal r * 2^(-31-e), unrounded. r lies in
   // (2^30, 2^31], so the leading one of the product moves over three places.
-  function automatic fp_raw_t num_mul(input num_t num, input logic [31:0] recip_r,
-                                      input logic [5:0] recip_e);
-    fp_raw_t              raw;
-    logic [NumMantW+31:0] prod;
-    prod         = num.mant * recip_r;
-    raw.nan      = num.nan;
-    raw.infinite = num.infinite;
-    raw.zero     = num.mant == '0;
-    raw.sign     = num.sign;
-    raw.exp      = num.exp - FpExpW'(signed'({1'b0, recip_e}));
-    raw.mant     = {prod[NumMantW+31-:FpRawW-1], prod[NumMantW+31-FpRawW+1:0] != '0};
+  // The product is formed from the two halves of r over two cycles, and the
+  // low half of the lower product is kept only as its sticky bit.
+  localparam int unsigned HalfW = 16;
+  localparam int unsigned PartW = NumMantW + HalfW;
+  localparam int unsigned SumW  = NumMantW + 32 - HalfW;
+
+  typedef struct packed {
+    logic                     nan;
+    logic                     infinite;
+    logic                     zero;
+    logic                     sign;
+    logic signed [FpExpW-1:0] exp;
+    logic [PartW-1:0]         high;     // mant * r[31:16]
+    logic [NumMantW-1:0]      low;      // (mant * r[15:0]) >> 16
+    logic                     sticky;   // the 16 bits below low
+  } num_part_t;
+
+  function automatic num_part_t num_part(input num_t num, input logic [31:0] recip_r,
+                                         input logic [5:0] recip_e);
+    num_part_t        part;
+    logic [PartW-1:0] low_prod;
+    low_prod      = PartW'(num.mant) * PartW'(recip_r[HalfW-1:0]);
+    part.high     = PartW'(num.mant) * PartW'(recip_r[31:HalfW]);
+    part.low      = low_prod[PartW-1:HalfW];
+    part.sticky   = low_prod[HalfW-1:0] != '0;
+    part.nan      = num.nan;
+    part.infinite = num.infinite;
+    part.zero     = num.mant == '0;
+    part.sign     = num.sign;
+    part.exp      = num.exp - FpExpW'(signed'({1'b0, recip_e}));
+    return part;
+  endfunction
+
+  // The full product is sum * 2^16 plus the bits under the sticky, below 2^72
+  function automatic fp_raw_t num_mul(input num_part_t part);
+    fp_raw_t         raw;
+    logic [SumW-1:0] sum;
+    sum          = part.high + SumW'(part.low);
+    raw.nan      = part.nan;
+    raw.infinite = part.infinite;
+    raw.zero     = part.zero;
+    raw.sign     = part.sign;
+    raw.exp      = part.exp;
+    raw.mant     = {sum[SumW-1-:FpRawW-1], (sum[SumW-FpRawW:0] != '0) || part.sticky};
     return raw;
   endfunction
 
-  fp_raw_t [Groups-1:0][3:0] num_prod_q;
-  wide_raw_t [Groups-1:0][1:0] num_sum_q;
+  // dq * (neg ? -mag : mag), unrounded
+  function automatic fp_raw_t factor_product(input logic [31:0] dq, input logic [DiffW:0] mag,
+                                             input logic neg);
+    fp_raw_t raw;
+    raw      = fp_mul_int_raw(dq, signed'(24'(mag)));
+    raw.sign = raw.sign ^ neg;
+    return raw;
+  endfunction
+
+  fp_raw_t [Groups-1:0][3:0]     num_prod_q;
+  wide_align_t [Groups-1:0][1:0] num_align_q;
+  wide_raw_t [Groups-1:0][1:0]   num_sum_q;
 
   always_ff @(posedge clk_i) begin
     for (int pos = 0; pos < Groups; pos++) begin
-      num_prod_q[pos][0] <= fp_mul_int_raw(diff_q[pos].dq1, 24'(dyb_i));
-      num_prod_q[pos][1] <= fp_mul_int_raw(diff_q[pos].dq2, -24'(dya_i));
-      num_prod_q[pos][2] <= fp_mul_int_raw(diff_q[pos].dq2, 24'(dxa_i));
-      num_prod_q[pos][3] <= fp_mul_int_raw(diff_q[pos].dq1, -24'(dxb_i));
-      num_sum_q[pos][0]  <= wide_add(num_prod_q[pos][0], num_prod_q[pos][1]);
-      num_sum_q[pos][1]  <= wide_add(num_prod_q[pos][2], num_prod_q[pos][3]);
+      num_prod_q[pos][0] <= factor_product(diff_q[pos].dq1, factor_mag_i[0], factor_neg_i[0]);
+      num_prod_q[pos][1] <= factor_product(diff_q[pos].dq2, factor_mag_i[1], factor_neg_i[1]);
+      num_prod_q[pos][2] <= factor_product(diff_q[pos].dq2, factor_mag_i[2], factor_neg_i[2]);
+      num_prod_q[pos][3] <= factor_product(diff_q[pos].dq1, factor_mag_i[3], factor_neg_i[3]);
+      num_align_q[pos][0] <= wide_align(num_prod_q[pos][0], num_prod_q[pos][1]);
+      num_align_q[pos][1] <= wide_align(num_prod_q[pos][2], num_prod_q[pos][3]);
+      num_sum_q[pos][0]   <= wide_sum(num_align_q[pos][0]);
+      num_sum_q[pos][1]   <= wide_sum(num_align_q[pos][1]);
     end
   end
 
   // NUMERATOR RING
-  // Held from offset 8 + g to 16 + g. A triangle enters at most every four
-  // cycles, so three entries cover the nine cycles.
+  // Held from offset 9 + g to 15 + g. A triangle enters at most every four
+  // cycles, so three entries cover the seven cycles.
   num_pair_t [Groups-1:0] num_ring_q [RingSize][Groups];
   logic [1:0]             num_group;
   logic                   num_store;
@@ -407,27 +511,22 @@ module mdr_tri_persp
   end
 
   // RECIPROCAL
-  // 1/area2 = r * 2^(-31-e) with r of 32 bits, held from offset 17 to 20 for
+  // 1/area2 = r * 2^(-31-e) with r of 32 bits, held from offset 15 to 18 for
   // the engines. The gradients take r unrounded, so that each is rounded once.
   logic [31:0] recip_r_q;
   logic [5:0]  recip_e_q;
-  logic [31:0] recip_r_hold_q;
-  logic [5:0]  recip_e_hold_q;
 
   always_ff @(posedge clk_i) begin
     if (tok_i[TRecipOut]) begin
       recip_r_q <= r_i;
       recip_e_q <= e_i;
     end
-    if (tok_i[TFetch]) begin
-      recip_r_hold_q <= recip_r_q;
-      recip_e_hold_q <= recip_e_q;
-    end
   end
 
   // ENGINES
   // Engine j takes plane g + 3j of group g: its numerators from the ring at
-  // offset 16 + g, two products with the reciprocal and their rounding.
+  // offset 15 + g, two products with the reciprocal over two cycles and
+  // their rounding.
   logic [1:0]             fetch_group;
   num_pair_t [Groups-1:0] fetch_q;
 
@@ -455,12 +554,15 @@ module mdr_tri_persp
   end
 
   for (genvar eng = 0; eng < Groups; eng++) begin : g_engine
+    num_part_t [1:0]  part_q;
     fp_raw_t [1:0]    prod_raw_q;
     logic [1:0][31:0] grad_q;
 
     always_ff @(posedge clk_i) begin
-      prod_raw_q[0] <= num_mul(fetch_q[eng].nx, recip_r_hold_q, recip_e_hold_q);
-      prod_raw_q[1] <= num_mul(fetch_q[eng].ny, recip_r_hold_q, recip_e_hold_q);
+      part_q[0]     <= num_part(fetch_q[eng].nx, recip_r_q, recip_e_q);
+      part_q[1]     <= num_part(fetch_q[eng].ny, recip_r_q, recip_e_q);
+      prod_raw_q[0] <= num_mul(part_q[0]);
+      prod_raw_q[1] <= num_mul(part_q[1]);
       grad_q[0]     <= fp_round(prod_raw_q[0]);
       grad_q[1]     <= fp_round(prod_raw_q[1]);
     end

@@ -44,8 +44,9 @@ module mdr_tri_setup
   localparam int unsigned TDecide   = 3;
   localparam int unsigned TSwap     = 4;
   localparam int unsigned TNumIn    = 5;
-  localparam int unsigned TNumOut   = 7;
+  localparam int unsigned TNumOut   = 8;
   localparam int unsigned TRecipOut = 14;
+  localparam int unsigned TFetch    = 15;
   localparam int unsigned TNumer    = 16;
 
   localparam int unsigned DiffW  = SubW + 1;
@@ -395,10 +396,8 @@ module mdr_tri_setup
     dz_t                    dz2;
     logic [3:0][CDiffW-1:0] dc1;
     logic [3:0][CDiffW-1:0] dc2;
-    logic signed [DiffW:0]  dxa;   // the vertices after the perspective reference, from it
-    logic signed [DiffW:0]  dya;
-    logic signed [DiffW:0]  dxb;
-    logic signed [DiffW:0]  dyb;
+    logic [3:0][DiffW:0]    factor_mag;   // |dyb|, |dya|, |dxa|, |dxb|
+    logic [3:0]             factor_neg;   // dyb < 0, dya > 0, dxa < 0, dxb > 0
   } plane_in_t;
 
   localparam int unsigned PlaneInEntries = 4;
@@ -416,6 +415,17 @@ module mdr_tri_setup
   plane_in_t num_in;
   // verilator lint_on UNUSEDSIGNAL
 
+  // The numerator factors are kept as magnitude and sign, so that the
+  // multipliers behind the entry select see no negation.
+  function automatic logic [DiffW:0] magnitude(input logic signed [DiffW:0] value);
+    return value[DiffW] ? unsigned'(-value) : unsigned'(value);
+  endfunction
+
+  logic signed [DiffW:0] dxa;   // the vertices after the perspective reference, from it
+  logic signed [DiffW:0] dya;
+  logic signed [DiffW:0] dxb;
+  logic signed [DiffW:0] dyb;
+
   always_comb begin
     plane_in_new.dx1 = swap_q ? dx2_q : dx1_q;
     plane_in_new.dy1 = swap_q ? dy2_q : dy1_q;
@@ -423,24 +433,32 @@ module mdr_tri_setup
     plane_in_new.dy2 = swap_q ? dy1_q : dy2_q;
     unique case (persp_ref)
       2'd1: begin
-        plane_in_new.dxa = (DiffW+1)'(plane_in_new.dx2) - (DiffW+1)'(plane_in_new.dx1);
-        plane_in_new.dya = (DiffW+1)'(plane_in_new.dy2) - (DiffW+1)'(plane_in_new.dy1);
-        plane_in_new.dxb = -(DiffW+1)'(plane_in_new.dx1);
-        plane_in_new.dyb = -(DiffW+1)'(plane_in_new.dy1);
+        dxa = (DiffW+1)'(plane_in_new.dx2) - (DiffW+1)'(plane_in_new.dx1);
+        dya = (DiffW+1)'(plane_in_new.dy2) - (DiffW+1)'(plane_in_new.dy1);
+        dxb = -(DiffW+1)'(plane_in_new.dx1);
+        dyb = -(DiffW+1)'(plane_in_new.dy1);
       end
       2'd2: begin
-        plane_in_new.dxa = -(DiffW+1)'(plane_in_new.dx2);
-        plane_in_new.dya = -(DiffW+1)'(plane_in_new.dy2);
-        plane_in_new.dxb = (DiffW+1)'(plane_in_new.dx1) - (DiffW+1)'(plane_in_new.dx2);
-        plane_in_new.dyb = (DiffW+1)'(plane_in_new.dy1) - (DiffW+1)'(plane_in_new.dy2);
+        dxa = -(DiffW+1)'(plane_in_new.dx2);
+        dya = -(DiffW+1)'(plane_in_new.dy2);
+        dxb = (DiffW+1)'(plane_in_new.dx1) - (DiffW+1)'(plane_in_new.dx2);
+        dyb = (DiffW+1)'(plane_in_new.dy1) - (DiffW+1)'(plane_in_new.dy2);
       end
       default: begin
-        plane_in_new.dxa = (DiffW+1)'(plane_in_new.dx1);
-        plane_in_new.dya = (DiffW+1)'(plane_in_new.dy1);
-        plane_in_new.dxb = (DiffW+1)'(plane_in_new.dx2);
-        plane_in_new.dyb = (DiffW+1)'(plane_in_new.dy2);
+        dxa = (DiffW+1)'(plane_in_new.dx1);
+        dya = (DiffW+1)'(plane_in_new.dy1);
+        dxb = (DiffW+1)'(plane_in_new.dx2);
+        dyb = (DiffW+1)'(plane_in_new.dy2);
       end
     endcase
+    plane_in_new.factor_mag[0] = magnitude(dyb);
+    plane_in_new.factor_mag[1] = magnitude(dya);
+    plane_in_new.factor_mag[2] = magnitude(dxa);
+    plane_in_new.factor_mag[3] = magnitude(dxb);
+    plane_in_new.factor_neg[0] = dyb < 0;
+    plane_in_new.factor_neg[1] = dya > 0;
+    plane_in_new.factor_neg[2] = dxa < 0;
+    plane_in_new.factor_neg[3] = dxb > 0;
     plane_in_new.dz1 = DzW'({1'b0, swap_q ? z_q[2] : z_q[1]}) - DzW'({1'b0, z_q[0]});
     plane_in_new.dz2 = DzW'({1'b0, swap_q ? z_q[1] : z_q[2]}) - DzW'({1'b0, z_q[0]});
     for (int chan = 0; chan < 4; chan++) begin
@@ -457,19 +475,22 @@ module mdr_tri_setup
     end
   end
 
-  // The entry of the numerator stages is chosen a cycle ahead, from the
+  // The entries of the numerator stages are chosen a cycle ahead, from the
   // offsets before them, so that only a register selects the multiplier inputs.
+  logic [1:0] num_entry_q;
   logic [1:0] grad_entry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      num_entry_q  <= '0;
       grad_entry_q <= '0;
     end else begin
+      num_entry_q  <= tag_within(tok, tag, TNumIn - 1, 3).slot[1:0];
       grad_entry_q <= tag_within(tok, tag, TNumer - 1, 4).slot[1:0];
     end
   end
 
-  assign num_in   = plane_in_q[tag_within(tok, tag, TNumIn, 3).slot[1:0]];
+  assign num_in   = plane_in_q[num_entry_q];
   assign grad_in  = plane_in_q[grad_entry_q];
 
   // RECIPROCAL OF AREA2
@@ -540,13 +561,11 @@ module mdr_tri_setup
     .rst_ni      (rst_ni),
     .tok_i       (tok),
     .ring_write_i(tag_within(tok, tag, TNumOut, 3).ring),
-    .ring_read_i (tag_within(tok, tag, TNumer, 3).ring),
+    .ring_read_i (tag_within(tok, tag, TFetch, 3).ring),
     .vtx_i       (prim_i.v),
     .swap_now_i  (swap_now),
-    .dxa_i       (num_in.dxa),
-    .dya_i       (num_in.dya),
-    .dxb_i       (num_in.dxb),
-    .dyb_i       (num_in.dyb),
+    .factor_mag_i(num_in.factor_mag),
+    .factor_neg_i(num_in.factor_neg),
     .r_i         (recip_r),
     .e_i         (recip_e),
     .v0_o        (persp_v0),
@@ -618,6 +637,8 @@ module mdr_tri_setup
     tok_q[1] |-> tok_q[3:2] == '0 && !start);
   a_recip_on_time : assert property (@(posedge clk_i) disable iff (!rst_ni)
     recip_valid |-> tok[TRecipOut]);
+  a_num_entry : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    num_entry_q == tag_within(tok, tag, TNumIn, 3).slot[1:0]);
   a_grad_entry : assert property (@(posedge clk_i) disable iff (!rst_ni)
     grad_entry_q == tag_within(tok, tag, TNumer, 4).slot[1:0]);
   // The record keeps 21 bits of A and B and 40 of C
