@@ -353,19 +353,37 @@ module mdr_tri_persp
     return result;
   endfunction
 
+  // The lower half of the larger operand is zero, so each case needs one
+  // add or subtract of the upper halves, and the lower half of the sum is
+  // the smaller operand's or its negation with a borrow.
   function automatic wide_raw_t wide_sum(input wide_align_t align);
-    wide_raw_t        result;
-    logic [WideW-1:0] big_mant;
-    logic [WideW:0]   total;
+    wide_raw_t         result;
+    logic [FpRawW-1:0] little_high;
+    logic [FpRawW-1:0] little_low;
+    logic              borrow;
+    logic [FpRawW:0]   high_sum;
+    logic [FpRawW:0]   high_diff;     // upper half of big - little, negative when little is larger
+    logic [FpRawW-1:0] high_rev;      // upper half of little - big
+    logic [WideW:0]    total;
+    logic              zero;
 
-    big_mant    = {align.big_mant, {FpRawW{1'b0}}};
+    little_high = align.little_mant[WideW-1:FpRawW];
+    little_low  = align.little_mant[FpRawW-1:0];
+    borrow      = little_low != '0;
+    high_sum    = {1'b0, align.big_mant} + {1'b0, little_high};
+    high_diff   = {1'b0, align.big_mant} - {1'b0, little_high} - (FpRawW+1)'(borrow);
+    high_rev    = little_high - align.big_mant;
+
     result.sign = align.big_sign;
     if (align.big_sign == align.little_sign) begin
-      total = {1'b0, big_mant} + {1'b0, align.little_mant};
-    end else if (big_mant >= align.little_mant) begin
-      total = {1'b0, big_mant - align.little_mant};
+      total = {high_sum, little_low};
+      zero  = (align.big_mant == '0) && (little_high == '0) && !borrow;
+    end else if (!high_diff[FpRawW]) begin
+      total = {1'b0, high_diff[FpRawW-1:0], -little_low};
+      zero  = (align.big_mant == little_high) && !borrow;
     end else begin
-      total       = {1'b0, align.little_mant - big_mant};
+      total       = {1'b0, high_rev, little_low};
+      zero        = 1'b0;
       result.sign = align.little_sign;
     end
 
@@ -381,7 +399,7 @@ module mdr_tri_persp
     result.infinite = align.infinite;
     if (align.infinite) begin
       result.sign = align.inf_sign;
-    end else if (result.mant == '0) begin
+    end else if (zero) begin
       result.sign = 1'b0;
     end
     return result;
