@@ -410,7 +410,7 @@ module mdr_tri_setup
   // verilator lint_off UNUSEDSIGNAL
   plane_in_t grad_in;
   // verilator lint_on UNUSEDSIGNAL
-  // The perspective numerators read the differences from the reference only
+  // The perspective numerators read their factors only
   // verilator lint_off UNUSEDSIGNAL
   plane_in_t num_in;
   // verilator lint_on UNUSEDSIGNAL
