@@ -31,7 +31,7 @@ Mandya-RAST (`mdr_rast`) is a tile-based rasterizer for display processors: tria
 - Solid, conservative and outline fill with per-edge flags. Aliased, wide and anti-aliased lines, points and line stipple.
 - Binning into chained 64-byte blocks with a cache of open tail blocks, pool exhaustion and extension.
 - Coarse 8x8-block tests and sample-exact fine masks, up to eight inclusive or exclusive clip rectangles, 1x or 4x with programmable sample positions.
-- Perspective-correct binary32 attributes with centroid evaluation and clamping, external shading with in-order return or Gouraud bypass.
+- Perspective-correct binary32 attributes about the vertex with the smallest 1/w, with centroid evaluation and clamping to the vertex range (carried in the record where 1/w spreads widely), external shading with in-order return or Gouraud bypass.
 - Per-sample depth and stencil, early or late. Blending, logic operations and write masks.
 - Double-buffered tile buffer in single-port SRAM macros with fast clear, 4x resolve, and store and load DMA.
 
@@ -95,13 +95,13 @@ Targets are the customer's. Each figure names the make target that measured it, 
 |---|---|---|
 | coverage, depth and Gouraud color bit for bit against the model | every memory image of every test matches | `make test` |
 | every tile within 64 + 6 per primitive + 1 per covered quad | met on every tile of every test (worst margin 4 cycles, 167 of 171) | `make test` |
-| a frame time that can be computed: the gap before every window and every render phase within the specification's bound | met on every complete pass (worst margin 88 cycles, 103 of 191) and before every window (worst margin 14 cycles, 136 of 150) but the first window of a pass whose first tile is empty, which opens 6 cycles late (listed in the known issues) | `make test` (`test_rast_feat.test_feat_empty_first_tile`) |
-| perspective-correct attributes within the specification's tolerance | met on every test but triangles whose vertices' 1/w differ by about 10^5 or more, where the clamp range misses the vertex values (listed in the known issues) | `make test` (`test_rast_feat.test_feat_perspective_range`, `test_interp_persp.test_spread_orders`, `test_spread_random`) |
+| a frame time that can be computed: the gap before every window and every render phase within the specification's bound | met on every complete pass (worst margin 63 cycles, 204 of 267) and before every window (worst margin 5 cycles, 19 of 24, the first window of a pass whose first tile is empty) | `make test` (`test_rast_feat.test_feat_empty_first_tile`, `test_feat_empty_first_tile_color_load`, `test_rast_phase`) |
+| perspective-correct attributes within the specification's tolerance | met on every test but pixels on the edge between two vertices whose 1/w lie far below the third, where binary32 planes themselves miss it: up to 6.1 times the tolerance at the top level and 10.5 times in the interpolator's bench (listed in the known issues); every value stays within the vertex range | `make test` (`test_rast_persp`, `test_rast_feat.test_feat_perspective_range`, `test_interp_persp.test_spread_two_small`) |
 | 0.9 quads per clock, 4x, depth test and blending, from the first window open to the last color write | 0.984 at depth complexity 3 and 0.973 at depth complexity 1 with Gouraud bypass | `make test` (`test_rast_sys.test_sys_quads_per_clock`, `test_sys_quads_per_clock_depth1`) |
 | the same with external shading at 16 cycles | 0.971 at depth complexity 3 and 0.957 at depth complexity 1 | `make test` (`test_rast_sys.test_sys_quads_per_clock_shaded`, `test_sys_quads_per_clock_shaded_depth1`) |
 | the same on 120 random 4x triangles with external shading, which do not cover their tiles | 0.842 (no target: the triangles leave most quads of a tile empty) | `make test` (`test_rast_flow.test_dense_msaa_blend`) |
 | a tile store that keeps pace with the render | 16 full tiles stored in 4361 cycles against 16 x 256 beats and a stated drain of 288 | `make test` (`test_tile_buf.test_store_keeps_pace`) |
-| a triangle every 4 cycles into the binner | 3.99 cycles on a strip inside one tile | `make test` (`test_rast_sys.test_sys_setup_rate_strip`) |
+| a triangle every 4 cycles into the binner | 3.99 cycles on a strip of constant-color triangles inside one tile; missed with longer records, 5.27 cycles on a Gouraud strip, whose 5-beat records the write port carries at one beat a cycle (listed in the known issues) | `make test` (`test_rast_sys.test_sys_setup_rate_strip`, `test_sys_setup_rate_gouraud`) |
 | the same on scattered tiles | 3.96 cycles in the binner's own testbench when every record misses its cache; missed at the top, 6.26 cycles on indexed strips of three triangles on scattered tiles (listed in the known issues) | `make test` (`test_binner.test_rate_scattered_misses`, `test_rast_sys.test_sys_setup_rate_scattered`) |
 | anti-aliased line coverage within 1/16 of the exact area | largest error 0.0118 | `make test` (`test_raster.test_smooth_lines`) |
 | 90 % of lines and branches, every cover point of the test plan | 92.7 % of lines, 96.4 % of branches, all 12 cover points hit | `make coverage` |
