@@ -204,6 +204,8 @@ A depth-tested, constant-color triangle is three beats. With Gouraud color it is
 
 Sequence numbers count the records written in a pass from 0, modulo 2^16.
 
+A record that setup offers to the binner stays offered, unchanged, until the binner takes it, also when an abort starts while it waits. During an abort the binner takes each record in the cycle it is offered and drops it.
+
 Binning
 -------
 

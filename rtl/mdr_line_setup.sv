@@ -595,7 +595,6 @@ module mdr_line_setup
   ) u_store (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
-    .abort_i          (abort_i),
     .admit_i          (admit),
     .credit_o         (credit),
     .early_valid_i    (s2_valid_q && (s2_q.first || (s2_lane_en != '0))),

@@ -14,7 +14,6 @@ module mdr_line_store
   // The assertions sample the reset in their disable condition
   input  logic                     rst_ni,
   /* verilator lint_on SYNCASYNCNET */
-  input  logic                     abort_i,
 
   // Credits of the front end
   input  logic                     admit_i,
@@ -379,7 +378,9 @@ module mdr_line_store
     end
     rec_o.edges     = edges;
     rec_o.edge_en   = out_control_q.point ? 4'b0000 : 4'b1111;
-    rec_o.present   = out_control_q.present && !abort_i;
+    // A record stays present through an abort, because the merge and the
+    // binner hold a record once offered. The binner drops it while aborting.
+    rec_o.present   = out_control_q.present;
     rec_o.prim_last = out_control_q.prim_last;
   end
 
@@ -388,7 +389,7 @@ module mdr_line_store
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_rec_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable({out_control_q, out_early_q, out_late_q}));
+    rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(rec_o));
   a_no_land_on_take : assert property (@(posedge clk_i) disable iff (!rst_ni)
     take |-> !early_ret_q && !late_ret_q);
   a_alloc_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
