@@ -498,3 +498,39 @@ async def test_persp_reference_random(dut):
             v["rhw"] = fbits(rng.uniform(1.0, 2.0) * 2.0 ** rng.randint(-24, 8))
     bench = await run_stream(dut, 34, prims, ready_pct=50, valid_pct=80)
     check_lengths(bench)
+
+
+# ABORT UNDER BACKPRESSURE
+@cocotb.test()
+async def test_abort_held_record(dut):
+    """An abort that rises while a record waits on a stalled binner side leaves that record offered as it was."""
+    rng = random.Random(35)
+    prims = [ref_prim(rng, 1, [1.0, 1.0, 1.0], count, mode) for count, mode in ((0, 0), (4, 1), (8, 2), (2, 0))]
+    exp, _ = expected_tokens(prims)
+    assert all(t["present"] for t in exp), "a line of this test is dropped by the model"
+    bench = Bench(dut, 35, ready_pct=0, valid_pct=100)
+    await bench.start()
+    await bench.drive(prims)
+    for _ in range(HANDSHAKE_LIMIT):
+        await FallingEdge(dut.clk_i)
+        if int(dut.rec_valid_o.value):
+            break
+    else:
+        raise AssertionError("no record offered")
+    held = int(dut.rec_o.value)
+    check_token(0, held, exp[0])
+
+    # Abort with the binner side still stalled
+    dut.abort_i.value = 1
+    for cycle in range(4):
+        await FallingEdge(dut.clk_i)
+        assert int(dut.rec_valid_o.value) == 1, f"record withdrawn {cycle + 1} cycles into the abort"
+        assert int(dut.rec_o.value) == held, f"record changed {cycle + 1} cycles into the abort"
+    bench.ready_pct = 100
+    await bench.wait_idle()
+    for _ in range(4):
+        await FallingEdge(dut.clk_i)
+    dut.abort_i.value = 0
+    assert bench.tokens and bench.tokens[0] == held, "the held record was not the first taken"
+    lasts = [SETUP_REC.get(t, "prim_last") for t in bench.tokens]
+    assert sum(lasts) == len(prims), f"{sum(lasts)} primitives closed, {len(prims)} sent"
