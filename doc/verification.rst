@@ -93,8 +93,8 @@ Test classes
      - ``test_rast_feat.test_feat_bus_errors``
    * - bin lists of 0 to 45 entries around a full block over longer stale lists, a pass whose first tile is empty
      - ``test_rast_feat.test_feat_ring_wrap``, ``test_feat_empty_first_tile``
-   * - an abort that starts while a line record waits at a stalled binner port
-     - ``test_line_setup.test_abort_held_record`` (``make unit-line_setup``)
+   * - an abort that starts while a line record waits at a stalled binner port, in line setup alone and at the top level with every memory write held off
+     - ``test_line_setup.test_abort_held_record`` (``make unit-line_setup``), ``test_rast_mix.test_mix_abort_line_waiting``
    * - empty tiles on the rasterizer's short path: alone and back to back, mixed with full tiles under input gaps and backpressure, ends that come too late for it, a nearly full output queue, abort
      - ``test_raster.test_empty_tile_bypass``, ``test_empty_tiles_mixed``, ``test_empty_tile_late_end``, ``test_empty_tile_output_full``, ``test_empty_tiles_abort`` (``make unit-raster``)
    * - color-load passes of 64x64 and 128x128 whose tiles hold 20 to 28 small triangles with three external attributes, one-quad and sample-free, 1x and 4x, and with the first two tiles empty

@@ -512,3 +512,61 @@ class test_mix_smooth_line_last_row(MixTest):
         sc.end_pass()
         sc.fence(0x4109)
         return sc
+
+
+# 10. HOST ABORT WHILE A LINE RECORD WAITS AT THE BINNER
+
+@pyuvm.test()
+class test_mix_abort_line_waiting(SysTest):
+    # A pass of wide lines with every memory write held off, so that the binner stops taking records and a
+    # line record waits at its port. A host abort then starts while the record waits, the writes are let go,
+    # and a clean pass follows.
+    kill_rate = 0
+    max_cycles = 200_000
+    held_cycles = 16
+
+    def make_scene(self):
+        return Scene()
+
+    def line_pass(self, sc, rng, slot, value):
+        layout = layout_at(slot, 96, 64, rng)
+        sc.begin_pass(layout)
+        sc.set_state(DrawState(line_width=24))
+        verts = []
+        for _ in range(32):
+            verts += [Vtx(rng.uniform(2, 94), rng.uniform(2, 62), attrs=rgba(rng, 1.0)) for _ in range(2)]
+        sc.draw(TOPO_LINES, verts)
+        sc.end_pass()
+        fence = (sc.fence_ptr, value)
+        sc.fence(value)
+        return fence
+
+    async def scenario(self, env):
+        sc, rng = self.scene, random.Random(4110)
+        route = env.dut.u_setup_route
+
+        env.model.abort_plan[env.model.begin_count] = PASS_HOST_ABORT
+        fence = self.line_pass(sc, rng, 1, 0x46E0)
+        env.memory.aw_stall = 1.0
+        passes = await env.start_frame(sc)
+        held = 0
+        for _ in range(20_000):
+            await RisingEdge(env.clk)
+            waiting = int(route.rec_valid_o.value) and not int(route.rec_ready_i.value) and \
+                int(route.order_out_line.value)
+            held = held + 1 if waiting else 0
+            if held == self.held_cycles:
+                break
+        else:
+            env.memory.aw_stall = 0.0
+            env._fail("no line record waited at the binner with the memory writes held off")
+            return
+        await env.wr(REG_CTRL, 3)
+        env.memory.aw_stall = 0.0
+        env.log.info(f"abort {env.memory.cycle - env.doorbell} cycles after the doorbell, a line record waiting")
+        if not await env.wait_fence_or_fail(*fence, 40_000, "abort with a line record waiting"):
+            return
+        await env.check_abort(passes[0], fence, PASS_HOST_ABORT, 0, render=False)
+
+        self.line_pass(sc, rng, 2, 0x46E1)
+        await env.run_frame(sc, max_cycles=self.max_cycles)
