@@ -454,10 +454,28 @@ module mdr_raster_smooth
     end
   end
 
+  // The last stage takes K * 255, the rounding half and the masks of the shifted value's
+  // range from the primitive, so that the quad path holds one product and no shift count.
+  localparam int unsigned ScaledW = AreaW + KW + 8;
+  localparam int unsigned GainW   = KW + 8;
+
   logic [Pixels-1:0][AreaW-1:0] s5_area;
   logic                         p5_smooth;
-  logic [KW-1:0]                p5_factor;
+  logic [GainW-1:0]             p5_gain;    // K * 255
+  logic [ScaledW-1:0]           p5_half;
+  logic [ScaledW-1:0]           p5_some;    // bits of a shifted value of 1 or more
+  logic [ScaledW-1:0]           p5_over;    // bits of a shifted value over 255
   logic [ShiftW-1:0]            p5_shift;
+
+  logic [ScaledW-1:0] some_mask;
+  logic [ScaledW-1:0] over_mask;
+
+  always_comb begin
+    for (int unsigned b = 0; b < ScaledW; b++) begin
+      some_mask[b] = b >= 32'(p4_shift);
+      over_mask[b] = b >= 32'(p4_shift) + 32'd8;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (valid_q[4]) begin
@@ -466,36 +484,32 @@ module mdr_raster_smooth
     end
     if (valid_q[5] && (s5.kind == TokPrim)) begin
       p5_smooth <= p4_smooth;
-      p5_factor <= p4_factor;
+      p5_gain   <= (GainW'(p4_factor) << 8) - GainW'(p4_factor);
+      p5_half   <= (p4_shift == '0) ? '0 : (ScaledW'(1) << (p4_shift - 1'b1));
+      p5_some   <= some_mask;
+      p5_over   <= over_mask;
       p5_shift  <= p4_shift;
     end
   end
 
   // COVERAGE VALUE
   // area * 255 * K / 2^(s + 3) is the area in 1/255 of the pixel.
-  localparam int unsigned ScaledW = AreaW + KW + 8;
-
   logic [Pixels-1:0][7:0] coverage;
 
   always_comb begin
     for (int p = 0; p < Pixels; p++) begin
       logic [ScaledW-1:0] scaled;
-      logic [ScaledW-1:0] value;
-      logic [ScaledW-1:0] half;
-      scaled = ScaledW'(s5_area[p]) * ScaledW'(p5_factor);
-      scaled = (scaled << 8) - scaled;
-      half   = (p5_shift == '0) ? '0 : (ScaledW'(1) << (p5_shift - 1'b1));
-      value  = (scaled + half) >> p5_shift;
+      scaled = ScaledW'(s5_area[p]) * ScaledW'(p5_gain) + p5_half;
       if (!p5_smooth) begin
         coverage[p] = FullCoverage;
       end else if (s5.cov[4*p+:4] == '0) begin
         coverage[p] = '0;
-      end else if (value > ScaledW'(FullCoverage)) begin
+      end else if ((scaled & p5_over) != '0) begin
         coverage[p] = FullCoverage;
-      end else if (value == '0) begin
+      end else if ((scaled & p5_some) == '0) begin
         coverage[p] = 8'd1;
       end else begin
-        coverage[p] = 8'(value);
+        coverage[p] = 8'(scaled >> p5_shift);
       end
     end
   end
