@@ -107,29 +107,29 @@ Targets are the customer's. Each figure names the make target that measured it, 
 | 90 % of lines and branches, every cover point of the test plan | 92.7 % of lines, 96.4 % of branches, all 12 cover points hit | `make coverage` |
 | proofs of ordering and bin-chain integrity | 8 of 8 pass: two unbounded proofs, four bounded (depths in `formal/README.rst`) and two cover checks | `make formal` |
 | 30 mutants caught | 26 of 30 killed; of the 4 survivors, 3 are proved equivalent by eqy and 1 is waived by argument against a limit of two (listed in the known issues) | `make mutants` |
-| 80 MHz at the slow corner, with 1 ns left for layout | the clock is met, with 0.98 ns of the 1 ns held back for layout left (1,384,534 cells, 125,072 registers); the full 1 ns is missed by 0.02 ns (listed in the known issues) | `make synth` |
+| 80 MHz at the slow corner, with 1 ns left for layout | the clock is met, with 0.55 ns of the 1 ns held back for layout left (1,446,312 cells, 131,830 registers); the full 1 ns is missed by 0.45 ns (listed in the known issues) | `make synth` |
 | 80 MHz after layout, slow and fast corners, every net routed, no router DRC violation | met by all fourteen units, each laid out at the product configuration (thinnest setup slack 0.05 ns, hold 0.20 ns) | `make pnr` |
 | routed netlists equal to their RTL | 14 of 14 proved | `make pnr` |
 | netlist from unknown start values: control outputs known, one frame | every control output known, the frame matches the model (fence at cycle 1708, 0 mismatching words) | `make gate` |
 
 The top-level test `test_rast_feat` drives every blend factor, equation and logic operation, every depth and stencil function and operation, eight clip rectangles, outline stipple, lines and points at tile, target and guard-band edges, targets from 1x1 to 4096 pixels wide, passes without a store, a ring that wraps, a full draw-state table and read errors on every read client, each against the model.
 
-`make synth` ends its log with the cells, registers and area of each unit, counting each logic cell to the unit whose registers, macros or ports it feeds. The figures below are from that table. The register slices between units and at the ports hold another 9,090 registers.
+`make synth` ends its log with the cells, registers and area of each unit, counting each logic cell to the unit whose registers, macros or ports it feeds. The figures below are from that table. The register slices between units and at the ports hold another 9,089 registers.
 
 | unit | cells | registers | SRAM macros | share of area | where the registers are |
 |---|---|---|---|---|---|
-| `u_tile_buf` | 136,846 | 14,339 | 136 | 25.2 % | the write buffers of the color plane, a write register for each depth-plane bank, and the store's staging and prefetch registers |
-| `u_interp` | 334,514 | 18,955 | 32 | 15.8 % | nine perspective planes for one quad a clock with eight attributes, the depth and Gouraud stages and the attribute output queue |
-| `u_binner` | 94,849 | 17,137 | 8 | 15.8 % | the open tail blocks of the bin cache and the tile walk of each record |
-| `u_tri_setup` | 191,998 | 9,903 | 23 | 9.6 % | the difference ring and plane inputs of the perspective engine, and two record output registers |
-| `u_line_setup` | 134,245 | 6,728 | 23 | 7.7 % | per-line and per-slot files waiting for the reciprocal, and the record output registers |
-| `u_raster` | 180,470 | 9,397 | 0 | 6.0 % | the payload table, the edge and block queues and the anti-aliasing stages |
-| `u_color` | 115,155 | 11,110 | 6 | 5.2 % | the send queue of attributes for `sh_out`, the order queue and the blend and write stages |
-| `u_depth` | 50,494 | 10,315 | 16 | 4.9 % | the per-quad late counts (512 x 4 bits) and two lanes of read-modify-write stages |
-| `u_prim_asm` | 37,611 | 7,836 | 4 | 2.4 % | the vertex slot store |
-| `u_tile_sched` | 14,792 | 3,348 | 8 | 1.9 % | |
-| `u_cmd_proc` | 20,538 | 4,581 | 0 | 1.1 % | |
-| `u_mem_arb` | 13,661 | 2,301 | 0 | 0.6 % | |
-| whole block | 1,384,534 | 125,072 | 260 | 100 % | |
+| `u_tile_buf` | 136,166 | 14,339 | 136 | 24.3 % | the write buffers of the color plane, a write register for each depth-plane bank, and the store's staging and prefetch registers |
+| `u_interp` | 359,699 | 20,538 | 32 | 16.1 % | nine perspective planes for one quad a clock with eight attributes, two record buffers of up to 14 beats, the depth and Gouraud stages and the attribute output queue |
+| `u_binner` | 91,585 | 16,841 | 8 | 15.1 % | the open tail blocks of the bin cache and the tile walk of each record |
+| `u_tri_setup` | 237,781 | 15,235 | 31 | 12.2 % | the difference ring and plane inputs of the perspective engine, its numerator and gradient products over two cycles each, and two record output registers |
+| `u_line_setup` | 132,116 | 6,738 | 23 | 7.4 % | per-line and per-slot files waiting for the reciprocal, and the record output registers |
+| `u_raster` | 182,253 | 9,528 | 0 | 5.9 % | the payload table, the edge and block queues and the anti-aliasing stages |
+| `u_color` | 110,130 | 11,110 | 6 | 4.9 % | the send queue of attributes for `sh_out`, the order queue and the blend and write stages |
+| `u_depth` | 50,270 | 10,315 | 16 | 4.7 % | the per-quad late counts (512 x 4 bits) and two lanes of read-modify-write stages |
+| `u_prim_asm` | 37,582 | 7,836 | 4 | 2.4 % | the vertex slot store |
+| `u_tile_sched` | 14,799 | 3,348 | 8 | 1.9 % | |
+| `u_cmd_proc` | 20,603 | 4,580 | 0 | 1.0 % | |
+| `u_mem_arb` | 13,673 | 2,301 | 0 | 0.6 % | |
+| whole block | 1,446,312 | 131,830 | 268 | 100 % | |
 
-We expected well under 60,000 registers in all. The block holds 125,072, listed in the known issues with the units above their share.
+We expected well under 60,000 registers in all. The block holds 131,830, listed in the known issues with the units above their share.
