@@ -34,4 +34,4 @@ Each row is a failing test, a missed target or a feature not yet built, with its
    * - token order through the rasterizer's empty-tile bypass proved to 18 cycles only
      - The proof ``raster`` of ``make formal`` checks the order, uniqueness and source of tokens through the bypass to a depth of 18 cycles, with the front end, coarse, fine and quad-walk stages replaced by models that carry only token kinds. The first bypass behind a tile with a primitive is reached only in cycle 18, so the dropped copies of such a tile are checked by the simulator run of the same harness (``tools/formal_sim.sh``) and by ``test_raster``, not by the proof. ``abc pdr`` gave no result within ten minutes and the order properties are not k-inductive at depth 6. The room of the output queue (``raster_room``) is proved without bound.
    * - layout of the top level and of the block as a whole
-     - ``make pnr`` lays out all fourteen units at the product configuration. The register slices between the units and at the ports (9,090 registers of two-entry slices with no other logic) and the reset synchronizer belong to the top level and are not laid out, and neither is the block as a whole (1.4 million cells), which is only synthesized.
+     - ``make pnr`` lays out all fourteen units at the product configuration. The register slices between the units and at the ports (9,089 registers of two-entry slices with no other logic) and the reset synchronizer belong to the top level and are not laid out, and neither is the block as a whole (1.4 million cells), which is only synthesized.

@@ -62,7 +62,7 @@ Four units have settings of their own in `pnr/config.mk`:
 - the tile buffer places its 136 macros in rows (`pnr/mdr_tile_buf_macros.tcl`) on a die at 25 % utilization, because placed freely they left a quarter of the die short of vertical tracks,
 - the line setup places its 23 macros in two columns, each facing a channel of its own (`pnr/mdr_line_setup_macros.tcl`), because the macro placer stacked them against the die edges with the channels between them closed,
 - the depth unit is laid out at 40 % utilization, because at 45 % global routing left it 5 gcell edges short of tracks and detailed routing still had 20 to 40 violations after 57 iterations,
-- the setup router, 6,800 cells with 9,192 port bits, gets its die from its pins (1 % utilization), because at 45 % the pin placer finds only 1,700 places.
+- the setup router, 8,000 cells with 10,728 port bits, gets its die from its pins (1 % utilization), because at 45 % the pin placer finds only 1,700 places.
 
 Left out: the register slices between the units and at the block's ports (9,090 registers of two-entry slices, no other logic) and the reset synchronizer, which belong to the top level, and the block as a whole (1.4 million cells), which is only synthesized.
 
@@ -83,7 +83,7 @@ Left out: the register slices between the units and at the block's ports (9,090 
 | `mdr_color` | 116,383 | 144,363 | 6 | 4.18 | 0.53 / 3.16 | 0.29 / 0.21 | 0 | yes | 11 |
 | `mdr_tile_buf` | 129,588 | 270,913 | 136 | 35.02 | 0.05 / 2.89 | 0.66 / 0.20 | 0 | yes | 44 |
 
-All figures are from `make pnr` on this version, run up to six units at a time with two cores each (`PNR_CORES=2`), the depth unit's from `make pnr-depth` once its utilization was set, and the report check passes on all fourteen units. Cells after layout count the buffers of timing repair, most of them hold buffers. The routed netlist is proved equal to the synthesized netlist, and that one to the RTL, from a reset. The thinnest setup slack is the tile buffer's, 0.05 ns at the slow corner.
+All figures are from `make pnr` on the RTL of this version: each unit was laid out after its last RTL change, the tile buffer, depth and color units three at a time with one core each (`PNR_CORES=1`) and the others two or three at a time with two cores each, and the report check passes on all fourteen units. Cells after layout count the buffers of timing repair, most of them hold buffers. The routed netlist is proved equal to the synthesized netlist, and that one to the RTL, from a reset. The thinnest setup slack is the tile buffer's, 0.05 ns at the slow corner.
 
 `make gate` runs the full-size netlist of `make synth` in the simulator, with the kit's cell and SRAM models, from unknown start values. Every valid and ready output and `irq_o` is low in reset and known for the 64 cycles after it, and one frame of two triangles on a 64x64 target renders to the reference model's memory image.
 
