@@ -35,7 +35,7 @@ Mandya-RAST (`mdr_rast`) is a tile-based rasterizer for display processors: tria
 - Per-sample depth and stencil, early or late. Blending, logic operations and write masks.
 - Double-buffered tile buffer in single-port SRAM macros with fast clear, 4x resolve, and store and load DMA.
 
-The specification is in [doc/spec.rst](doc/spec.rst), the ports, registers and memory formats in [doc/interface.rst](doc/interface.rst), and the register header for software in [include/mdr_regs.h](include/mdr_regs.h). Open items are in [doc/known_issues.rst](doc/known_issues.rst) and the review of the architecture in [doc/design_review.rst](doc/design_review.rst).
+The specification is in [doc/spec.rst](doc/spec.rst), the ports, registers and memory formats in [doc/interface.rst](doc/interface.rst), and the register header for software in [include/mdr_regs.h](include/mdr_regs.h). This is release 1.0 (`VERSION`). Its missed figures and limits are listed in [doc/known_issues.rst](doc/known_issues.rst), and the review of the architecture is in [doc/design_review.rst](doc/design_review.rst).
 
 ## Running
 
@@ -68,22 +68,22 @@ Left out: the register slices between the units and at the block's ports (9,090 
 
 | unit | cells after synthesis | cells after layout | SRAM macros | die (mm2) | setup slack slow / fast (ns) | hold slack slow / fast (ns) | router DRC violations | routed netlist equal to RTL | layout time (min) |
 |---|---|---|---|---|---|---|---|---|---|
-| `mdr_cmd_proc` | 20,647 | 29,825 | 0 | 0.88 | 3.55 / 6.45 | 0.40 / 0.21 | 0 | yes | 3 |
-| `mdr_mem_arb` | 11,158 | 16,258 | 0 | 0.47 | 3.11 / 4.07 | 0.31 / 0.21 | 0 | yes | 1 |
-| `mdr_draw_table` | 29 | 2,279 | 4 | 0.89 | 2.46 / 6.25 | 0.23 / 0.23 | 0 | yes | 1 |
-| `mdr_prim_asm` | 49,316 | 70,681 | 4 | 2.29 | 1.56 / 3.95 | 0.29 / 0.22 | 0 | yes | 5 |
-| `mdr_setup_route` | 6,812 | 9,154 | 0 | 5.66 | 3.34 / 4.17 | 0.66 / 0.20 | 0 | yes | 2 |
-| `mdr_tri_setup` | 188,866 | 225,705 | 23 | 7.55 | 0.79 / 5.61 | 0.50 / 0.22 | 0 | yes | 19 |
-| `mdr_line_setup` | 129,812 | 162,049 | 23 | 6.09 | 0.09 / 2.92 | 0.63 / 0.22 | 0 | yes | 14 |
-| `mdr_binner` | 97,682 | 143,313 | 8 | 12.50 | 0.87 / 3.16 | 0.64 / 0.21 | 0 | yes | 8 |
-| `mdr_tile_sched` | 16,193 | 28,558 | 8 | 1.60 | 1.47 / 3.46 | 0.48 / 0.21 | 0 | yes | 8 |
-| `mdr_raster` | 185,001 | 212,471 | 0 | 5.02 | 0.59 / 3.77 | 0.39 / 0.21 | 0 | yes | 10 |
-| `mdr_interp` | 342,883 | 394,603 | 32 | 12.69 | 0.68 / 3.83 | 0.66 / 0.20 | 0 | yes | 32 |
-| `mdr_depth` | 56,934 | 91,435 | 16 | 4.52 | 0.24 / 2.88 | 0.55 / 0.21 | 0 | yes | 4 |
+| `mdr_cmd_proc` | 20,647 | 29,825 | 0 | 0.88 | 3.55 / 6.45 | 0.40 / 0.21 | 0 | yes | 2 |
+| `mdr_mem_arb` | 11,158 | 16,258 | 0 | 0.47 | 3.11 / 4.07 | 0.31 / 0.21 | 0 | yes | 2 |
+| `mdr_draw_table` | 29 | 2,279 | 4 | 0.89 | 2.46 / 6.25 | 0.23 / 0.23 | 0 | yes | 2 |
+| `mdr_prim_asm` | 49,316 | 70,681 | 4 | 2.29 | 1.56 / 3.95 | 0.29 / 0.22 | 0 | yes | 3 |
+| `mdr_setup_route` | 7,995 | 11,985 | 0 | 6.66 | 3.29 / 4.15 | 0.55 / 0.20 | 0 | yes | 3 |
+| `mdr_tri_setup` | 238,499 | 286,208 | 31 | 9.98 | 0.66 / 5.36 | 0.53 / 0.20 | 0 | yes | 13 |
+| `mdr_line_setup` | 130,463 | 161,485 | 23 | 6.09 | 0.04 / 5.23 | 0.49 / 0.22 | 0 | yes | 8 |
+| `mdr_binner` | 98,203 | 146,003 | 8 | 12.53 | 0.32 / 3.04 | 0.50 / 0.22 | 0 | yes | 8 |
+| `mdr_tile_sched` | 16,193 | 28,558 | 8 | 1.60 | 1.47 / 3.46 | 0.48 / 0.21 | 0 | yes | 10 |
+| `mdr_raster` | 187,515 | 216,512 | 0 | 5.09 | 1.29 / 3.96 | 0.53 / 0.21 | 0 | yes | 7 |
+| `mdr_interp` | 360,164 | 424,703 | 32 | 13.22 | 0.20 / 3.98 | 0.86 / 0.22 | 0 | yes | 16 |
+| `mdr_depth` | 56,934 | 91,435 | 16 | 4.52 | 0.24 / 2.88 | 0.55 / 0.21 | 0 | yes | 7 |
 | `mdr_color` | 116,383 | 144,363 | 6 | 4.18 | 0.53 / 3.16 | 0.29 / 0.21 | 0 | yes | 11 |
-| `mdr_tile_buf` | 129,588 | 270,913 | 136 | 35.02 | 0.05 / 2.89 | 0.66 / 0.20 | 0 | yes | 44 |
+| `mdr_tile_buf` | 129,588 | 270,913 | 136 | 35.02 | 0.05 / 2.89 | 0.66 / 0.20 | 0 | yes | 54 |
 
-All figures are from `make pnr` on the RTL of this version: each unit was laid out after its last RTL change, the tile buffer, depth and color units three at a time with one core each (`PNR_CORES=1`) and the others two or three at a time with two cores each, and the report check passes on all fourteen units. Cells after layout count the buffers of timing repair, most of them hold buffers. The routed netlist is proved equal to the synthesized netlist, and that one to the RTL, from a reset. The thinnest setup slack is the tile buffer's, 0.05 ns at the slow corner.
+All figures are from `make pnr` on the RTL of this version: each unit was laid out after its last RTL change, the tile buffer, depth and color units three at a time with one core each (`PNR_CORES=1`) and the others two or three at a time with two cores each, and the report check passes on all fourteen units. Cells after layout count the buffers of timing repair, most of them hold buffers. The routed netlist is proved equal to the synthesized netlist, and that one to the RTL, from a reset. The thinnest setup slack is the line setup's, 0.04 ns at the slow corner, then the tile buffer's, 0.05 ns.
 
 `make gate` runs the full-size netlist of `make synth` in the simulator, with the kit's cell and SRAM models, from unknown start values. Every valid and ready output and `irq_o` is low in reset and known for the 64 cycles after it, and one frame of two triangles on a 64x64 target renders to the reference model's memory image.
 
@@ -108,7 +108,7 @@ Targets are the customer's. Each figure names the make target that measured it, 
 | proofs of ordering and bin-chain integrity | 8 of 8 pass: two unbounded proofs, four bounded (depths in `formal/README.rst`) and two cover checks | `make formal` |
 | 30 mutants caught | 26 of 30 killed; of the 4 survivors, 3 are proved equivalent by eqy and 1 is waived by argument against a limit of two (listed in the known issues) | `make mutants` |
 | 80 MHz at the slow corner, with 1 ns left for layout | the clock is met, with 0.55 ns of the 1 ns held back for layout left (1,446,312 cells, 131,830 registers); the full 1 ns is missed by 0.45 ns (listed in the known issues) | `make synth` |
-| 80 MHz after layout, slow and fast corners, every net routed, no router DRC violation | met by all fourteen units, each laid out at the product configuration (thinnest setup slack 0.05 ns, hold 0.20 ns) | `make pnr` |
+| 80 MHz after layout, slow and fast corners, every net routed, no router DRC violation | met by all fourteen units, each laid out at the product configuration (thinnest setup slack 0.04 ns, hold 0.20 ns) | `make pnr` |
 | routed netlists equal to their RTL | 14 of 14 proved | `make pnr` |
 | netlist from unknown start values: control outputs known, one frame | every control output known, the frame matches the model (fence at cycle 1708, 0 mismatching words) | `make gate` |
 
