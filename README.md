@@ -64,7 +64,7 @@ Four units have settings of their own in `pnr/config.mk`:
 - the depth unit is laid out at 40 % utilization, because at 45 % global routing left it 5 gcell edges short of tracks and detailed routing still had 20 to 40 violations after 57 iterations,
 - the setup router, 8,000 cells with 10,728 port bits, gets its die from its pins (1 % utilization), because at 45 % the pin placer finds only 1,700 places.
 
-Left out: the register slices between the units and at the block's ports (9,090 registers of two-entry slices, no other logic) and the reset synchronizer, which belong to the top level, and the block as a whole (1.4 million cells), which is only synthesized.
+Left out: the register slices between the units and at the block's ports (9,089 registers of two-entry slices, no other logic) and the reset synchronizer, which belong to the top level, and the block as a whole (1.4 million cells), which is only synthesized.
 
 | unit | cells after synthesis | cells after layout | SRAM macros | die (mm2) | setup slack slow / fast (ns) | hold slack slow / fast (ns) | router DRC violations | routed netlist equal to RTL | layout time (min) |
 |---|---|---|---|---|---|---|---|---|---|
