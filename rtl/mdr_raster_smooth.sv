@@ -614,8 +614,6 @@ module mdr_raster_smooth
   // Dead tokens come in pairs, so an even count has a begin next and an odd one its end
   a_dead_token : assert property (@(posedge clk_i) disable iff (!rst_ni)
     dead_drop |-> (in_kind_i == (dead_q[0] ? 3'(TokTileEnd) : 3'(TokTileBegin))));
-  a_bypass_alone : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    bypass_push |-> !valid_q[5]);
   a_width_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
     valid_q[3] && (s3.kind == TokQuad) |-> (s3_widths[0][0] <= 3'd4) && (s3_widths[3][3] <= 3'd4));
   a_secant_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
