@@ -131,21 +131,27 @@ module mdr_tri_persp
     return pick;
   endfunction
 
-  logic [1:0] ref_plain_q;   // vertex order 0, 1, 2
-  logic [1:0] ref_swap_q;    // vertex order 0, 2, 1, before the swap
-  logic [1:0] ref_pre;
-  logic [1:0] ref_post;
+  // A vertex index after the swap, in the vertex order before it, and back
+  function automatic logic [1:0] before_swap(input logic [1:0] vertex, input logic swap);
+    return (swap && (vertex != 2'd0)) ? 2'd3 - vertex : vertex;
+  endfunction
+
+  logic [1:0] ref_plain;     // vertex order 0, 1, 2
+  logic [1:0] ref_swap;      // vertex order 0, 2, 1, before the swap
+  logic [1:0] ref_plain_q;
+  logic [1:0] ref_swap_q;
+
+  assign ref_plain = smallest(rhw_q, 2'd1, 2'd2);
+  assign ref_swap  = smallest(rhw_q, 2'd2, 2'd1);
 
   always_ff @(posedge clk_i) begin
     if (tok_i[TProd]) begin
-      ref_plain_q <= smallest(rhw_q, 2'd1, 2'd2);
-      ref_swap_q  <= smallest(rhw_q, 2'd2, 2'd1);
+      ref_plain_q <= ref_plain;
+      ref_swap_q  <= ref_swap;
     end
   end
 
-  assign ref_pre  = swap_now_i ? ref_swap_q : ref_plain_q;
-  assign ref_post = (swap_now_i && (ref_swap_q != 2'd0)) ? 2'd3 - ref_swap_q : ref_pre;
-  assign ref_o    = ref_post;
+  assign ref_o = swap_now_i ? before_swap(ref_swap_q, 1'b1) : ref_plain_q;
 
   // ATTRIBUTE RANGES
   // Smallest and largest vertex value of each attribute beside its products.
@@ -179,10 +185,6 @@ module mdr_tri_persp
   // qa - qr and qb - qr, where a and b follow the reference r in the winding
   // after the swap. Differences from v0 lost the small values at the other
   // small vertex when v0 held a large rhw.
-  function automatic logic [1:0] before_swap(input logic [1:0] vertex, input logic swap);
-    return (swap && (vertex != 2'd0)) ? 2'd3 - vertex : vertex;
-  endfunction
-
   // The vertex indices are 0 to 2, so the select names each product
   function automatic logic [2:0] vertex_one_hot(input logic [1:0] vertex);
     unique case (vertex)
@@ -228,8 +230,8 @@ module mdr_tri_persp
 
   always_ff @(posedge clk_i) begin
     if (tok_i[TProd]) begin
-      sel_plain_q <= vertex_selects(smallest(rhw_q, 2'd1, 2'd2), 1'b0);
-      sel_swap_q  <= vertex_selects(smallest(rhw_q, 2'd2, 2'd1), 1'b1);
+      sel_plain_q <= vertex_selects(ref_plain, 1'b0);
+      sel_swap_q  <= vertex_selects(ref_swap, 1'b1);
     end
   end
 
