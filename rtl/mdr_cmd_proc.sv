@@ -29,6 +29,9 @@ module mdr_cmd_proc
   output mdr_draw_state_t     dst_wdata_o,
   output mdr_pass_t           pass_o,
   output logic                pass_start_o,
+  output mdr_sig_pass_t       sig_pass_o,
+  input  mdr_sig_values_t     sig_i,
+  input  logic                sig_busy_i,
   input  logic                geom_done_i,
   output logic                render_start_o,
   input  logic                render_done_i,
@@ -250,6 +253,12 @@ module mdr_cmd_proc
   end
 
   assign pool_arm_o = pool_arm_q;
+
+  // REGION SIGNATURES (placeholder until the signature command lands)
+  assign sig_pass_o = '0;
+
+  logic unused;
+  assign unused = ^{sig_i, sig_busy_i};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

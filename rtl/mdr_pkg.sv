@@ -31,24 +31,6 @@ package mdr_pkg;
     VertexCache:   8
   };
 
-  // Reduced sizes for proofs and layout at reduced size
-  // verilator lint_off UNUSEDPARAM
-  localparam mdr_cfg_t MdrSmallCfg = '{
-    TargetMax:     256,
-    TileSize:      32,
-    Attrs:         8,
-    ClipRects:     8,
-    DrawStates:    16,
-    RdOutstanding: 4,
-    WrOutstanding: 4,
-    ShadeInFlight: 8,
-    TileStates:    64,
-    BinCacheLines: 4,
-    VertexCache:   4
-  };
-
-  // verilator lint_on UNUSEDPARAM
-
   // FIXED WIDTHS
   localparam int unsigned DataW       = 128;  // AXI4 manager data
   localparam int unsigned StrbW       = DataW / 8;
@@ -191,7 +173,8 @@ package mdr_pkg;
     OpBeginPass = 8'h02,
     OpDraw      = 8'h03,
     OpEndPass   = 8'h04,
-    OpFence     = 8'h05
+    OpFence     = 8'h05,
+    OpSignature = 8'h06
   } mdr_opcode_e;
 
   typedef enum logic [2:0] {
@@ -362,6 +345,26 @@ package mdr_pkg;
     logic              store_en;
     mdr_rect_t [7:0]   clip;
   } mdr_pass_t;
+
+  // REGION SIGNATURES
+  // The regions of a pass, copied with its layout at BEGIN_PASS
+  localparam int unsigned SigRegions = 8;
+
+  typedef struct packed {
+    logic [SigRegions-1:0]      enable;
+    mdr_rect_t [SigRegions-1:0] rect;    // pixels, clipped to the target by their users
+  } mdr_sig_pass_t;
+
+  typedef logic [SigRegions-1:0][31:0] mdr_sig_values_t;
+
+  // One beat of a tile store at its write handshake
+  typedef struct packed {
+    logic [TileCoordW-1:0] tx;
+    logic [TileCoordW-1:0] ty;
+    logic [4:0]            row;    // pixel row in the tile
+    logic [2:0]            beat;   // four pixels each, left to right
+    logic [DataW-1:0]      data;
+  } mdr_sig_beat_t;
 
   // DRAW COMMAND, command processor to primitive assembly
   typedef struct packed {
@@ -550,33 +553,6 @@ package mdr_pkg;
     logic [QuadCoordW-1:0]   qx;
     logic [QuadCoordW-1:0]   qy;
   } mdr_quad_t;
-
-  typedef struct packed {
-    logic [2:0]       kind;
-    mdr_tile_info_t   tile;
-    mdr_draw_state_t  draw;
-    logic [DataW-1:0] hdr;
-    logic [DataW-1:0] geom;
-    mdr_quad_t        quad;
-  } mdr_raster_tok_t;
-
-  // Fragment quad after interpolation
-  typedef struct packed {
-    logic [15:0]                    kill;   // shading kill mask on the late path
-    logic [3:0][MaxAttrs-1:0][31:0] attr;   // binary32 per pixel
-    logic [3:0][31:0]               color;  // Gouraud RGBA8 per pixel
-    logic [15:0][ZW-1:0]            z;      // per sample
-    mdr_quad_t                      quad;
-  } mdr_frag_t;
-
-  typedef struct packed {
-    logic [2:0]       kind;
-    mdr_tile_info_t   tile;
-    mdr_draw_state_t  draw;
-    logic [DataW-1:0] hdr;
-    logic             late;   // depth and stencil deferred until after shading
-    mdr_frag_t        frag;
-  } mdr_frag_tok_t;
 
   // RENDER STREAMS
   // A stream between two render units carries one token kind at a time in a

@@ -407,6 +407,9 @@ module mdr_rast
   mdr_draw_state_t dst_wdata;
   mdr_pass_t       pass;
   logic            pass_start;
+  mdr_sig_pass_t   sig_pass;
+  mdr_sig_values_t sig_values;
+  logic            sig_busy;
   logic            geom_done;
   logic            render_start;
   logic            render_done;
@@ -447,6 +450,9 @@ module mdr_rast
     .dst_wdata_o      (dst_wdata),
     .pass_o           (pass),
     .pass_start_o     (pass_start),
+    .sig_pass_o       (sig_pass),
+    .sig_i            (sig_values),
+    .sig_busy_i       (sig_busy),
     .geom_done_i      (geom_done),
     .render_start_o   (render_start),
     .render_done_i    (render_done),
@@ -661,6 +667,7 @@ module mdr_rast
     .rst_ni          (rst_n),
     .abort_i         (abort),
     .pass_i          (pass),
+    .sig_pass_i      (sig_pass),
     .render_start_i  (render_start),
     .render_done_o   (render_done),
     .ts_re_o         (sched_ts_re),
@@ -972,6 +979,10 @@ module mdr_rast
     .rst_ni           (rst_n),
     .abort_i          (abort),
     .pass_i           (pass),
+    .pass_start_i     (pass_start),
+    .sig_pass_i       (sig_pass),
+    .sig_o            (sig_values),
+    .sig_busy_o       (sig_busy),
     .begin_valid_i    (tb_begin_valid),
     .begin_ready_o    (tb_begin_ready),
     .begin_i          (tb_begin),

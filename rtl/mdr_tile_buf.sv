@@ -12,6 +12,10 @@ module mdr_tile_buf
   input  logic                rst_ni,
   input  logic                abort_i,
   input  mdr_pass_t           pass_i,
+  input  logic                pass_start_i,
+  input  mdr_sig_pass_t       sig_pass_i,
+  output mdr_sig_values_t     sig_o,
+  output logic                sig_busy_o,
 
   input  logic                begin_valid_i,
   output logic                begin_ready_o,
@@ -383,8 +387,12 @@ module mdr_tile_buf
   assign idle_o       = (state_q[0] == HalfFree) && (state_q[1] == HalfFree) && !load_busy &&
                         store_idle && !end_q_valid && zb_idle && cb_idle;
 
+  // REGION SIGNATURES (placeholder until the signature unit lands)
+  assign sig_o      = '0;
+  assign sig_busy_o = 1'b0;
+
   logic unused;
-  assign unused = ^{Cfg, end_q_count};
+  assign unused = ^{Cfg, end_q_count, pass_start_i, sig_pass_i};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

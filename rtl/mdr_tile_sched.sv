@@ -13,6 +13,7 @@ module mdr_tile_sched
   // verilator lint_on SYNCASYNCNET
   input  logic                abort_i,
   input  mdr_pass_t           pass_i,
+  input  mdr_sig_pass_t       sig_pass_i,
   input  logic                render_start_i,
   output logic                render_done_o,
 
@@ -382,7 +383,7 @@ module mdr_tile_sched
                   (plane_count == '0) && (credit_q == '0) && !done_wait_q && !render_done_o;
 
   logic unused;
-  assign unused = ^{Cfg, item_in_ready};
+  assign unused = ^{Cfg, item_in_ready, sig_pass_i};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
