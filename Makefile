@@ -21,7 +21,9 @@ TOP_TESTS := \
   test_rast_feat \
   test_rast_phase \
   test_rast_persp \
-  test_rast_mix
+  test_rast_mix \
+  test_rast_sig \
+  test_rast_sig_fault
 
 .PHONY: all lint elab test test-model test-units test-top coverage formal mutants synth pnr gate clean
 

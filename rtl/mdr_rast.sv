@@ -1064,6 +1064,8 @@ module mdr_rast
     tile_win_open && (tile_win_open_idx != tile_win_close_idx) && !tile_win_close);
   c_late_depth : cover property (@(posedge clk_i) disable iff (!rst_n)
     late_req_valid && late_req_ready);
+  c_sig_abort : cover property (@(posedge clk_i) disable iff (!rst_n)
+    $rose(abort) && (sig_pass.enable != '0));
 `endif
 
 endmodule
