@@ -1,6 +1,7 @@
 """Draws, applies and runs the one-line RTL mutants of dv/mutants/table.tsv.
 
-draw N SEED   add N rows drawn with shuf from lines not yet in the table, half of them control lines
+draw N SEED [REV]  add N rows drawn with shuf from lines not yet in the table, half of them control lines;
+                   with REV only from the lines added or changed since that commit
 run BUILD [ID..]  apply each row (or the named ones) to a copy of the tree and run its test; a row is killed
                  when the test fails
 """
@@ -23,11 +24,11 @@ ARGUED_LIMIT = 2  # survivors waived by argument alone
 # Unit of each RTL file prefix, and the unit test that exercises it
 UNIT_OF = [
     ("mdr_cmd_", "cmd_proc"), ("mdr_draw_table", "cmd_proc"), ("mdr_mem_arb", "mem_arb"),
-    ("mdr_prim_asm", "prim_asm"), ("mdr_index_fetch", "prim_asm"), ("mdr_vertex_fetch", "prim_asm"),
+    ("mdr_prim_", "prim_asm"), ("mdr_index_fetch", "prim_asm"), ("mdr_vertex_", "prim_asm"),
     ("mdr_beat_buf", "prim_asm"), ("mdr_setup_route", "setup_route"), ("mdr_line_", "line_setup"),
     ("mdr_recip", "recip"), ("mdr_tri_", "tri_setup"), ("mdr_interp_persp", "interp_persp"),
     ("mdr_bin", "binner"), ("mdr_tile_state", "binner"), ("mdr_tile_sched", "tile_sched"),
-    ("mdr_sched_", "tile_sched"), ("mdr_tile_", "tile_buf"), ("mdr_raster", "raster"),
+    ("mdr_sched_", "tile_sched"), ("mdr_tile_", "tile_buf"), ("mdr_sig", "tile_buf"), ("mdr_raster", "raster"),
     ("mdr_interp", "interp"), ("mdr_depth", "depth"), ("mdr_color", "color"),
 ]
 
@@ -73,6 +74,22 @@ def candidates():
     return rows
 
 
+def changed_lines(rev):
+    """Lines of each RTL file that were added or changed since commit rev."""
+    diff = subprocess.run(["git", "diff", "-U0", rev, "--", "rtl"], cwd=ROOT, capture_output=True, text=True,
+                          check=True).stdout
+    lines = {}
+    name = None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            name = None if text.endswith("/dev/null") else Path(text[6:]).name
+        found = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+        if found and name:
+            first, length = int(found.group(1)), int(found.group(2) or 1)
+            lines.setdefault(name, set()).update(range(first, first + length))
+    return lines
+
+
 def mutate(text):
     for pattern, replacement in OPERATORS:
         if re.search(pattern, text):
@@ -93,10 +110,13 @@ def read_table():
         return list(csv.DictReader(handle, delimiter="\t"))
 
 
-def draw(count, seed):
+def draw(count, seed, since=None):
     rows = read_table()
     taken = {(row["file"], int(row["line"])) for row in rows}
     pool = [c for c in candidates() if (c[0], c[1]) not in taken]
+    if since:
+        fresh = changed_lines(since)
+        pool = [c for c in pool if c[1] in fresh.get(c[0], ())]
     keys = {f"{c[0]}:{c[1]}": c for c in pool}
     order = shuffled(sorted(keys), seed)
     want = {"control": count // 2, "data": count - count // 2}
@@ -238,7 +258,7 @@ def waivers():
 
 if __name__ == "__main__":
     if sys.argv[1] == "draw":
-        draw(int(sys.argv[2]), int(sys.argv[3]))
+        draw(int(sys.argv[2]), int(sys.argv[3]), sys.argv[4] if len(sys.argv) > 4 else None)
     elif sys.argv[1] == "run":
         run(sys.argv[2], set(sys.argv[3:]))
     else:
