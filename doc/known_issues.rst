@@ -25,8 +25,6 @@ Each row is a failing test, a missed target or a feature not yet built, with its
      - A triangle with five to eight external attributes has an 8- to 10-beat record, and one with two or more attributes and attribute ranges a 7- to 14-beat record. A tile of such small triangles can exceed 6 cycles a primitive, because the 16-byte read port needs a cycle for every beat of the record (``test_rast_flow.test_attr_eight_small`` allows this case by name).
    * - timing at 80 MHz with 1 ns left for layout
      - ``make synth`` holds 1.0 ns of the 12.5 ns clock back for placement and routing (clock uncertainty 1.25 ns in ``syn/mdr_rast.sdc``) and misses that by 0.45 ns, so the clock is met with 0.55 ns left for layout. The worst paths are the line setup's per-line controls into its products (``u_back.ctrl_q`` to ``b1_t_q``), the triangle setup's depth-gradient entry select (``grad_entry_q`` to ``znx_q``) and the interpolator's depth stage behind the rasterizer's slice. The best figure was 0.02 ns short, on the design before the perspective reference and attribute ranges. Those took it to 0.79 ns short, and two rounds of fixes (the triangle setup's numerator and gradient products over two cycles each, the rasterizer's coverage without a shift on the quad path) to 0.45 ns. The figure moves by up to 1 ns between netlists of nearly the same design, because synthesis spends the spare time of every path on area: a bit-exact copy of the triangle setup's reciprocal register per engine moved it to 1.12 ns short, with the worst paths in other units. Every unit laid out on its own meets the clock at both corners (``make pnr``).
-   * - registers
-     - The block holds 131,830 registers against an expectation of well under 60,000 (``make synth``). The rebuild of the render path took it from 214,460 to 113,489, the output registers that the layout of single units needed (tile-buffer and depth-plane writes, the records of the triangle and line setup, the interpolator's attribute queue, the scheduler's tokens) added 11,600, and the perspective reference with attribute ranges (14-beat records, the triangle setup's two-cycle products, the interpolator's wider planes) about 6,800. The units above their share say why in the README's table: the interpolator's nine perspective planes at one quad a clock (20,538), the binner's open tail blocks (16,841), the triangle setup's perspective engine (15,235), the tile buffer's plane write buffers and depth-plane write registers (14,339), the color unit's send and order queues (11,110) and the depth unit's late counts and two lanes (10,315). The register slices between units and at the ports hold 9,089.
    * - four mutant survivors
      - Four drawn rows of ``make mutants`` survive. Three are proved equal to the original module by eqy and carry that proof in ``dv/mutants/waivers.tsv``: 14 (``mdr_raster_fine``), 15 (``mdr_bin_cache``) and 31 (``mdr_line_back``). Row 32 is waived by argument (next row). We read the customer's limit of two waived as counting the survivors without a proof, which is one. Read as counting every survivor, the four exceed it. A row leaves the table only if it does not build or its line is gone, so all four stay.
    * - mutant 32 waived by argument

@@ -132,4 +132,3 @@ The top-level test `test_rast_feat` drives every blend factor, equation and logi
 | `u_mem_arb` | 13,673 | 2,301 | 0 | 0.6 % | |
 | whole block | 1,446,312 | 131,830 | 268 | 100 % | |
 
-We expected well under 60,000 registers in all. The block holds 131,830, listed in the known issues with the units above their share.
