@@ -4,10 +4,11 @@ from fractions import Fraction
 
 import numpy as np
 
-from ring import (CMD_BEATS, OP_BEGIN_PASS, OP_DRAW, OP_END_PASS, OP_FENCE, OP_NOP, OP_SET_STATE,
+from ring import (CMD_BEATS, OP_BEGIN_PASS, OP_DRAW, OP_END_PASS, OP_FENCE, OP_NOP, OP_SET_STATE, OP_SIGNATURE,
                   TOPO_LINE_STRIP, TOPO_LINES, TOPO_POINTS, TOPO_TRI_FAN, TOPO_TRI_STRIP, TOPO_TRIS,
-                  DrawState, PassLayout, bits_f32)
+                  DrawState, PassLayout, SigConfig, bits_f32)
 from shading import shade
+from sig import REGIONS, clipped, record_words, region_signatures, status_word, tile_meets
 
 GUARD = 16384 * 256
 TILE = 32
@@ -151,6 +152,11 @@ class Model:
         self.begin_count = 0
         self.abort_plan = {}      # BEGIN_PASS ordinal since reset -> pass status of a planned abort
         self.ring_faults = set()  # ring offsets whose fetch gets a read error
+        self.sig = SigConfig()
+        self.sig_count = 0        # records written under the current SIGNATURE
+        self.sig_records = []     # one entry per signature pass
+        self.sig_events = []      # records and host clears, in order, for the SIG registers
+        self.sig_seen = False
 
     # MEMORY
 
@@ -175,7 +181,9 @@ class Model:
             words = [self.rd32(ring_base + (self.rptr + 4 * k) % ring_size) for k in range(4 * max(beats, 1))]
             bad = op not in CMD_BEATS or beats != CMD_BEATS[op]
             bad = bad or (op in (OP_SET_STATE, OP_DRAW) and not in_pass) \
-                or (op == OP_BEGIN_PASS and in_pass)
+                or (op in (OP_BEGIN_PASS, OP_SIGNATURE) and in_pass) \
+                or (op == OP_SIGNATURE and SigConfig.from_words(words[1:28]).error())
+            self.sig_seen = self.sig_seen or op == OP_SIGNATURE
             if bad:
                 self.cmd_errors.append(self.rptr)
                 self._halt(in_pass, 1, pass_info)
@@ -188,6 +196,9 @@ class Model:
                 break
             if op == OP_SET_STATE:
                 self.state = DrawState.from_words(words[1:9])
+            elif op == OP_SIGNATURE:
+                self.sig = SigConfig.from_words(words[1:28])
+                self.sig_count = 0
             elif op == OP_BEGIN_PASS:
                 in_pass = True
                 pass_info = self._begin(PassLayout.from_words(words[1:26]))
@@ -208,12 +219,14 @@ class Model:
                 self.passes.append(pass_info)
                 self.pass_count += 1
                 self.last_status = pass_info["abort"]
+                self._sig_record(pass_info, pass_info["abort"])
             elif op == OP_END_PASS and in_pass:
                 in_pass = False
                 self._render(pass_info)
                 self.passes.append(pass_info)
                 self.pass_count += 1
                 self.last_status = 0
+                self._sig_record(pass_info, 0)
                 for fence in pass_info["fences"]:
                     self._fence(*fence)
             elif op == OP_FENCE:
@@ -234,6 +247,7 @@ class Model:
             self.last_status = status
             self.last_binned = len(info["records"])
             self.pass_count += 1
+            self._sig_record(info, status)
 
     def resume(self, ring_base, ring_size, rptr, wptr):
         """Host write of RING_RPTR after a halt."""
@@ -265,6 +279,102 @@ class Model:
         self.wr32(addr + 8, self.last_tile)
         self.wr32(addr + 12, self.last_binned)
 
+    # REGION SIGNATURES
+
+    def _sig_pass(self):
+        """The signature configuration that BEGIN_PASS takes, with the record address of its slot."""
+        c = self.sig
+        if not c.enable:
+            return None
+        return dict(enable=c.enable, compare=c.compare & c.enable, rects=list(c.rects), expected=list(c.expected),
+                    address=c.base + 64 * (self.sig_count % c.slots))
+
+    def _sig_record(self, info, status):
+        sig = info.get("sig")
+        if sig is None:
+            return
+        layout = info["layout"]
+        valid = status == 0 and bool(layout.store)
+        regions = [rect if sig["enable"] >> r & 1 else None for r, rect in enumerate(sig["rects"])]
+        values = region_signatures(self.mem, layout, info["rendered"], regions) if valid else [0] * REGIONS
+        entry = dict(pass_number=self.pass_count, address=sig["address"], enable=sig["enable"],
+                     compare=sig["compare"], expected=sig["expected"], status=status, valid=valid, values=values,
+                     info=info, regions=regions, failed=False, tolerance=self._sig_tolerance(info, regions))
+        self._sig_settle(entry)
+        self.sig_records.append(entry)
+        self.sig_events.append(("record", entry))
+        self.sig_count += 1
+
+    def _sig_settle(self, entry):
+        expected, compare = entry["expected"], entry["compare"]
+        entry["mismatch"] = sum(1 << r for r in range(REGIONS) if entry["valid"] and compare >> r & 1
+                                and entry["values"][r] != expected[r])
+        entry["status_word"] = status_word(entry["mismatch"], entry["enable"], compare, entry["status"],
+                                           entry["valid"])
+        for k, word in enumerate(record_words(entry["pass_number"], entry["status_word"], entry["values"])):
+            self.wr32(entry["address"] + 4 * k, word)
+
+    def settle_signatures(self, entry, values):
+        """Takes signatures of content that the spec allows a tolerance on, checked by the caller."""
+        entry["values"] = list(values)
+        self._sig_settle(entry)
+
+    def _sig_tolerance(self, info, regions):
+        """Regions holding a pixel that this pass, or an earlier one on its target, drew with a tolerance."""
+        layout = info["layout"]
+        pixels = set()
+        for other in self.passes + [info]:
+            if other["layout"].target_base == layout.target_base:
+                pixels.update(other.get("tolerance", {}))
+        out = set()
+        for r, rect in enumerate(regions):
+            if rect is None:
+                continue
+            x0, y0, x1, y1 = clipped(rect, layout.width, layout.height)
+            if any(x0 <= x < x1 and y0 <= y < y1 for x, y in pixels):
+                out.add(r)
+        return out
+
+    @staticmethod
+    def _region_tiles(info):
+        sig, layout = info["sig"], info["layout"]
+        if sig is None:
+            return set()
+        rects = [rect for r, rect in enumerate(sig["rects"]) if sig["enable"] >> r & 1]
+        return {t for t in range(info["tiles_x"] * info["tiles_y"])
+                if any(tile_meets(rect, layout.width, layout.height, t % info["tiles_x"], t // info["tiles_x"])
+                       for rect in rects)}
+
+    def mark_record_failed(self, pass_number):
+        """The record write of the pass got an error response."""
+        for entry in self.sig_records:
+            if entry["pass_number"] == pass_number:
+                entry["failed"] = True
+
+    def clear_sig_mismatch(self, mask):
+        self.sig_events.append(("clear_mismatch", mask))
+
+    def clear_sig_irq(self):
+        self.sig_events.append(("clear_irq", 0))
+
+    def sig_registers(self):
+        """SIG_STATUS, SIG_PASS, SIG_0 to SIG_7, SIG_MISMATCH, SIG_FIRST and IRQ_STATUS bit 6."""
+        regs = dict(status=0, pass_number=0, values=[0] * REGIONS, mismatch=0, first=0, irq=False)
+        for kind, arg in self.sig_events:
+            if kind == "record":
+                regs["status"] = arg["status_word"] | int(arg["failed"]) << 30
+                regs["pass_number"], regs["values"] = arg["pass_number"], list(arg["values"])
+                if arg["mismatch"]:
+                    if not regs["mismatch"]:
+                        regs["first"] = arg["pass_number"]
+                    regs["mismatch"] |= arg["mismatch"]
+                    regs["irq"] = True
+            elif kind == "clear_mismatch":
+                regs["mismatch"] &= ~arg
+            else:
+                regs["irq"] = False
+        return regs
+
     # GEOMETRY PHASE
 
     def _begin(self, layout):
@@ -273,7 +383,8 @@ class Model:
         self.scratch.append((layout.bin_base, layout.bin_base + 64 * tiles_x * tiles_y))
         self.scratch.append((layout.pool_base, layout.pool_end))
         return dict(layout=layout, tiles_x=tiles_x, tiles_y=tiles_y, records=[], slots=[],
-                    bins=[[] for _ in range(tiles_x * tiles_y)], quads=[], tile_pq=None, fences=[])
+                    bins=[[] for _ in range(tiles_x * tiles_y)], quads=[], tile_pq=None, fences=[],
+                    sig=self._sig_pass(), rendered=[])
 
     def _slot(self, info):
         words = self.state.words()
@@ -605,11 +716,14 @@ class Model:
         info["tile_pq"] = [[len(info["bins"][t]), 0] for t in range(tiles_x * tiles_y)]
         info["tolerance"] = {}
         self.last_binned = len(info["records"])
+        in_region = self._region_tiles(info)
         for t in range(tiles_x * tiles_y):
             tx, ty = t % tiles_x, t // tiles_x
             bins = info["bins"][t]
-            if layout.color_load and not bins:
+            # a color-load pass still loads and stores an empty tile that meets an enabled region
+            if layout.color_load and not bins and t not in in_region:
                 continue
+            info["rendered"].append(t)
             color = np.full((TILE, TILE, 4), layout.clear_color, dtype=np.int64)
             if layout.color_load:
                 for y in range(min(TILE, layout.height - TILE * ty)):

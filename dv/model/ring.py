@@ -4,8 +4,9 @@ from dataclasses import dataclass, field
 import numpy as np
 
 # COMMAND CODES
-OP_NOP, OP_SET_STATE, OP_BEGIN_PASS, OP_DRAW, OP_END_PASS, OP_FENCE = range(6)
-CMD_BEATS = {OP_NOP: 1, OP_SET_STATE: 3, OP_BEGIN_PASS: 7, OP_DRAW: 3, OP_END_PASS: 1, OP_FENCE: 1}
+OP_NOP, OP_SET_STATE, OP_BEGIN_PASS, OP_DRAW, OP_END_PASS, OP_FENCE, OP_SIGNATURE = range(7)
+CMD_BEATS = {OP_NOP: 1, OP_SET_STATE: 3, OP_BEGIN_PASS: 7, OP_DRAW: 3, OP_END_PASS: 1, OP_FENCE: 1,
+             OP_SIGNATURE: 7}
 
 TOPO_POINTS, TOPO_LINES, TOPO_LINE_STRIP, TOPO_TRIS, TOPO_TRI_STRIP, TOPO_TRI_FAN = range(6)
 IDX_NONE, IDX_16, IDX_32 = range(3)
@@ -156,6 +157,37 @@ class PassLayout:
 
 
 @dataclass
+class SigConfig:
+    base: int = 0
+    slots: int = 0
+    enable: int = 0
+    compare: int = 0
+    rects: list = field(default_factory=lambda: [(0, 0, 0, 0)] * 8)
+    expected: list = field(default_factory=lambda: [0] * 8)
+
+    def __post_init__(self):
+        self.rects = list(self.rects) + [(0, 0, 0, 0)] * (8 - len(self.rects))
+        self.expected = list(self.expected) + [0] * (8 - len(self.expected))
+
+    def words(self):
+        w = [self.base, (self.slots & 0x1FF) | (self.enable & 0xFF) << 16 | (self.compare & 0xFF) << 24]
+        for x0, y0, x1, y1 in self.rects:
+            w += [(x0 & 0x1FFF) | (y0 & 0x1FFF) << 16, (x1 & 0x1FFF) | (y1 & 0x1FFF) << 16]
+        w += list(self.expected) + [0]
+        return [x & 0xFFFFFFFF for x in w]
+
+    @classmethod
+    def from_words(cls, w):
+        rects = [(w[2 + 2 * r] & 0x1FFF, w[2 + 2 * r] >> 16 & 0x1FFF, w[3 + 2 * r] & 0x1FFF,
+                  w[3 + 2 * r] >> 16 & 0x1FFF) for r in range(8)]
+        return cls(w[0], w[1] & 0x1FF, w[1] >> 16 & 0xFF, w[1] >> 24 & 0xFF, rects, list(w[18:26]))
+
+    def error(self):
+        """Whether the command is a command error wherever it stands."""
+        return bool(self.base & 63) or not (1 <= self.slots <= 256) or self.slots & (self.slots - 1) != 0
+
+
+@dataclass
 class Vtx:
     x: float            # pixels
     y: float
@@ -189,6 +221,7 @@ class Scene:
         self.state = DrawState()
         self.passes = []
         self.fences = []
+        self.signatures = []
 
     def _cmd(self, op, words, beats=None):
         beats = beats or CMD_BEATS[op]
@@ -219,6 +252,12 @@ class Scene:
         self.fences.append((addr, value))
         self._cmd(OP_FENCE, [addr, value])
         return addr
+
+    def signature(self, base, slots, enable, compare=0, rects=(), expected=()):
+        config = SigConfig(base, slots, enable, compare, rects, expected)
+        self.signatures.append(config)
+        self._cmd(OP_SIGNATURE, config.words())
+        return config
 
     def write_words(self, addr, words):
         for k, v in enumerate(words):

@@ -8,8 +8,9 @@ import pytest
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from mdr_model import Model, clip_box, gradient, mul255, polygon_area, recip, unorm8  # noqa: E402
-from ring import (TOPO_LINE_STRIP, TOPO_LINES, TOPO_TRI_FAN, TOPO_TRI_STRIP, TOPO_TRIS, DrawState,  # noqa: E402
-                  PassLayout, Scene, Vtx, f32_bits, target_image)
+from ring import (TARGET_BASE, TOPO_LINE_STRIP, TOPO_LINES, TOPO_TRI_FAN, TOPO_TRI_STRIP, TOPO_TRIS,  # noqa: E402
+                  DrawState, PassLayout, Scene, Vtx, f32_bits, target_image)
+from sig import region_bytes, region_signatures  # noqa: E402
 
 
 def run(scene):
@@ -279,3 +280,244 @@ def test_smooth_line_box_holds_the_band():
     state = DrawState(line_mode=2, line_width=24)
     m, info = records_of(state, TOPO_LINES, [Vtx(0, 0, raw_xy=(-528, 21136)), Vtx(0, 0, raw_xy=(-1488, 15712))])
     assert [rec.box for rec in info["records"]] == [(0, 0, 60, 63)] and m.cnt_cull == 0
+
+# REGION SIGNATURES
+
+
+def crc32_serial(data):
+    crc = 0xFFFFFFFF
+    for byte in data:
+        crc ^= byte
+        for _ in range(8):
+            crc = (crc >> 1) ^ (0xEDB88320 if crc & 1 else 0)
+    return crc ^ 0xFFFFFFFF
+
+
+def pixel_bytes(value):
+    return bytes([value & 255, value >> 8 & 255, value >> 16 & 255, value >> 24 & 255])
+
+
+def patterned(layout, seed=1):
+    """Memory with a distinct word at every pixel of the target and in the stride padding."""
+    mem = bytearray(layout.target_base + layout.stride * (layout.height + 1))
+    for y in range(layout.height + 1):
+        for x in range(layout.stride // 4):
+            value = (seed * 0x9E3779B1 + y * 0x01000193 + x * 0x00010F01 + 0x5A) & 0xFFFFFFFF
+            a = layout.target_base + y * layout.stride + 4 * x
+            mem[a:a + 4] = pixel_bytes(value)
+    return mem
+
+
+def word_at(mem, layout, x, y):
+    a = layout.target_base + y * layout.stride + 4 * x
+    return int.from_bytes(mem[a:a + 4], "little")
+
+
+def all_tiles(layout):
+    return range(-(-layout.width // 32) * -(-layout.height // 32))
+
+
+def test_serial_crc_check_value():
+    assert crc32_serial(b"123456789") == 0xCBF43926
+    assert crc32_serial(b"") == 0
+
+
+def test_sig_one_pixel_by_hand():
+    # pixel (5, 3) is the second pixel of beat 1 of row 3, so the sequence is one beat with three zero pixels
+    layout = PassLayout(width=64, height=64)
+    mem = patterned(layout)
+    value = word_at(mem, layout, 5, 3)
+    data = bytes(4) + pixel_bytes(value) + bytes(8)
+    assert region_signatures(mem, layout, all_tiles(layout), [(5, 3, 6, 4)]) == [crc32_serial(data)]
+
+
+def test_sig_byte_order_and_walk():
+    # pixels 30 to 33 of rows 1 and 2 hold little-endian words; tile 0 gives beat 7 of both rows, then tile 1
+    # gives beat 0 of both rows
+    layout = PassLayout(width=64, height=64)
+    mem = patterned(layout, 2)
+    a = layout.target_base + layout.stride + 4 * 30
+    mem[a:a + 4] = (0x11223344).to_bytes(4, "little")
+    px = {(x, y): pixel_bytes(word_at(mem, layout, x, y)) for x in range(28, 36) for y in (1, 2)}
+    assert px[(30, 1)] == bytes([0x44, 0x33, 0x22, 0x11])
+    data = b""
+    for y in (1, 2):
+        data += bytes(8) + px[(30, y)] + px[(31, y)]
+    for y in (1, 2):
+        data += px[(32, y)] + px[(33, y)] + bytes(8)
+    rect = (30, 1, 34, 3)
+    assert region_bytes(mem, layout, all_tiles(layout), rect) == data
+    assert region_signatures(mem, layout, all_tiles(layout), [rect]) == [crc32_serial(data)]
+    # only the stored tiles count, in walk order whatever order they are given in
+    assert region_bytes(mem, layout, [1], rect) == data[32:]
+    assert region_bytes(mem, layout, [3, 1, 0], rect) == data
+
+
+def test_sig_zero_bytes_past_the_target():
+    # width 70: tile 2 stores beats 0 and 1 of each row, and pixels 70 and 71 of beat 1 lie past the target, so
+    # they give zero bytes although the memory there holds a pattern
+    layout = PassLayout(width=70, height=40)
+    mem = patterned(layout, 3)
+    assert word_at(mem, layout, 70, 35) and word_at(mem, layout, 71, 35)
+    data = b""
+    for y in range(35, 40):
+        data += bytes(8) + pixel_bytes(word_at(mem, layout, 62, y)) + pixel_bytes(word_at(mem, layout, 63, y))
+    for y in range(35, 40):
+        data += b"".join(pixel_bytes(word_at(mem, layout, x, y)) for x in range(64, 70)) + bytes(8)
+    got = region_bytes(mem, layout, all_tiles(layout), (62, 35, 200, 300))
+    assert got == data
+    assert region_signatures(mem, layout, all_tiles(layout), [(62, 35, 200, 300)]) == [crc32_serial(data)]
+
+
+def test_sig_region_outside_target():
+    layout = PassLayout(width=70, height=40)
+    mem = patterned(layout, 4)
+    regions = [(70, 0, 90, 10), (0, 40, 10, 50), (10, 10, 10, 20), (12, 5, 8, 9), None, (8191, 8191, 8191, 8191),
+               (69, 39, 70, 40), (0, 0, 0, 0)]
+    got = region_signatures(mem, layout, all_tiles(layout), regions)
+    assert got[:6] == [0] * 6 and got[7] == 0
+    assert got[6] == crc32_serial(bytes(4) + pixel_bytes(word_at(mem, layout, 69, 39)) + bytes(8))
+
+
+def sig_scene(width=64, height=64, **layout):
+    sc = Scene()
+    sc.begin_pass(PassLayout(width=width, height=height, **layout))
+    sc.set_state(DrawState())
+    sc.draw(TOPO_TRIS, [Vtx(3.2, 2.1, attrs=(1, 0.5, 0, 1)), Vtx(60.7, 9.4, attrs=(0, 1, 0.25, 1)),
+                        Vtx(12.5, 58.3, attrs=(0.2, 0, 1, 1))])
+    sc.end_pass()
+    return sc
+
+
+def record(m, addr):
+    return [m.rd32(addr + 4 * k) for k in range(16)]
+
+
+RECORDS = 0x2000
+
+
+def test_sig_record_and_registers():
+    sc = Scene()
+    rects = [(4, 4, 20, 20), (30, 30, 34, 34), (60, 0, 100, 100), (64, 0, 70, 10)]
+    sc.signature(RECORDS, 4, 0x0F, compare=0x13, rects=rects, expected=[0, 0, 0, 0, 0x1234])
+    layout = PassLayout(width=64, height=64, clear_color=0x10203040)
+    sc.begin_pass(layout)
+    sc.set_state(DrawState())
+    sc.draw(TOPO_TRIS, [Vtx(3.2, 2.1, attrs=(1, 0.5, 0, 1)), Vtx(60.7, 9.4, attrs=(0, 1, 0.25, 1)),
+                        Vtx(12.5, 58.3, attrs=(0.2, 0, 1, 1))])
+    sc.end_pass()
+    sc.fence(1)
+    m = run(sc)
+    words = record(m, RECORDS)
+    values = region_signatures(m.mem, layout, all_tiles(layout), rects)
+    assert words[0] == words[15] == 1 and words[10:15] == [0] * 5
+    assert words[2:6] == values and values[3] == 0 and all(values[:3]) and words[6:10] == [0] * 4
+    # compare bit 4 has no region, so compare used is 0x03 and both mismatch
+    assert words[1] == 0x03 | 0x0F << 8 | 0x03 << 16 | 1 << 31
+    regs = m.sig_registers()
+    assert regs["status"] == words[1] and regs["pass_number"] == 1 and regs["values"] == words[2:10]
+    assert regs["mismatch"] == 3 and regs["first"] == 1 and regs["irq"]
+    m.clear_sig_mismatch(1)
+    m.clear_sig_irq()
+    regs = m.sig_registers()
+    assert regs["mismatch"] == 2 and regs["first"] == 1 and not regs["irq"]
+
+
+def test_sig_compare_match_and_slots():
+    sc = Scene()
+    rects = [(0, 0, 64, 64), (10, 20, 30, 40)]
+    sc.signature(RECORDS, 2, 0x03, compare=0x03, rects=rects)
+    for _ in range(3):
+        sc.begin_pass(PassLayout(width=64, height=64, clear_color=0x01020304))
+        sc.end_pass()
+    sc.fence(1)
+    m = run(sc)
+    assert [e["address"] for e in m.sig_records] == [RECORDS, RECORDS + 64, RECORDS]
+    assert record(m, RECORDS)[0] == 3 and record(m, RECORDS + 64)[0] == 2
+    # a clear colour image, then its signatures expected: no mismatch
+    expected = m.sig_records[0]["values"][:2]
+    sc.signature(RECORDS + 0x400, 1, 0x03, compare=0x03, rects=rects, expected=expected)
+    sc.begin_pass(PassLayout(width=64, height=64, clear_color=0x01020304))
+    sc.end_pass()
+    sc.fence(2)
+    m = run(sc)
+    assert m.sig_records[-1]["mismatch"] == 0 and m.sig_records[-1]["valid"]
+    assert m.sig_records[-1]["address"] == RECORDS + 0x400 and m.sig_records[-1]["pass_number"] == 4
+    assert m.sig_registers()["mismatch"] == 3 and m.sig_registers()["first"] == 1
+
+
+def test_sig_store_off_and_disabled():
+    sc = Scene()
+    sc.signature(RECORDS, 1, 0x01, compare=0x01, rects=[(0, 0, 8, 8)], expected=[5])
+    sc.begin_pass(PassLayout(width=64, height=64, store=0))
+    sc.end_pass()
+    sc.signature(RECORDS + 64, 1, 0, rects=[(0, 0, 8, 8)])
+    sc.begin_pass(PassLayout(width=64, height=64))
+    sc.end_pass()
+    sc.fence(1)
+    m = run(sc)
+    assert len(m.sig_records) == 1
+    assert record(m, RECORDS) == [1, 0x01 << 8 | 0x01 << 16] + [0] * 13 + [1]
+    assert record(m, RECORDS + 64) == [0] * 16
+    regs = m.sig_registers()
+    assert regs["pass_number"] == 1 and regs["mismatch"] == 0 and not regs["irq"]
+
+
+@pytest.mark.parametrize("base, slots", [(RECORDS + 16, 1), (RECORDS, 3), (RECORDS, 0), (RECORDS, 512)])
+def test_sig_command_error(base, slots):
+    sc = Scene()
+    sc.signature(RECORDS, 1, 0x01, rects=[(0, 0, 8, 8)])
+    sc.signature(base, slots, 0x01, rects=[(0, 0, 8, 8)])
+    sc.begin_pass(PassLayout(width=64, height=64))
+    sc.end_pass()
+    sc.fence(1)
+    m = run(sc)
+    assert m.ring_halt and len(m.cmd_errors) == 1 and not m.sig_records and m.pass_count == 0
+
+
+def test_sig_inside_pass_aborts_it():
+    sc = Scene()
+    sc.signature(RECORDS, 1, 0x01, rects=[(0, 0, 8, 8)])
+    sc.begin_pass(PassLayout(width=64, height=64))
+    sc.signature(RECORDS + 64, 1, 0x01, rects=[(0, 0, 8, 8)])
+    sc.end_pass()
+    sc.fence(1)
+    m = run(sc)
+    assert m.ring_halt and m.pass_count == 1 and m.last_status == 1
+    assert record(m, RECORDS)[:2] == [1, 0x01 << 8 | 1 << 24] and record(m, RECORDS + 64) == [0] * 16
+
+
+def test_sig_load_pass_stores_region_tiles():
+    # color load with one triangle in tile 0: tiles 5 and 6 meet the region and are loaded and stored, and
+    # tile 7 meets only a region that is not enabled
+    layout = PassLayout(width=128, height=64, color_load=1)
+    sc = Scene()
+    sc.signature(RECORDS, 1, 0x01, rects=[(40, 40, 80, 50), (100, 40, 110, 50)])
+    sc.begin_pass(layout)
+    sc.set_state(DrawState())
+    sc.draw(TOPO_TRIS, [Vtx(2, 2), Vtx(20, 3), Vtx(4, 22)])
+    sc.end_pass()
+    sc.fence(1)
+    mem = patterned(layout, 5)
+    sc.mem[layout.target_base:layout.target_base + len(mem) - layout.target_base] = mem[layout.target_base:]
+    m = run(sc)
+    info = m.passes[0]
+    assert info["rendered"] == [0, 5, 6] and m.last_tile == 6
+    assert m.sig_records[0]["values"][0] == region_signatures(sc.mem, layout, [5, 6], [(40, 40, 80, 50)])[0]
+    assert target_image(m.mem, layout)[40:50, 40:80].tolist() == target_image(sc.mem, layout)[40:50, 40:80].tolist()
+
+
+def test_sig_behind_end_pass_keeps_the_first_configuration():
+    sc = Scene()
+    sc.signature(RECORDS, 1, 0x01, compare=0x01, rects=[(0, 0, 64, 64)], expected=[1])
+    sc.begin_pass(PassLayout(width=64, height=64, target_base=TARGET_BASE))
+    sc.end_pass()
+    sc.signature(RECORDS + 0x100, 1, 0x02, rects=[(0, 0, 0, 0), (0, 0, 64, 64)])
+    sc.begin_pass(PassLayout(width=64, height=64, target_base=TARGET_BASE + 0x10000))
+    sc.end_pass()
+    sc.fence(1)
+    m = run(sc)
+    first, second = m.sig_records
+    assert first["address"] == RECORDS and first["mismatch"] == 1 and first["enable"] == 1
+    assert second["address"] == RECORDS + 0x100 and second["enable"] == 2 and second["mismatch"] == 0
+    assert first["values"][0] == second["values"][1]
