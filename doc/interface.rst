@@ -30,7 +30,7 @@ The block has one clock ``clk_i`` and one active-low asynchronous reset ``rst_ni
      - output
      - level interrupt, the OR of ``IRQ_STATUS & IRQ_ENABLE``
 
-AXI IDs identify the clients. Reads: 0 ring, 1 index, 2 vertex, 3 bin list, 4 record, 5 tile load. Writes: 0 binner, 1 fence, 2 tile store. Responses within one ID are expected in order, as AXI requires. Responses of different IDs may be reordered by the memory.
+AXI IDs identify the clients. Reads: 0 ring, 1 index, 2 vertex, 3 bin list, 4 record, 5 tile load. Writes: 0 binner, 1 fence and signature record, 2 tile store. Responses within one ID are expected in order, as AXI requires. Responses of different IDs may be reordered by the memory.
 
 Shading-stage payloads
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -87,7 +87,7 @@ All registers are 32 bits wide at word addresses. Byte strobes are honoured on R
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010000
+     - 0x00010100
    * - 0x008
      - ``CTRL``
      - RW
@@ -99,7 +99,7 @@ All registers are 32 bits wide at word addresses. Byte strobes are honoured on R
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
-     - bit 0 fence, bit 1 command error, bit 2 bus error (also a ring read error), bit 3 pool exhausted, bit 4 time limit, bit 5 pass end (also of an aborted pass)
+     - bit 0 fence, bit 1 command error, bit 2 bus error (also a ring read error), bit 3 pool exhausted, bit 4 time limit, bit 5 pass end (also of an aborted pass), bit 6 signature mismatch
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
@@ -160,18 +160,42 @@ All registers are 32 bits wide at word addresses. Byte strobes are honoured on R
      - ``PASS_COUNT``
      - RO
      - passes ended since reset
+   * - 0x050
+     - ``SIG_STATUS``
+     - RO
+     - status word of the last signature pass, laid out as word 1 of its record, with bit 30 set when the record's write got an error response. A read also loads the read latch of ``SIG_PASS`` and ``SIG_0`` to ``SIG_7`` from that pass.
+   * - 0x054
+     - ``SIG_PASS``
+     - RO
+     - pass number in the read latch
+   * - 0x058
+     - ``SIG_MISMATCH``
+     - W1C
+     - bits 7:0: the OR of the mismatch masks of every signature pass since the bits were cleared
+   * - 0x05C
+     - ``SIG_FIRST``
+     - RO
+     - pass number of the last pass that set a bit of ``SIG_MISMATCH`` while none was set
+   * - 0x060 + 4r
+     - ``SIG_0`` to ``SIG_7``
+     - RO
+     - signature of region r in the read latch
+
+A pass with at least one signature region enabled is called a signature pass below. The host reads ``SIG_STATUS`` first and then ``SIG_PASS`` and the signatures it needs, which all come from the one pass that ``SIG_STATUS`` described, whatever passes end in between. Until the first read of ``SIG_STATUS`` after reset the latch reads as zero.
 
 Concurrent accesses resolve as follows.
 
-* A write to ``IRQ_STATUS`` in the same cycle as a new event of the same bit leaves the bit set: the event wins over the clear.
+* A write to ``IRQ_STATUS`` in the same cycle as a new event of the same bit leaves the bit set: the event wins over the clear. This holds for the signature-mismatch bit as for the others.
+* A read of ``SIG_STATUS`` in the cycle in which a signature pass ends returns the status of the pass before it and latches that earlier pass's number and signatures, so the read and the reads behind it see the earlier pass. A pass end never changes the latch.
+* A write to ``SIG_MISMATCH`` in the cycle in which a signature pass sets some of its bits leaves those bits set, as in ``IRQ_STATUS``. ``SIG_FIRST`` then takes the new pass number when the pass sets a bit and no bit of ``SIG_MISMATCH`` survives the write.
 * ``RING_WPTR`` may be written at any time. The command processor compares it with its read pointer each cycle and fetches while they differ. A write of a value equal to the read pointer stops fetching after the current command.
 * ``RING_RPTR`` is read by the host as the command processor's own pointer. A write while the ring is being processed is ignored with an OKAY response.
 * ``POOL_EXT_ARM`` written in the same cycle as ``CTRL.ABORT`` is ignored: the abort wins. Writes to ``POOL_EXT_ARM`` while the binner is not stalled are ignored.
 * ``TIME_LIMIT`` written during a pass takes effect at the next ``BEGIN_PASS``.
 * A counter written in the same cycle as an increment takes the written value.
 * The AXI4-Lite port is never blocked by the pipeline: every access completes within a few cycles whatever the block is doing.
-* The host keeps the ring, fence records, vertex and index buffers, bin table, pool and render target apart. Where they overlap, the order of the block's reads and writes to the shared bytes is free, so their contents are undefined, but the pass still completes and its fence is written.
-* Writes of one client reach memory in the order issued (one AXI ID each). Writes of different clients, for example a tile store and a fence of the same pass, are ordered only by the pass sequence: a fence is written after every store of its pass has its response.
+* The host keeps the ring, fence records, signature records, vertex and index buffers, bin table, pool and render target apart. Where they overlap, the order of the block's reads and writes to the shared bytes is free, so their contents are undefined, but the pass still completes and its fence is written.
+* Writes of one client reach memory in the order issued (one AXI ID each). Writes of different clients, for example a tile store and a fence of the same pass, are ordered only by the pass sequence: a fence is written after every store of its pass has its response, and after the pass's signature record has its response.
 
 Command ring
 ------------
@@ -209,10 +233,16 @@ The ring is a circular buffer of 16-byte beats in memory at ``RING_BASE``. A com
      - ``FENCE``
      - 1
      - 1: address of the 16-byte fence record (16-byte aligned). 2: value
+   * - 0x06
+     - ``SIGNATURE``
+     - 7
+     - words 1 to 27: the signature configuration (below)
 
 Topologies: 0 point list, 1 line list, 2 line strip, 3 triangle list, 4 triangle strip, 5 triangle fan.
 
-A command with an unknown opcode, a length that does not match its opcode, ``SET_STATE`` or ``DRAW`` outside a pass, or ``BEGIN_PASS`` inside a pass is a command error. A ``DRAW`` whose draw state differs from the last snapshot of the pass when the table already holds 256 snapshots is a command error too. ``FENCE`` and ``NOP`` are legal inside and outside a pass. A fence inside a pass waits for the pass to end.
+A command with an unknown opcode, a length that does not match its opcode, ``SET_STATE`` or ``DRAW`` outside a pass, or ``BEGIN_PASS`` or ``SIGNATURE`` inside a pass is a command error. Inside a pass means after ``BEGIN_PASS`` and before that pass's ``END_PASS``. A ``DRAW`` whose draw state differs from the last snapshot of the pass when the table already holds 256 snapshots is a command error too, and so is a ``SIGNATURE`` whose record base has any of bits 5:0 set or whose slot count is not a power of two from 1 to 256 (0 included). Like every command error these abort the pass if one is active and set ``RING_HALT``, and a ``SIGNATURE`` with an error leaves the configuration as it was. While the command processor skips the rest of an aborted pass, it checks a ``SIGNATURE`` only for its length, as it does a ``DRAW`` or ``SET_STATE``. ``FENCE`` and ``NOP`` are legal inside and outside a pass. A fence inside a pass waits for the pass to end.
+
+Every command behind ``END_PASS`` waits until that pass has ended, and a signature pass ends only after its record is written. A ``SIGNATURE`` behind the ``END_PASS`` of a pass that is still rendering therefore runs after that pass has ended and written its record with the configuration it began with, and an error in any command behind ``END_PASS`` cannot abort the pass before it.
 
 Draw state
 ~~~~~~~~~~
@@ -348,6 +378,33 @@ Pass layout
 
 The bin table needs 64 bytes per tile. The pool holds setup records from its base upward and overflow bin blocks from its end downward.
 
+Signature configuration
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A display monitor checks parts of a frame through region signatures. A region is a pixel rectangle, and its signature is a CRC-32 of the bytes that the tile store writes for it, as ``spec.rst`` defines. ``SIGNATURE`` sets up to eight regions, and each later pass with a region enabled computes their signatures, compares them with expected values and writes them to memory in a record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - field
+   * - 1
+     - record base, 64-byte aligned
+   * - 2
+     - bits 8:0 slot count N, a power of two from 1 to 256, bits 23:16 region enable mask, bits 31:24 compare enable mask
+   * - 3 + 2r
+     - region ``r``: bits 12:0 x0, bits 28:16 y0 (inclusive)
+   * - 4 + 2r
+     - region ``r``: bits 12:0 x1, bits 28:16 y1 (exclusive)
+   * - 19 + r
+     - expected signature of region ``r``
+   * - 27
+     - reserved, ignored
+
+The configuration applies to every pass that begins after it, until the next ``SIGNATURE``. ``BEGIN_PASS`` copies all of it, together with the pass's record slot, so nothing changes a pass once it has begun. A compare bit takes effect only where its region is enabled. Regions are clipped to the target of each pass.
+
+The records of a configuration go to slots in turn. Record n, counted from 0 at the ``SIGNATURE``, is written to ``base + 64 * (n mod N)``. Every signature pass takes the next slot, whatever its status and whether or not its record write gets an error response. A pass with no region enabled takes no slot.
+
 Vertex format
 ~~~~~~~~~~~~~
 
@@ -360,6 +417,49 @@ Render target
 ~~~~~~~~~~~~~
 
 RGBA8, pixel (x, y) at ``base + y*stride + 4*x``, red in the lowest byte. Only pixels inside the target width and height are written. Depth and stencil are never stored.
+
+Signature record
+~~~~~~~~~~~~~~~~
+
+A signature pass writes 64 bytes at its slot address (above) in one INCR burst of four beats with write ID 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - content
+   * - 0
+     - pass number
+   * - 1
+     - status word (below)
+   * - 2 + r
+     - signature of region ``r``
+   * - 10 to 14
+     - zero
+   * - 15
+     - pass number again
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits of word 1
+     - field
+   * - 7:0
+     - mismatch mask, bit ``r`` for region ``r``
+   * - 15:8
+     - region enables of the pass
+   * - 23:16
+     - compare enables of the pass, taken only where the region is enabled
+   * - 26:24
+     - pass status code, as in the fence record
+   * - 31
+     - valid
+   * - others
+     - zero
+
+The pass number is the value that ``PASS_COUNT`` takes when the pass ends, 1 for the first pass after reset. It stands at both ends of the record, so a reader that finds two different numbers has caught a record in the middle of its write.
+
+A record is valid when its pass completed (status 0) with store on. Word ``2 + r`` of a valid record holds the signature of region ``r`` if the region is enabled, and 0 otherwise. Mismatch bit ``r`` is set when the record is valid, region ``r`` is enabled and compared, and its signature differs from the expected value. A record that is not valid has every signature word and every mismatch bit zero: a completed pass with store off writes status 0, and an aborted pass its abort status.
 
 Fence record
 ~~~~~~~~~~~~
@@ -376,14 +476,28 @@ When the records and blocks would meet, the pool is exhausted: the binner stalls
 Pass sequence
 -------------
 
-``BEGIN_PASS`` takes the layout and the time limit, and starts the geometry phase. Each ``DRAW`` is assembled, set up and binned. ``END_PASS`` ends the geometry phase once every binner write has its response. The render phase then renders every tile of the target in row-major order: clear (or load), the tile's primitives in order, then store unless store is off. The pass ends when every store has its write response. A ``FENCE`` then writes its record and sets the fence interrupt. The pass-end interrupt is set at each pass end.
+``BEGIN_PASS`` takes the layout, the time limit and the signature configuration, and starts the geometry phase. Each ``DRAW`` is assembled, set up and binned. ``END_PASS`` ends the geometry phase once every binner write has its response. The render phase then renders every tile of the target in row-major order: clear (or load), the tile's primitives in order, then store unless store is off. The render phase ends when every store has its write response, or with store off when the last tile has rendered. A pass with no region enabled ends there.
+
+A signature pass then writes its record and ends when the record's write response arrives, at most 60 cycles after its render phase with the nominal memory (``spec.rst``, Render phase). Until then ``STATUS`` keeps ``PASS_ACTIVE`` and the phase of the pass. In the cycle in which any pass ends, ``PASS_COUNT`` increments, ``PASS_ACTIVE`` clears and the pass-end interrupt is set. In the same cycle a signature pass also updates the signature registers:
+
+* ``SIG_STATUS`` takes the record's status word, with bit 30 set if the record's write got an error response.
+* The pass number and signatures become those that the next read of ``SIG_STATUS`` latches.
+* ``SIG_MISMATCH`` takes the OR of its bits and the pass's mismatch mask. If the mask is not zero, the signature-mismatch interrupt is set, and ``SIG_FIRST`` takes the pass number when no bit of ``SIG_MISMATCH`` was set before.
+
+A pass with no region enabled writes no record and leaves the signature registers as they were. A ``FENCE`` behind a pass or inside it writes its record only after the pass has ended, and then sets the fence interrupt.
+
+An error response (SLVERR or DECERR) to the record write sets the bus-error interrupt, and ``ERR_ADDR`` and ``ERR_INFO`` take the record's address, status 2, write and client 1 under their first-error rule. It does not abort the pass, and the record is not written again. The pass keeps its status, which a fence behind it reports, and bit 30 of ``SIG_STATUS`` is set at its end.
 
 Abort
 -----
 
 A pass is aborted by a host write of ``CTRL.ABORT``, a bus error response, a command error, a ring read error, or the render-time limit (counted in cycles from ``BEGIN_PASS``). On abort no new memory reads, records or tiles are started, every burst in flight completes, and every quad already sent on ``sh_out`` is still taken back on ``sh_ret``. Tiles not yet stored are not stored, except that a store already started completes. A tile that the scheduler began before the abort reached it still passes through the render units, so its window can open after the abort's register write, and it ends without a store. The tile-state table is swept. After a host abort, bus error or time limit the command processor skips ring commands up to and including the aborted pass's ``END_PASS`` and continues with the next command. After a command error or a ring read error it stops parsing, sets ``RING_HALT`` with ``RING_RPTR`` at the failing command, and resumes only when the host writes ``RING_RPTR``. In both cases the next ``FENCE`` reports the abort status. An abort outside a pass is ignored. ``CNT_CULL`` and ``CNT_REJECT`` count only the primitives that setup took before the abort, so after an abort in the geometry phase each lies between its value before the pass and the value the whole pass would give.
 
+An aborted signature pass writes its record once the units are idle, with valid clear and its abort status, and then ends as in the pass sequence. This holds for an abort in the geometry phase as well.
+
+The status of a signature pass is fixed in the cycle in which its render phase ends, unless an abort has fixed it before. From that cycle on, a host abort, the time limit or a bus error no longer affects the pass: its status stays, nothing is skipped, the record carries that status, and an ignored time limit sets neither its interrupt bit nor ``ERR_ADDR`` and ``ERR_INFO``. The record's own error response is handled as in the pass sequence, and a ring read error is reported only when the command processor reaches its command, after the pass has ended. An abort that arrives while the record is written is therefore ignored, and for one that arrives close to the last store response the cycle decides. A write of ``CTRL.ABORT`` aborts a signature pass with store on only when the later of its AW and W handshakes on ``s_axil`` comes at most OFFSET-TO-FILL cycles after the B handshake of the pass's last tile-store response on ``m_axi``.
+
 Reset
 -----
 
-Reset clears every register to its reset value (zero except ``ID`` and ``VERSION``), empties every queue and abandons AXI transactions in flight. The memory, the AXI4-Lite manager and the shading stage must be reset together with the block. The first access on any port in the first cycle after reset ends is accepted normally.
+Reset clears every register to its reset value (zero except ``ID`` and ``VERSION``), empties every queue and abandons AXI transactions in flight. It also clears the signature configuration, so that no region is enabled until the next ``SIGNATURE``, and the signature read latch. A reset in mid-pass writes no record for that pass. If it falls within the record's own burst, the burst is abandoned like any other, and the slot can be left with different pass numbers in words 0 and 15. The memory, the AXI4-Lite manager and the shading stage must be reset together with the block. The first access on any port in the first cycle after reset ends is accepted normally.

@@ -24,10 +24,15 @@
 #define MDR_CNT_CULL            0x044u
 #define MDR_LAST_TILE           0x048u
 #define MDR_PASS_COUNT          0x04Cu
+#define MDR_SIG_STATUS          0x050u
+#define MDR_SIG_PASS            0x054u
+#define MDR_SIG_MISMATCH        0x058u
+#define MDR_SIG_FIRST           0x05Cu
+#define MDR_SIG(r)              (0x060u + 4u * (r))
 
 /* REGISTER VALUES */
 #define MDR_ID_VALUE            0x4D445231u
-#define MDR_VERSION_VALUE       0x00010000u
+#define MDR_VERSION_VALUE       0x00010100u
 
 /* CTRL */
 #define MDR_CTRL_ENABLE         (1u << 0)
@@ -52,6 +57,7 @@
 #define MDR_IRQ_POOL            (1u << 3)
 #define MDR_IRQ_TIME_LIMIT      (1u << 4)
 #define MDR_IRQ_PASS_END        (1u << 5)
+#define MDR_IRQ_SIG_MISMATCH    (1u << 6)
 
 /* ERR_INFO */
 #define MDR_ERR_INFO_STATUS_MASK  0x7u
@@ -91,6 +97,7 @@
 #define MDR_OP_DRAW             0x03u
 #define MDR_OP_END_PASS         0x04u
 #define MDR_OP_FENCE            0x05u
+#define MDR_OP_SIGNATURE        0x06u
 
 #define MDR_NOP_BEATS           1u
 #define MDR_SET_STATE_BEATS     3u
@@ -98,6 +105,7 @@
 #define MDR_DRAW_BEATS          3u
 #define MDR_END_PASS_BEATS      1u
 #define MDR_FENCE_BEATS         1u
+#define MDR_SIGNATURE_BEATS     7u
 
 /* DRAW, word 1 */
 #define MDR_DRAW_TOPO_SHIFT     0
@@ -156,6 +164,24 @@
 #define MDR_CLIP_X_MASK         0x1FFFu
 #define MDR_CLIP_Y_SHIFT        16
 #define MDR_CLIP_Y_MASK         (0x1FFFu << MDR_CLIP_Y_SHIFT)
+
+/* SIGNATURE word offsets after word 0 */
+#define MDR_SIG_REGIONS         8u
+#define MDR_SIG_W_BASE          1
+#define MDR_SIG_W_CTRL          2
+#define MDR_SIG_W_RECT0(r)      (3 + 2 * (r))
+#define MDR_SIG_W_RECT1(r)      (4 + 2 * (r))
+#define MDR_SIG_W_EXPECT(r)     (19 + (r))
+
+#define MDR_SIG_BASE_ALIGN      64u
+#define MDR_SIG_SLOTS_MASK      0x1FFu   /* a power of two, 1 to 256 */
+#define MDR_SIG_SLOTS_MAX       256u
+#define MDR_SIG_ENABLE_SHIFT    16
+#define MDR_SIG_ENABLE_MASK     (0xFFu << MDR_SIG_ENABLE_SHIFT)
+#define MDR_SIG_COMPARE_SHIFT   24
+#define MDR_SIG_COMPARE_MASK    (0xFFu << MDR_SIG_COMPARE_SHIFT)
+
+/* Region corners are laid out as clip rectangles (MDR_CLIP_X_MASK, MDR_CLIP_Y_SHIFT, MDR_CLIP_Y_MASK) */
 
 /* DRAW STATE, eight words of SET_STATE */
 #define MDR_STATE_WORDS         8u
@@ -295,6 +321,24 @@
 #define MDR_FENCE_REC_STATUS        1
 #define MDR_FENCE_REC_LAST_TILE     2
 #define MDR_FENCE_REC_PRIMS         3
+
+/* SIGNATURE RECORD, 64 bytes at base + 64 * (n mod slots) */
+#define MDR_SIG_REC_BYTES           64u
+#define MDR_SIG_REC_PASS            0
+#define MDR_SIG_REC_STATUS          1
+#define MDR_SIG_REC_SIG(r)          (2 + (r))
+#define MDR_SIG_REC_PASS_AGAIN      15
+
+/* Status word of the record, and SIG_STATUS */
+#define MDR_SIG_ST_MISMATCH_MASK    0xFFu
+#define MDR_SIG_ST_ENABLE_SHIFT     8
+#define MDR_SIG_ST_ENABLE_MASK      (0xFFu << MDR_SIG_ST_ENABLE_SHIFT)
+#define MDR_SIG_ST_COMPARE_SHIFT    16
+#define MDR_SIG_ST_COMPARE_MASK     (0xFFu << MDR_SIG_ST_COMPARE_SHIFT)
+#define MDR_SIG_ST_PASS_SHIFT       24
+#define MDR_SIG_ST_PASS_MASK        (0x7u << MDR_SIG_ST_PASS_SHIFT)
+#define MDR_SIG_ST_REC_FAILED       (1u << 30)   /* SIG_STATUS only */
+#define MDR_SIG_ST_VALID            (1u << 31)
 
 /* BIN LISTS */
 #define MDR_BIN_BLOCK_BYTES         64u
