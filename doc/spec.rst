@@ -173,7 +173,43 @@ The source color of a pixel is the Gouraud color (bypass) or the returned color 
 Resolve and store
 -----------------
 
-A stored pixel is ``(c0 + c1 + c2 + c3 + 2) >> 2`` per channel over its four samples. Tiles are 32x32 pixels, walked in row-major order. Only pixels inside the target are written. A tile whose bin list is empty is cleared and stored like any other, except in a color-load pass, where it is neither loaded nor stored.
+A stored pixel is ``(c0 + c1 + c2 + c3 + 2) >> 2`` per channel over its four samples. Tiles are 32x32 pixels, walked in row-major order. Only pixels inside the target are written. A tile whose bin list is empty is cleared and stored like any other. In a color-load pass such a tile is neither loaded nor stored, unless it meets an enabled signature region (below).
+
+Region signatures
+-----------------
+
+A signature region holds the pixels ``x0 <= x < min(x1, W)`` and ``y0 <= y < min(y1, H)`` of a target of W by H pixels, so it is clipped to the target. A region with ``x0 >= min(x1, W)`` or ``y0 >= min(y1, H)`` is empty.
+
+The signature of a region is the CRC-32 of IEEE 802.3 as zlib's ``crc32`` computes it (reflected, initial value all ones, final complement) over the following bytes, taken from the resolved beats that the pass stores:
+
+* every tile that the pass stores and that meets the region, in walk order (row-major, the order of the stores)
+* in each such tile, every 16-byte beat that the store writes and that holds a pixel of the region, rows top to bottom and beats left to right
+* in each such beat, its 16 bytes in address order, with the four bytes of every pixel outside the region or outside the target replaced by zero.
+
+Beat b of pixel row r of tile (tx, ty) holds the pixels ``x = 32*tx + 4*b`` to ``32*tx + 4*b + 3`` at ``y = 32*ty + r``. The order does not depend on how a row is split into bursts at a 4 KB page. An empty region has the signature of no bytes, which is 0. A pass with store off has no signatures.
+
+The CRC runs on from one tile to the next. Per-tile CRCs combined by XOR would let a fault that repeats at the same place in an even number of tiles cancel, such as a stuck bit of a tile-buffer bank. A region that spans a tile edge is therefore taken tile by tile. For example, the region x0 = 30, x1 = 34, y0 = 0, y1 = 2 of a 64x64 target gives 64 bytes: beat 7 of rows 0 and 1 of tile (0, 0), with zeros for pixels 28 and 29, then beat 0 of rows 0 and 1 of tile (1, 0), with zeros for pixels 34 and 35.
+
+Tiles of a color-load pass
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In a color-load pass a tile whose bin list is empty is still loaded, rendered and stored when it meets an enabled region r of the pass, so that the signature covers the whole region. With ``x1c = min(x1, W)`` and ``y1c = min(y1, H)``, tile (tx, ty) meets region r when::
+
+    enable[r] and x0 < 32*tx + 32 and x1c > 32*tx and x0 < x1c
+              and y0 < 32*ty + 32 and y1c > 32*ty and y0 < y1c
+
+Such a tile is rendered like any other tile without primitives. It is loaded instead of cleared, has a window and is stored.
+
+Signature unit
+~~~~~~~~~~~~~~
+
+The signatures are formed by ``mdr_sig`` in the tile buffer. It takes every store beat at its handshake on the W channel, with the beat's tile, row and beat index. The second burst of a row split at a 4 KB page carries beats 4 to 7. The unit holds one 32-bit CRC state per region, set to all ones at the start of each pass, and gives their complements as the signatures. It never holds off the store. It has three stages:
+
+1. The pixel positions of the beat, and for each region a 4-bit mask of the pixels that lie in the region and the target, from comparators against the pass's regions.
+2. The CRC data term of each of the four pixels: a fixed XOR matrix of its 32 bits, for its byte position in the beat. The update is linear in the data, so the terms are shared by all regions.
+3. For each region, the state advanced over 128 zero bits by a fixed matrix, XOR the terms of the region's pixels in the beat. A beat with no pixel of the region leaves its state unchanged.
+
+The loop of each state bit is then a few dozen XOR inputs. The last beat of a pass leaves stage 3 long before its write response, so the signatures are stable when the command processor writes the record.
 
 Setup records
 -------------
@@ -249,8 +285,11 @@ The scheduler fetches the bin list and records of the tiles ahead while a tile r
    * - ``T_hand``
      - 24
      - handing a tile from the scheduler to the rasterizer, or starting a tile store
+   * - ``B_sig``
+     - 4
+     - beats of a signature record
 
-This gives 24 cycles for an empty tile and 154 cycles otherwise. A half is free once the store of the tile that used it has its last write response, and in a color-load pass once the load of the new tile has its last read beat. For the first tile of a pass the gap is counted from the last binner write response, which ends the geometry phase. Memory stall cycles inside the gap are added to ``G``.
+This gives 24 cycles for an empty tile and 154 cycles otherwise. A tile that a color-load pass renders only because it meets a signature region has ``p = 0``, so its gap is ``T_hand`` as for any empty tile. A half is free once the store of the tile that used it has its last write response, and in a color-load pass once the load of the new tile has its last read beat. For the first tile of a pass the gap is counted from the last binner write response, which ends the geometry phase. Memory stall cycles inside the gap are added to ``G``.
 
 Render phase
 ~~~~~~~~~~~~
@@ -264,6 +303,10 @@ The render phase of a pass runs from its first window open to the last write res
     O_i = max(C_(i-1), F_i) + G_i                    window open
 
 The render phase takes at most ``E_(N-1)`` cycles, plus the memory stall cycles within it and the shading credits of its windows. When every store ends before the tile after next could open, the maxima fall away and the bound is the sum of the allowances and the gaps plus the store of the last tile, ``T_hand + S_(N-1) + L``. A pass of sparse tiles is bound by its stores instead, at ``T_hand + S + L`` a tile.
+
+The tiles that a color-load pass loads and stores only because they meet a signature region are tiles of the pass like any other stored tile, with ``p_i = 0`` and ``q_i = 0``. So ``A_i = 64``, ``G_i = T_hand``, ``S_i`` is their beats, which are loaded as well as stored, and ``R_i = 0`` in the read-port chain below.
+
+A pass with a signature region enabled writes its record after the render phase, and ends when the record has its write response. This is at most ``T_issue + B_sig + L = 60`` cycles after the last store response (after the last window close with store off), plus the memory stall cycles in between. The frame time adds these cycles for each such pass.
 
 In a color-load pass a half is free only once the new tile's load has its last read beat. A load is issued once the load before it has its last beat and the tile two before has begun its store, and it shares the 16-byte read port with the bin-block and record reads, which go first. The read port is therefore a chain of its own. Tile i has ``R_i = B_block*ceil(p_i/15) + b*p_i`` list beats, with b the longest record of the pass (at most ``B_rec``). While a load runs, the port can also carry the lists of the tile that renders and of the tile being loaded, and the first bin block and first record of each of up to three tiles after it, ``K = 3*(B_block + b)`` beats. The scheduler reads no further ahead. The first tile's load ends before its window opens, so with ``D_0 = 0``::
 
