@@ -12,6 +12,7 @@ module mdr_sched_walk
   // The walk needs the target size and the load flag only
   input  mdr_pass_t           pass_i,
   // verilator lint_on UNUSEDSIGNAL
+  input  mdr_sig_pass_t       sig_pass_i,
   input  logic                start_i,
 
   output logic                ts_re_o,
@@ -29,6 +30,7 @@ module mdr_sched_walk
 );
 
   localparam int unsigned TilesW = TileCoordW + 1;   // up to 128 tiles per axis
+  localparam int unsigned SpanW = CoordW - 5;        // pixel coordinate in tiles
 
   logic                  active_q;
   logic [TilesW-1:0]     tiles_x_q;
@@ -53,6 +55,20 @@ module mdr_sched_walk
   mdr_tile_state_t       held_state_q;
   logic                  any_q;
 
+  // Regions clipped to the target, then as tile spans
+  logic [SigRegions-1:0]             clip_en_q;
+  logic [SigRegions-1:0][CoordW-1:0] clip_x0_q;
+  logic [SigRegions-1:0][CoordW-1:0] clip_y0_q;
+  logic [SigRegions-1:0][CoordW-1:0] clip_x1_q;
+  logic [SigRegions-1:0][CoordW-1:0] clip_y1_q;
+  logic [SigRegions-1:0]             span_en_q;
+  logic [SigRegions-1:0][SpanW-1:0]  span_x0_q;
+  logic [SigRegions-1:0][SpanW-1:0]  span_y0_q;
+  logic [SigRegions-1:0][SpanW-1:0]  span_x1_q;   // last tile column, inclusive
+  logic [SigRegions-1:0][SpanW-1:0]  span_y1_q;
+  logic [SigRegions-1:0]             s1_meet;
+  logic                              s2_meet_q;   // s2 tile meets an enabled region
+
   logic issue;
   logic last_issue;
   logic skip;
@@ -64,8 +80,9 @@ module mdr_sched_walk
                        (CountW + 1)'(Depth));
   assign last_issue = ({1'b0, tx_q} == tiles_x_q - 1'b1) && ({1'b0, ty_q} == tiles_y_q - 1'b1);
 
-  // An empty tile of a color-load pass is neither loaded nor stored
-  assign skip       = !ts_rdata_i.nonempty && pass_i.color_load;
+  // An empty tile of a color-load pass is neither loaded nor stored, unless
+  // it meets an enabled region
+  assign skip       = !ts_rdata_i.nonempty && pass_i.color_load && !s2_meet_q;
   assign take       = s2_valid_q && !skip && !abort_i;
   assign flush_held = !active_q && !s1_valid_q && !s2_valid_q && held_valid_q && !abort_i &&
                       (tile_count_i < CountW'(Depth));
@@ -139,6 +156,55 @@ module mdr_sched_walk
     end
   end
 
+  // REGION TEST
+  // The rectangles are clipped at the start and turned into tile spans the
+  // cycle after, ready when the first tile reaches s1.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clip_en_q <= '0;
+      span_en_q <= '0;
+    end else begin
+      if (start_i) begin
+        clip_en_q <= sig_pass_i.enable;
+      end
+      for (int unsigned r = 0; r < SigRegions; r++) begin
+        span_en_q[r] <= clip_en_q[r] && (clip_x0_q[r] < clip_x1_q[r]) &&
+                        (clip_y0_q[r] < clip_y1_q[r]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned r = 0; r < SigRegions; r++) begin
+      if (start_i) begin
+        clip_x0_q[r] <= sig_pass_i.rect[r].x0;
+        clip_y0_q[r] <= sig_pass_i.rect[r].y0;
+        clip_x1_q[r] <= (sig_pass_i.rect[r].x1 < pass_i.target_w) ? sig_pass_i.rect[r].x1 :
+                                                                      pass_i.target_w;
+        clip_y1_q[r] <= (sig_pass_i.rect[r].y1 < pass_i.target_h) ? sig_pass_i.rect[r].y1 :
+                                                                      pass_i.target_h;
+      end
+      span_x0_q[r] <= clip_x0_q[r][CoordW-1:5];
+      span_y0_q[r] <= clip_y0_q[r][CoordW-1:5];
+      span_x1_q[r] <= SpanW'((clip_x1_q[r] - 1'b1) >> 5);
+      span_y1_q[r] <= SpanW'((clip_y1_q[r] - 1'b1) >> 5);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned r = 0; r < SigRegions; r++) begin
+      s1_meet[r] = span_en_q[r] &&
+                   (span_x0_q[r] <= SpanW'(s1_tile_q.tx)) && (span_x1_q[r] >= SpanW'(s1_tile_q.tx)) &&
+                   (span_y0_q[r] <= SpanW'(s1_tile_q.ty)) && (span_y1_q[r] >= SpanW'(s1_tile_q.ty));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q) begin
+      s2_meet_q <= |s1_meet;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (issue) begin
       s1_tile_q.index <= index_q;
@@ -179,6 +245,9 @@ module mdr_sched_walk
     tile_valid_o |-> (tile_count_i < CountW'(Depth)));
   a_start_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
     start_i |-> !active_q && !s1_valid_q && !s2_valid_q);
+  // The region spans are ready two cycles after the start
+  a_span_ready : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start_i |=> !s1_valid_q);
 `endif
 
 endmodule

@@ -84,6 +84,7 @@ module mdr_tile_sched
     .rst_ni      (rst_ni),
     .abort_i     (abort_i),
     .pass_i      (pass_i),
+    .sig_pass_i  (sig_pass_i),
     .start_i     (render_start_i),
     .ts_re_o     (ts_re_o),
     .ts_idx_o    (ts_idx_o),
@@ -383,7 +384,7 @@ module mdr_tile_sched
                   (plane_count == '0) && (credit_q == '0) && !done_wait_q && !render_done_o;
 
   logic unused;
-  assign unused = ^{Cfg, item_in_ready, sig_pass_i};
+  assign unused = ^{Cfg, item_in_ready};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

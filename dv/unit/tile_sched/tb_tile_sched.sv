@@ -2,7 +2,8 @@
 module tb_tile_sched
   import mdr_pkg::*;
 #(
-  localparam int unsigned DrawW = $bits(mdr_draw_state_t)
+  localparam int unsigned DrawW = $bits(mdr_draw_state_t),
+  localparam int unsigned RectsW = SigRegions * $bits(mdr_rect_t)
 ) (
   input  logic                  clk_i,
   input  logic                  rst_ni,
@@ -12,6 +13,8 @@ module tb_tile_sched
   input  logic [CoordW-1:0]     target_w_i,
   input  logic [CoordW-1:0]     target_h_i,
   input  logic                  color_load_i,
+  input  logic [SigRegions-1:0] sig_enable_i,
+  input  logic [RectsW-1:0]     sig_rect_i,       // region r at bits 52r, {x0, y0, x1, y1}
   input  logic                  render_start_i,
   output logic                  render_done_o,
 
@@ -73,6 +76,7 @@ module tb_tile_sched
 );
 
   mdr_pass_t       pass;
+  mdr_sig_pass_t   sig_pass;
   mdr_rd_req_t     bin_req;
   mdr_rd_rsp_t     bin_rsp;
   mdr_rd_req_t     rec_req;
@@ -88,6 +92,8 @@ module tb_tile_sched
     pass.target_h   = target_h_i;
     pass.color_load = color_load_i;
     pass.store_en   = 1'b1;
+    sig_pass.enable = sig_enable_i;
+    sig_pass.rect   = sig_rect_i;
   end
 
   // MEMORY CLIENTS
@@ -132,6 +138,7 @@ module tb_tile_sched
     .rst_ni          (rst_ni),
     .abort_i         (abort_i),
     .pass_i          (pass),
+    .sig_pass_i      (sig_pass),
     .render_start_i  (render_start_i),
     .render_done_o   (render_done_o),
     .ts_re_o         (ts_re_o),

@@ -90,18 +90,30 @@ class Scene:
                     block = nxt
         assert block_ptr > self.pool_low
 
-    def tiles(self, color_load):
+    def meets(self, tx, ty, regions):
+        """Whether the tile holds a target pixel of an enabled region."""
+        for enable, (x0, y0, x1, y1) in regions:
+            left = max(32 * tx, x0)
+            right = min(32 * tx + 32, x1, self.width)
+            top = max(32 * ty, y0)
+            bottom = min(32 * ty + 32, y1, self.height)
+            if enable and left < right and top < bottom:
+                return True
+        return False
+
+    def tiles(self, color_load, regions=()):
         out = []
         for t, entries in enumerate(self.lists):
-            if entries or not color_load:
-                out.append((t, t % self.tiles_x, t // self.tiles_x))
+            tx, ty = t % self.tiles_x, t // self.tiles_x
+            if entries or not color_load or self.meets(tx, ty, regions):
+                out.append((t, tx, ty))
         return out
 
-    def expected(self, color_load):
+    def expected(self, color_load, regions=()):
         """Token and plane-beat streams of the pass."""
         toks = []
         planes = []
-        tiles = self.tiles(color_load)
+        tiles = self.tiles(color_load, regions)
         for n, (t, tx, ty) in enumerate(tiles):
             info = (t, tx, ty, n & 1, int(n == len(tiles) - 1))
             toks.append((TOK_BEGIN, info, None, None, None))
@@ -171,6 +183,7 @@ class Bench:
         self.cycle = 0
         self.scene = None
         self.color_load = 0
+        self.regions = ()
         self.bin = ReadPort(self, "bin", ready_prob)
         self.rec = ReadPort(self, "rec", ready_prob)
         self.tok_prob = tok_prob
@@ -219,10 +232,22 @@ class Bench:
         dut.target_w_i.value = 32
         dut.target_h_i.value = 32
         dut.color_load_i.value = 0
+        dut.sig_enable_i.value = 0
+        dut.sig_rect_i.value = 0
 
-    def load_scene(self, scene, color_load):
+    def load_scene(self, scene, color_load, regions=()):
         self.scene = scene
         self.color_load = color_load
+        self.regions = regions
+
+    def drive_regions(self):
+        enable = 0
+        rects = 0
+        for r, (on, (x0, y0, x1, y1)) in enumerate(self.regions):
+            enable |= int(on) << r
+            rects |= ((x0 << 39) | (y0 << 26) | (x1 << 13) | y1) << (52 * r)
+        self.dut.sig_enable_i.value = enable
+        self.dut.sig_rect_i.value = rects
 
     async def step(self):
         dut = self.dut
@@ -235,6 +260,7 @@ class Bench:
             dut.target_w_i.value = self.scene.width
             dut.target_h_i.value = self.scene.height
         dut.color_load_i.value = self.color_load
+        self.drive_regions()
         self.bin.drive(self.cycle)
         self.rec.drive(self.cycle)
         read = self.ts_read.pop(0)
@@ -305,8 +331,8 @@ class Bench:
             await self.step()
         raise AssertionError(f"timeout at cycle {self.cycle}")
 
-    async def run_pass(self, scene, color_load=0, limit=20000):
-        self.load_scene(scene, color_load)
+    async def run_pass(self, scene, color_load=0, limit=20000, regions=()):
+        self.load_scene(scene, color_load, regions)
         self.done = []
         await self.step()
         self.start_pulse = 1
@@ -318,8 +344,8 @@ class Bench:
         await self.run_until(lambda: val(self.dut.idle_o), 100)
 
 
-def compare(bench, scene, color_load):
-    toks, planes = scene.expected(color_load)
+def compare(bench, scene, color_load, regions=()):
+    toks, planes = scene.expected(color_load, regions)
     got = bench.toks
     for i, (want, have) in enumerate(zip(toks, got)):
         assert want == have, (f"token {i}: want kind {want[0]} tile {want[1]}, "
@@ -497,3 +523,84 @@ async def test_token_burst(dut):
     beats = bench.plane_cycles[:40]
     dut._log.info(f"40 plane beats in {beats[-1] - beats[0] + 1} cycles")
     assert beats[-1] - beats[0] <= 39 + 4, f"40 plane beats took {beats[-1] - beats[0] + 1} cycles"
+
+
+def random_regions(rng, width, height):
+    """Eight regions placed anywhere over and past the target, some empty, some disabled."""
+    regions = []
+    for _ in range(8):
+        x0 = rng.randrange(width + 40)
+        y0 = rng.randrange(height + 40)
+        x1 = x0 + rng.choice((0, 1, rng.randrange(1, 80)))
+        y1 = y0 + rng.choice((1, rng.randrange(1, 80)))
+        if rng.random() < 0.1:
+            x0, x1 = x1, x0
+        regions.append((rng.random() < 0.7, (x0, y0, min(x1, 8191), min(y1, 8191))))
+    return tuple(regions)
+
+
+async def region_pass(bench, scene, color_load, regions):
+    bench.toks, bench.planes, bench.begins, bench.cleared = [], [], [], []
+    await bench.run_pass(scene, color_load=color_load, regions=regions)
+    compare(bench, scene, color_load, regions)
+    want = [t for t, _, _ in scene.tiles(color_load, regions)]
+    assert [b[0] for b in bench.begins] == want, "begun tiles differ"
+
+
+@cocotb.test()
+async def test_region_load(dut):
+    """Empty tiles that meet an enabled region are loaded and stored in a color-load pass."""
+    bench = await setup(dut, 8, tok_prob=0.7, begin_prob=0.6)
+    # 7 x 5 tiles, the last column and row 8 pixels wide
+    regions = (
+        (1, (40, 40, 50, 50)),        # inside tile (1, 1)
+        (1, (60, 20, 100, 70)),       # across tile edges
+        (1, (128, 96, 160, 128)),     # exactly tile (4, 3), ends on its edges
+        (1, (191, 127, 192, 128)),    # one pixel on the corner of tile (5, 3)
+        (1, (190, 130, 300, 200)),    # across the target corner
+        (1, (210, 10, 250, 40)),      # right of the target
+        (0, (0, 0, 200, 136)),        # disabled
+        (1, (100, 0, 90, 136)),       # x0 past x1
+    )
+    scene = Scene(bench.rng, 200, 136, 12, empty_prob=0.6, span=2)
+    inside = {(1, 1), (4, 3), (5, 3), (5, 4), (6, 4)}
+    assert all(scene.meets(tx, ty, regions) for tx, ty in inside)
+    assert not scene.meets(4, 2, regions) and not scene.meets(0, 0, regions)
+    empty_met = [t for t, tx, ty in scene.tiles(1, regions) if not scene.lists[t]]
+    empty_left = [t for t, entries in enumerate(scene.lists)
+                  if not entries and t not in empty_met]
+    assert empty_met and empty_left
+    await region_pass(bench, scene, 1, regions)
+
+    # no record at all: only the tiles of the regions, then one render done
+    scene = Scene(bench.rng, 200, 136, 0)
+    await region_pass(bench, scene, 1, regions)
+    assert len(bench.begins) == len(scene.tiles(1, regions)) > 0
+
+    # regions that meet no tile behave as none
+    far = ((1, (200, 0, 400, 136)), (1, (0, 136, 200, 300)), (1, (50, 50, 50, 60)))
+    scene = Scene(bench.rng, 200, 136, 12, empty_prob=0.6, span=2)
+    await region_pass(bench, scene, 1, far)
+    assert len(bench.begins) == len(scene.tiles(1))
+
+    # a clear pass begins every tile whatever the regions
+    scene = Scene(bench.rng, 200, 136, 12, empty_prob=0.6, span=2)
+    await region_pass(bench, scene, 0, regions)
+
+
+@cocotb.test()
+async def test_region_random(dut):
+    """Random regions over several color-load passes with backpressure, each pass with its own set."""
+    bench = await setup(dut, 9, ready_prob=0.7, tok_prob=0.6, plane_prob=0.7, begin_prob=0.5,
+                        store_time=(20, 80), load_time=20)
+    met = skipped = 0
+    for width, height in ((200, 136), (96, 64), (33, 250), (128, 128), (40, 31)):
+        scene = Scene(bench.rng, width, height, 15, empty_prob=0.5, span=2)
+        regions = random_regions(bench.rng, width, height)
+        await region_pass(bench, scene, 1, regions)
+        begun = {b[0] for b in bench.begins}
+        empty = [t for t, entries in enumerate(scene.lists) if not entries]
+        met += sum(1 for t in empty if t in begun)
+        skipped += sum(1 for t in empty if t not in begun)
+    dut._log.info(f"empty tiles: {met} loaded for a region, {skipped} skipped")
+    assert met and skipped
