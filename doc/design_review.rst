@@ -60,7 +60,7 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - DR-10
      - A color-load pass with store and load in series takes about 550 cycles a tile turnover, and sparse tiles cannot meet their bound.
      - high
-     - The load writes each quad right after the resolve reads it. Record and list reads have priority over loads. Empty tiles of a load pass are neither loaded nor stored. The load lies outside the window.
+     - The load writes each quad right after the resolve reads it. Record and list reads have priority over loads. Empty tiles of a load pass are neither loaded nor stored, unless they meet an enabled signature region. The load lies outside the window.
      - ``test_rast_sys.test_sys_color_load_turnover`` (12 tiles, each loaded and stored, 308 cycles from tile to tile against 512 for a store and a load in series, and each load while the tile before is stored. It fails on 5 blended pixels, listed in the known issues), ``test_rast_sys.test_sys_color_load`` (empty tiles), the tile-bound monitor on every tile
    * - DR-11
      - A 1-pixel line across a tile touches 7 blocks and covers 14 quads. Fine testing at 4 quads a cycle costs 28 cycles against 20.
@@ -202,3 +202,45 @@ The architecture was reviewed before design work by reviewers who had no part in
      - high
      - The short path is taken only when the output queue's credit count (its entries plus every item in the smooth stages) leaves room for both tokens and for one item that the quad walk may issue in the same cycle. Otherwise the tile goes through the stages on the normal credits.
      - ``test_raster.test_empty_tile_output_full`` (4 to 8 entries queued, the interpolator held off)
+
+Review of the region signatures
+-------------------------------
+
+The region signatures of release 1.1 were reviewed by one reviewer who had no part in the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - SR-1
+     - The ring holds ``END_PASS`` of pass A, a ``SIGNATURE`` and ``BEGIN_PASS`` of pass B, and A is still rendering when the ``SIGNATURE`` is parsed. Taken as a command error it aborts A. Taken at once it replaces A's record address, enables and expected values, so A's record lands at the new address and is compared with the new values.
+     - high
+     - A ``SIGNATURE`` behind ``END_PASS`` waits, like every command there, until the pass has ended and written its record. ``BEGIN_PASS`` copies the whole signature configuration.
+     - ``test_rast_sig.test_sig_behind_end_pass``
+   * - SR-2
+     - An anti-aliased warning symbol in a compared region. The block stores a coverage of 0x80 where the model gives 0x7C, both within the specification's 1/16, so an expected value taken from the model mismatches and raises the interrupt on a correct image.
+     - high
+     - A signature is of the stored bytes. Every record is checked against crc32 of the block's own memory image. Expected values for content with a tolerance come from a reference run on the block, and the model's signature checks bit-exact content only.
+     - ``test_rast_sig.test_sig_reference_run``
+   * - SR-3
+     - The time limit fires while the record of a completed pass is in flight, so the registers and interrupt report the pass completed while its fence reports the time limit. An error response to the record aborts the pass and rewrites the record, which fails again without end. A 3-beat record at 16-byte alignment can cross a 4 KB page.
+     - medium
+     - The pass status is fixed when the render phase ends, and later aborts are ignored for the pass. An error response to the record sets the bus-error interrupt, ``ERR_ADDR`` and ``ERR_INFO`` and a record-failed bit of ``SIG_STATUS``, and neither aborts nor rewrites. Records are 64 bytes, 64-byte aligned.
+     - ``test_rast_sig_fault.test_sig_abort_sweep``, ``test_rast_sig_fault.test_sig_record_error``
+   * - SR-4
+     - Two short passes under one ``SIGNATURE``. The first mismatches region 2, the second ends before the host's handler reads, and the single record and the registers now hold only the second. A pass end between the host's nine register reads mixes the status of one pass with the signatures of the next.
+     - medium
+     - Records go to slots in turn and carry the pass number in their first and last words. ``SIG_PASS`` names the pass, ``SIG_MISMATCH`` keeps every mismatch until cleared with ``SIG_FIRST`` naming the first failing pass, and a read of ``SIG_STATUS`` latches the pass number and signatures for the reads behind it.
+     - ``test_rast_sig.test_sig_slots``, ``test_rast_sig_fault.test_sig_reg_latch``
+   * - SR-5
+     - The stuck-bit test as first planned holds bit 0 of red at 1 in one sample of a 4x interior pixel of 0x80, which resolves to 0x80 again, so nothing changes. Two adjacent tiles lie in different halves of the tile buffer, so a fault of one half hits only one of them, which per-tile CRCs combined by XOR would catch as well.
+     - low
+     - The test holds bit 2 or higher against the data, on two tiles of the same half (tiles i and i + 2, or a vertical pair), and checks that the stored image changed before it checks the signature.
+     - ``test_rast_sig_fault.test_sig_stuck_bit``
+
+The review also confirmed that the chained CRC detects the repeated error that per-tile CRCs combined by XOR cancel, and that the data term of the update can be formed per pixel and shared by all regions.

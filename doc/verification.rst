@@ -15,12 +15,19 @@ The hardest units have their own testbenches (rasterizer, tile buffer, binner), 
 Render-time checks
 ------------------
 
-The tile-bound monitor reads the tile-window events of ``mdr_rast`` and the transfers on ``m_axi``. It checks each window against its allowance, each gap against ``G`` of the specification and each render phase against the recurrence there, using the model's p and q for every tile. A tile's half counts as free at the last write response of the store of the tile two before it, found by the store's burst addresses, and in a color-load pass at the last read beat of the tile's own load. Each of these memory events is stamped with the clock edge at which its handshake takes place, whichever of the memory model and the monitor runs first on that edge. The gap tests check the stamps against a count of edges taken from the ``m_axi`` handshake signals at the falling edge. The memory model and the shading-stage model report each stall to the monitor, which stamps it with the edge it belongs to in the same way, so a window, gap or render phase from edge a to edge b is credited with the stall edges a+1 to b, each edge once. A held-off handshake belongs to its own edge, and a read beat or returned quad later than the nominal model to the edge at which the nominal model would have transferred it. The shading-stage model also runs a nominal stage beside it on the same ``sh_ret_ready``, so that the quads a nominal stage would already have returned when a window opens are known. ``test_rast_flow.test_stall_credit`` counts the stall edges and that backlog from the port signals under memory and shading backpressure and checks them, and every credit of its windows, gaps and render phases, against the monitor's. In a color-load pass the recurrence has a chain of its own for the read port, which ``dv/tb/phase_bound.py`` computes from the same p, q and tile sizes, with b the longest record of the pass or ``B_rec`` where the pass does not fix it. The module ``test_rast_phase`` fills the read port with the loads, bin blocks and records of color-load passes and checks each of them against that chain with the records its draws make, and it checks that no first bin block is read more than three tiles ahead of a load. We do not check the gap before the first window of a pass that wrote no bin list, since no binner response marks the end of its geometry phase, nor the render phase of a pass that was aborted or cut by a reset. The monitor takes a window whose tile index is not above the one before as the start of the next pass. A color-load pass renders only its binned tiles, so when two such passes follow each other the second must render a tile no higher than the last tile of the first, or its windows are counted to the first (``test_feat_target_sizes`` puts a primitive in tile 0 of each for this reason).
+The tile-bound monitor reads the tile-window events of ``mdr_rast`` and the transfers on ``m_axi``. It checks each window against its allowance, each gap against ``G`` of the specification and each render phase against the recurrence there, using the model's p and q for every tile. A tile's half counts as free at the last write response of the store of the tile two before it, found by the store's burst addresses, and in a color-load pass at the last read beat of the tile's own load. Each of these memory events is stamped with the clock edge at which its handshake takes place, whichever of the memory model and the monitor runs first on that edge. The gap tests check the stamps against a count of edges taken from the ``m_axi`` handshake signals at the falling edge. The memory model and the shading-stage model report each stall to the monitor, which stamps it with the edge it belongs to in the same way, so a window, gap or render phase from edge a to edge b is credited with the stall edges a+1 to b, each edge once. A held-off handshake belongs to its own edge, and a read beat or returned quad later than the nominal model to the edge at which the nominal model would have transferred it. The shading-stage model also runs a nominal stage beside it on the same ``sh_ret_ready``, so that the quads a nominal stage would already have returned when a window opens are known. ``test_rast_flow.test_stall_credit`` counts the stall edges and that backlog from the port signals under memory and shading backpressure and checks them, and every credit of its windows, gaps and render phases, against the monitor's. In a color-load pass the recurrence has a chain of its own for the read port, which ``dv/tb/phase_bound.py`` computes from the same p, q and tile sizes, with b the longest record of the pass or ``B_rec`` where the pass does not fix it. The module ``test_rast_phase`` fills the read port with the loads, bin blocks and records of color-load passes and checks each of them against that chain with the records its draws make, and it checks that no first bin block is read more than three tiles ahead of a load. We do not check the gap before the first window of a pass that wrote no bin list, since no binner response marks the end of its geometry phase, nor the render phase of a pass that was aborted or cut by a reset. The monitor takes a window whose tile index is not above the one before as the start of the next pass. A color-load pass renders only its binned tiles and the tiles that meet an enabled signature region, so when two such passes follow each other the second must render a tile no higher than the last tile of the first, or its windows are counted to the first (``test_feat_target_sizes`` puts a primitive in tile 0 of each for this reason).
 
 Frame time
 ----------
 
-The worst-case time of a frame follows from its bin counts and quad counts. For every tile of every pass the model gives p, the primitives binned to it, and q, the quads it covers, and no record is longer than 14 beats. Each tile then has its allowance ``64 + 6*p + q``, its gap bound ``G`` and, when stored, a store of ``S`` beats. The recurrence in the specification's render-phase bound turns these into the longest render phase, and the monitor compares it with the measured phase on every complete pass. Before the first window comes the geometry phase and a gap of at most ``G`` from the last binner write response. The geometry phase is bounded by the setup rate of 4 cycles a triangle for records of at most 3 beats with one tile, by the write port at one beat a cycle for larger records, and by the index and vertex reads. We measure it in the setup-rate tests but no check bounds it on every pass. The sum of the geometry phase, the first gap and the render phase is the frame time, with every memory stall beyond the nominal model added.
+The worst-case time of a frame follows from its bin counts and quad counts. For every tile of every pass the model gives p, the primitives binned to it, and q, the quads it covers, and no record is longer than 14 beats. Each tile then has its allowance ``64 + 6*p + q``, its gap bound ``G`` and, when stored, a store of ``S`` beats. The recurrence in the specification's render-phase bound turns these into the longest render phase, and the monitor compares it with the measured phase on every complete pass. Before the first window comes the geometry phase and a gap of at most ``G`` from the last binner write response. The geometry phase is bounded by the setup rate of 4 cycles a triangle for records of at most 3 beats with one tile, by the write port at one beat a cycle for larger records, and by the index and vertex reads. We measure it in the setup-rate tests but no check bounds it on every pass. The sum of the geometry phase, the first gap and the render phase is the frame time, with every memory stall beyond the nominal model added. A pass with a signature region enabled adds its record write, at most 60 cycles after the render phase.
+
+Signature checks
+----------------
+
+Every signature record that a test produces is read from memory and checked. For each enabled region the testbench computes zlib's crc32 of the block's own memory image as the pass left it, with the walk order and zero bytes of the specification, and the record must hold that value. Where the content is bit-exact, the model's signature must agree as well. Where the specification allows a tolerance (anti-aliased coverage, perspective attributes), the model cannot give the bytes, so the expected values come from a reference run of the same content on the block, and a later run with those values compared must report no mismatch. The model writes each record into its own memory image, which every test compares with the block's bit for bit, so every word of every record is checked. For a region whose content has a tolerance, the test gives the model the signatures it has checked against the memory image.
+
+The fault tests change the contents of the tile buffer's SRAM models from the testbench, and the RTL has no switch for them. One flips a bit of a tile-buffer word during a pass, and the record must agree with the memory image, differ from a reference run and raise the mismatch interrupt. The other holds a bit of a color channel, bit 2 or higher, against the data in one half for a whole pass, on two tiles of that half in one region (tiles i and i + 2 of a row, or a vertical pair), where per-tile CRCs combined by XOR would cancel, and the record must differ from a reference run. Both first check that the stored image changed, since the resolve can hide a fault of one sample.
 
 Measured targets
 ----------------
@@ -109,6 +116,18 @@ Test classes
      - ``test_interp_persp.test_spread_two_small``, ``test_spread_step_7``, ``test_spread_step_8``, ``test_spread_step_9``, ``test_second_small_3``, ``test_second_small_4``, ``test_second_small_5``, ``test_spread_lines``, ``test_range_handover``, ``test_range_handover_stalls``, ``test_range_record_rate``
    * - single pixels of four top-level perspective triangles (two outside their planes' clamp range, two with 1/w cancelling inside) on planes rounded once from double precision
      - ``test_interp_persp.test_top_cases``
+   * - signature regions inside one tile, across tile edges and as one pixel at a tile corner, crossing the target edge and outside the target, overlapping and all eight at once, in 1x and 4x passes
+     - ``test_rast_sig.test_sig_one_tile``, ``test_sig_tile_edges``, ``test_sig_target_edge``, ``test_sig_overlap_all_eight``, ``test_sig_msaa``
+   * - signatures of a color-load pass with empty tiles inside and outside a region, and of a pass with store off
+     - ``test_rast_sig.test_sig_load_pass``, ``test_sig_store_off``
+   * - compare match and mismatch, ``SIGNATURE`` behind the ``END_PASS`` of a pass still rendering, back-to-back short passes over the record slots with a mismatch in the first, anti-aliased lines and perspective attributes in a region against a reference run, random regions on fixed seeds
+     - ``test_rast_sig.test_sig_compare``, ``test_sig_behind_end_pass``, ``test_sig_slots``, ``test_sig_reference_run``, ``test_sig_random``
+   * - aborts of a signature pass in mid-render and swept across the last store response and the record write, error responses to a tile store and to the record followed by a pass and a fence
+     - ``test_rast_sig_fault.test_sig_abort_render``, ``test_sig_abort_sweep``, ``test_sig_store_error``, ``test_sig_record_error``
+   * - reads of the ``SIG`` registers across a pass end, clears of ``SIG_MISMATCH`` and the mismatch interrupt in the cycle of a new mismatch, reset in mid-pass
+     - ``test_rast_sig_fault.test_sig_reg_latch``, ``test_sig_mismatch_clear``, ``test_sig_reset_mid_pass``
+   * - a flipped bit and a stuck bit in the tile buffer's SRAM models, the pass end within 60 cycles of the render phase
+     - ``test_rast_sig_fault.test_sig_bit_flip``, ``test_sig_stuck_bit``, ``test_sig_record_time``
    * - random scenes on fixed seeds that mix, within a pass and across passes, triangle lists, strips and fans with restart, aliased, wide and anti-aliased lines, line strips and points, 1x and 4x at random sample positions with and without centroid, fill, conservative and outline modes with edge flags and stipple, external shading with 0 to 8 attributes and one vertex 1/w up to 10^6 below the others beside Gouraud bypass, early and late depth with stencil, blending, logic operations, channel masks and clip rectangles, on 64x64 to 128x128 targets, with empty first tiles, runs of empty tiles, passes without a draw or binned to no tile, color-load passes and passes with store off, random shading latency with kills, memory backpressure, and a host abort at a random cycle of a pass with a clean pass after it
      - ``test_rast_mix``
 
@@ -138,6 +157,14 @@ The coverage run counts these cover properties of ``mdr_rast`` and fails if one 
      - a tile starts while the tile before is still finishing
    * - ``c_late_depth``
      - a late depth access
+   * - ``c_sig_tile_edge``
+     - a region's CRC runs on from one tile into another
+   * - ``c_sig_edge_beat``
+     - a stored beat holds pixels of a region and pixels outside the target
+   * - ``c_sig_mismatch``
+     - a signature pass ends with a mismatch
+   * - ``c_sig_abort``
+     - an abort starts in a pass with a signature region enabled
 
 Coverage exclusions
 -------------------
@@ -147,7 +174,7 @@ Coverage exclusions
 Other checks
 ------------
 
-- ``make formal`` proves fragment order through the color unit, bin-chain integrity, the FIFO wrapper, the AXI burst rules and the order of the rasterizer's tokens through the empty-tile bypass with SymbiYosys (``formal/README.rst``).
+- ``make formal`` proves fragment order through the color unit, bin-chain integrity, the FIFO wrapper, the AXI burst rules and the order of the rasterizer's tokens through the empty-tile bypass with SymbiYosys (``formal/README.rst``). Its proof ``sig`` shows that the signature unit takes every stored beat of a pass exactly once and in order.
 - ``make mutants`` runs the one-line faults of ``dv/mutants/table.tsv`` against their unit tests. A survivor is either proved equivalent, with its kept proof result in ``dv/mutants/equiv``, or waived by argument, and at most two may be waived by argument (``dv/mutants/README.rst``).
 - ``make coverage`` runs the top-level tests on Verilator for line and branch coverage and the cover points above.
 - ``make gate`` runs the full-size netlist of ``make synth`` with the kit's cell and SRAM models in four states (``dv/gate``). Every register starts unknown. The testbench checks that every valid and ready output and ``irq_o`` is low during reset and known for 64 cycles after it, then runs one frame of two triangles through its own AXI memory model, and ``dv/gate/gate_case.py`` compares the final memory image with the model's, as the top-level scoreboard does. The gate-level run does not check the render-time bound or the ``sh_out`` quads, because the frame has no external shading.
