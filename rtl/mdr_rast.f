@@ -57,6 +57,7 @@ mdr_sched_list.sv
 mdr_sched_rec.sv
 mdr_sched_walk.sv
 mdr_setup_route.sv
+mdr_sig.sv
 mdr_skid.sv
 mdr_tile_buf.sv
 mdr_tile_load.sv

@@ -164,6 +164,8 @@ module mdr_tile_buf
   logic           store_read_done;
   logic           store_idle;
   mdr_tile_info_t store_tile;
+  logic           sig_valid;
+  mdr_sig_beat_t  sig_beat;
 
   mdr_tile_store #(
     .wr_req_t(wr_req_t),
@@ -188,7 +190,9 @@ module mdr_tile_buf
     .wr_rsp_i    (store_wr_rsp_i),
     .stored_o    (tile_stored_o),
     .stored_idx_o(tile_stored_idx_o),
-    .idle_o      (store_idle)
+    .idle_o      (store_idle),
+    .sig_valid_o (sig_valid),
+    .sig_beat_o  (sig_beat)
   );
 
   // TILE BEGIN
@@ -387,12 +391,21 @@ module mdr_tile_buf
   assign idle_o       = (state_q[0] == HalfFree) && (state_q[1] == HalfFree) && !load_busy &&
                         store_idle && !end_q_valid && zb_idle && cb_idle;
 
-  // REGION SIGNATURES (placeholder until the signature unit lands)
-  assign sig_o      = '0;
-  assign sig_busy_o = 1'b0;
+  // REGION SIGNATURES
+  mdr_sig u_sig (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .pass_i      (pass_i),
+    .pass_start_i(pass_start_i),
+    .sig_pass_i  (sig_pass_i),
+    .beat_valid_i(sig_valid),
+    .beat_i      (sig_beat),
+    .sig_o       (sig_o),
+    .busy_o      (sig_busy_o)
+  );
 
   logic unused;
-  assign unused = ^{Cfg, end_q_count, pass_start_i, sig_pass_i};
+  assign unused = ^{Cfg, end_q_count};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

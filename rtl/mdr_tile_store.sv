@@ -37,7 +37,11 @@ module mdr_tile_store
 
   output logic                              stored_o,
   output logic [TileIdxW-1:0]               stored_idx_o,
-  output logic                              idle_o
+  output logic                              idle_o,
+
+  // Every beat at its write handshake, for the region signatures
+  output logic                              sig_valid_o,
+  output mdr_sig_beat_t                     sig_beat_o
 );
 
   localparam int unsigned RowW        = 6;              // 0..32
@@ -65,8 +69,12 @@ module mdr_tile_store
   } job_t;
 
   typedef struct packed {
-    logic [BeatW-1:0] last_beat;   // beats - 1
-    logic [StrbW-1:0] last_strb;
+    logic [TileCoordW-1:0] tx;
+    logic [TileCoordW-1:0] ty;
+    logic [4:0]            row;
+    logic [BeatW-1:0]      first_beat;  // beat of the row at the start of the burst
+    logic [BeatW-1:0]      last_beat;   // beats - 1
+    logic [StrbW-1:0]      last_strb;
   } burst_t;
 
   typedef struct packed {
@@ -390,8 +398,12 @@ module mdr_tile_store
   assign job_pop       = (aw_state_q == AwIdle) && job_valid && done_in_ready;
 
   always_comb begin
-    burst_in.last_beat = job_q.last_beat;
-    burst_in.last_strb = job_q.last_strb;
+    burst_in.tx         = job_q.tx;
+    burst_in.ty         = job_q.ty;
+    burst_in.row        = row_q[4:0];
+    burst_in.first_beat = second_q ? BeatW'(4) : '0;
+    burst_in.last_beat  = job_q.last_beat;
+    burst_in.last_strb  = job_q.last_strb;
     if (row_split && !second_q) begin
       burst_in.last_beat = BeatW'(3);
       burst_in.last_strb = '1;
@@ -524,6 +536,14 @@ module mdr_tile_store
   assign wr_req_o.w_data   = pre_entry[DataW*entry_beat_q+:DataW];
   assign wr_req_o.w_strb   = w_last ? burst_head.last_strb : '1;
   assign wr_req_o.w_last   = w_last;
+
+  // SIGNATURE TAP
+  assign sig_valid_o     = w_fire;
+  assign sig_beat_o.tx   = burst_head.tx;
+  assign sig_beat_o.ty   = burst_head.ty;
+  assign sig_beat_o.row  = burst_head.row;
+  assign sig_beat_o.beat = burst_head.first_beat + beat_q;
+  assign sig_beat_o.data = wr_req_o.w_data;
 
   // RESPONSES
   // A tile is stored once the responses of all its bursts are in

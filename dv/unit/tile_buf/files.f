@@ -7,5 +7,6 @@
 ../../../rtl/mdr_tile_plane.sv
 ../../../rtl/mdr_tile_load.sv
 ../../../rtl/mdr_tile_store.sv
+../../../rtl/mdr_sig.sv
 ../../../rtl/mdr_tile_buf.sv
 tb_tile_buf.sv

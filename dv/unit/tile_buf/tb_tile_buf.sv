@@ -16,6 +16,11 @@ module tb_tile_buf
   input  logic                  color_load_i,
   input  logic                  store_en_i,
 
+  input  logic                  pass_start_i,
+  input  mdr_sig_pass_t         sig_pass_i,
+  output mdr_sig_values_t       sig_o,
+  output logic                  sig_busy_o,
+
   input  logic                  begin_valid_i,
   output logic                  begin_ready_o,
   input  logic [TileIdxW-1:0]   begin_index_i,
@@ -174,6 +179,10 @@ module tb_tile_buf
     .rst_ni           (rst_ni),
     .abort_i          (abort_i),
     .pass_i           (pass),
+    .pass_start_i     (pass_start_i),
+    .sig_pass_i       (sig_pass_i),
+    .sig_o            (sig_o),
+    .sig_busy_o       (sig_busy_o),
     .begin_valid_i    (begin_valid_i),
     .begin_ready_o    (begin_ready_o),
     .begin_i          (begin_req),

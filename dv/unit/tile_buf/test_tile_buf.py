@@ -13,11 +13,21 @@ MEM_SIZE = 1 << 20
 QUAD_BYTES = 64
 FULL_BE = (1 << QUAD_BYTES) - 1
 MASK512 = (1 << 512) - 1
+SIG_REGIONS = 8
+COORD_W = 13
 
 
 def val(signal):
     value = signal.value
     return int(value) if value.is_resolvable else 0
+
+
+def sig_pass_value(enable, rects):
+    """Regions as the packed pass input: the enables above eight rectangles of x0, y0, x1, y1."""
+    value = enable
+    for x0, y0, x1, y1 in reversed(rects):
+        value = (value << 4 * COORD_W) | (((x0 << COORD_W | y0) << COORD_W | x1) << COORD_W) | y1
+    return value
 
 
 def quad_addr(half, qx, qy):
@@ -255,6 +265,9 @@ class Bench:
         self.half_tile = [None, None]
         self.abort = 0
         self.stored_at = {}
+        self.sig_enable = 0
+        self.sig_rects = [(0, 0, 0, 0)] * SIG_REGIONS
+        self.pass_start = 0
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk_i, 10, unit="ns").start())
@@ -286,6 +299,8 @@ class Bench:
         dut.clear_stencil_i.value = pas.clear_stencil
         dut.color_load_i.value = pas.color_load
         dut.store_en_i.value = pas.store_en
+        dut.pass_start_i.value = self.pass_start
+        dut.sig_pass_i.value = sig_pass_value(self.sig_enable, self.sig_rects)
 
     async def step(self):
         await FallingEdge(self.dut.clk_i)
