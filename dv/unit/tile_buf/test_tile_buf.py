@@ -1,5 +1,6 @@
 import os
 import random
+import zlib
 
 import cocotb
 from cocotb.clock import Clock
@@ -179,6 +180,7 @@ class Memory:
         self.reads = []
         self.outstanding_b = 0
         self.last_w_cycle = None
+        self.beats = []       # (address, data) of every write beat, in order
 
     def check_burst(self, addr, length):
         assert addr % 16 == 0, f"unaligned burst {addr:x}"
@@ -233,6 +235,7 @@ class Memory:
             a = burst[0] + 16 * burst[2]
             data = val(self.dut.w_data_o)
             strb = val(self.dut.w_strb_o)
+            self.beats.append((a, data))
             for i in range(16):
                 if (strb >> i) & 1:
                     self.data[a + i] = (data >> (8 * i)) & 0xFF
@@ -268,6 +271,8 @@ class Bench:
         self.sig_enable = 0
         self.sig_rects = [(0, 0, 0, 0)] * SIG_REGIONS
         self.pass_start = 0
+        self.check_busy = False
+        self.fired = [False, False]   # write beats in the last two cycles
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk_i, 10, unit="ns").start())
@@ -340,6 +345,11 @@ class Bench:
         if val(dut.tile_stored_o):
             self.stored.append(val(dut.tile_stored_idx_o))
             self.stored_at[val(dut.tile_stored_idx_o)] = self.cycle
+        if self.check_busy:
+            busy = val(dut.sig_busy_o)
+            assert busy == int(any(self.fired)), (f"signature busy {busy} at cycle {self.cycle}, "
+                                                  f"write beats in the two cycles before {self.fired}")
+        self.fired = [bool(val(dut.w_valid_o)) and self.mem.w_ready, self.fired[0]]
         self.cycle += 1
 
     async def reset(self, cycles=3):
@@ -356,6 +366,7 @@ class Bench:
             port.reads, port.writes, port.expect = [], [], []
         self.mem.r_beats, self.mem.aw_queue, self.mem.b_due = [], [], []
         self.mem.outstanding_b = 0
+        self.fired = [False, False]
         self.begins, self.ends = [], []
         self.depth.clear(0)
         self.depth.clear(1)
@@ -552,6 +563,85 @@ async def render_streams(bench, half, count, rng, check_stalls=True, gap=0):
             await bench.step()
     await bench.run_until(lambda: not bench.zb.busy() and not bench.cb.busy())
     return stalls
+
+
+# REGION SIGNATURES
+def expected_signatures(pas, beats, enable, rects):
+    """CRC-32 per region of the written beats that hold a region pixel, other pixels zeroed."""
+    streams = [bytearray() for _ in range(SIG_REGIONS)]
+    for addr, data in beats:
+        y = (addr - pas.base) // pas.stride
+        x = (addr - pas.base) % pas.stride // 4
+        raw = data.to_bytes(16, "little")
+        for r, (x0, y0, x1, y1) in enumerate(rects):
+            if not enable >> r & 1:
+                continue
+            chunk = bytearray(16)
+            hit = False
+            for k in range(4):
+                px = x + k
+                if px < pas.width and y < pas.height and x0 <= px < x1 and y0 <= y < y1:
+                    chunk[4 * k:4 * k + 4] = raw[4 * k:4 * k + 4]
+                    hit = True
+            if hit:
+                streams[r] += chunk
+    return [zlib.crc32(bytes(stream)) for stream in streams], [len(stream) // 16 for stream in streams]
+
+
+def signatures(dut):
+    value = val(dut.sig_o)
+    return [(value >> (32 * r)) & 0xFFFFFFFF for r in range(SIG_REGIONS)]
+
+
+async def start_sig_pass(bench, enable, rects):
+    """Regions of a new pass and the pass start pulse, with the store idle."""
+    assert not val(bench.dut.sig_busy_o), "signature unit busy at a pass start"
+    bench.sig_enable = enable
+    bench.sig_rects = list(rects) + [(0, 0, 0, 0)] * (SIG_REGIONS - len(rects))
+    bench.pass_start = 1
+    bench.mem.beats = []
+    await bench.step()
+    bench.pass_start = 0
+    bench.check_busy = True
+
+
+async def fill_tile(bench, half, rng):
+    """Random color in every quad of a half, a quad a cycle."""
+    start = bench.cycle + 1
+    for i in range(256):
+        bench.cb.writes.append((start + i, quad_addr(half, i // 16, i % 16), rng.getrandbits(512),
+                                FULL_BE))
+    await bench.run_until(lambda: not bench.cb.busy())
+
+
+async def store_walk(bench, tiles, rng, index=0):
+    """Renders and stores tiles in the given order over both halves, then waits for the store."""
+    dut = bench.dut
+    first = len(bench.stored)
+    for i, (tx, ty) in enumerate(tiles):
+        half = (index + i) & 1
+        await bench.run_until(lambda: val(dut.half_free_o) >> half & 1)
+        await bench.begin_tile(index + i, tx, ty, half)
+        await fill_tile(bench, half, rng)
+        await render_streams(bench, half, 2, rng)
+        await end_and_store(bench, index + i, half)
+    await bench.run_until(lambda: len(bench.stored) - first == len(tiles))
+    await bench.run_until(lambda: val(dut.store_idle_o))
+    for _ in range(3):
+        await bench.step()
+
+
+def check_signatures(bench, name, beats=None):
+    want, counts = expected_signatures(bench.pas, bench.mem.beats, bench.sig_enable, bench.sig_rects)
+    got = signatures(bench.dut)
+    bench.dut._log.info(f"{name}: beats per region {counts}")
+    for r in range(SIG_REGIONS):
+        assert got[r] == want[r], (f"{name}: region {r} {bench.sig_rects[r]} signature {got[r]:08x}, "
+                                   f"expected {want[r]:08x} over {counts[r]} beats")
+    if beats is not None:
+        want_counts = beats + [0] * (SIG_REGIONS - len(beats))
+        assert counts == want_counts, f"{name}: beats per region {counts}, expected {want_counts}"
+    return counts
 
 
 async def end_and_store(bench, index, half):
@@ -906,3 +996,96 @@ async def test_reset_mid_store(dut):
     await bench.run_until(lambda: val(dut.idle_o))
     assert val(dut.half_free_o) == 3
 
+
+
+@cocotb.test()
+async def test_sig_regions(dut):
+    """Eight regions at once on a 75x70 target: inside a tile, across tile edges, a corner pixel,
+    across and beyond the right and bottom edges, overlapping, and the whole target."""
+    bench = await setup(dut, 12, base=0x10000, stride=0x200, width=75, height=70)
+    rng = bench.rng
+    rects = [
+        (5, 6, 20, 17),         # inside tile (0, 0)
+        (28, 10, 37, 12),       # across the edge between tiles (0, 0) and (1, 0)
+        (30, 29, 34, 35),       # over the corner of four tiles
+        (32, 32, 33, 33),       # the first pixel of tile (1, 1)
+        (70, 60, 90, 80),       # across the right and bottom edges of the target
+        (75, 10, 100, 20),      # right of the target
+        (15, 8, 30, 40),        # overlapping regions 0, 1 and 2
+        (0, 0, 8191, 8191),     # the whole target
+    ]
+    await start_sig_pass(bench, 0xFF, rects)
+    tiles = [(tx, ty) for ty in range(3) for tx in range(3)]
+    await store_walk(bench, tiles, rng)
+    check_signatures(bench, "eight regions", beats=[44, 6, 12, 1, 20, 0, 160, 1330])
+    assert signatures(dut)[5] == 0, "a region outside the target has a signature"
+    edge = [b for b in bench.mem.beats if (b[0] - bench.pas.base) % bench.pas.stride == 4 * 72]
+    assert edge, "no beat with pixels outside the target"
+
+    # A second pass starts over, with a one-pixel region on the last pixel of tile (0, 0),
+    # the last pixel of the target and a region below the target
+    rects = [(31, 31, 32, 32), (74, 69, 75, 70), (0, 70, 75, 90), (33, 0, 32, 50)]
+    await start_sig_pass(bench, 0x0F, rects)
+    await bench.step()
+    assert signatures(dut) == [0] * SIG_REGIONS, "the pass start left a signature"
+    await store_walk(bench, tiles, rng, index=9)
+    check_signatures(bench, "corner pixels", beats=[1, 1])
+    assert signatures(dut)[2:] == [0] * (SIG_REGIONS - 2), "an empty region has a signature"
+
+
+@cocotb.test()
+async def test_sig_page_split(dut):
+    """Rows split at a 4 KB page carry beats 4 to 7 in their second burst, under backpressure."""
+    bench = await setup(dut, 13, ready_prob=0.7, base=0x10FC0, stride=0x1C0, width=80, height=72)
+    rng = bench.rng
+    rects = [(10, 0, 60, 72), (16, 3, 17, 40), (20, 20, 52, 52), (0, 0, 80, 72)]
+    await start_sig_pass(bench, 0x0F, rects)
+    tiles = [(tx, ty) for ty in range(3) for tx in range(3)]
+    await store_walk(bench, tiles, rng)
+    check_signatures(bench, "page split", beats=[936, 37, 256, 1440])
+    split = [w for w in bench.mem.writes if (w[0] & 0xFFF) == 0xFC0 and w[1] == 4]
+    assert split, "no row was split at a page"
+    assert bench.mem.w_gaps == 0, f"{bench.mem.w_gaps} gaps inside write bursts"
+
+
+@cocotb.test()
+async def test_sig_random(dut):
+    """Random targets and regions over several passes, tiles stored while others render."""
+    bench = await setup(dut, 14, ready_prob=0.8, base=0x20000, stride=0x200, width=96, height=96)
+    rng = bench.rng
+    for pas_index in range(4):
+        width, height = rng.randrange(33, 128), rng.randrange(33, 128)
+        bench.pas.width, bench.pas.height = width, height
+        rects = []
+        for _ in range(SIG_REGIONS):
+            x0, y0 = rng.randrange(0, width + 8), rng.randrange(0, height + 8)
+            rects.append((x0, y0, x0 + rng.randrange(0, 48), y0 + rng.randrange(0, 48)))
+        enable = rng.getrandbits(SIG_REGIONS)
+        await start_sig_pass(bench, enable, rects)
+        tiles = [(tx, ty) for ty in range((height + 31) // 32) for tx in range((width + 31) // 32)]
+        await store_walk(bench, tiles, rng, index=len(bench.stored))
+        check_signatures(bench, f"pass {pas_index} {width}x{height} enable {enable:02x}")
+
+
+@cocotb.test()
+async def test_sig_reset_mid_store(dut):
+    """A reset in the middle of a store clears the signatures, and the next pass starts clean."""
+    bench = await setup(dut, 15, ready_prob=0.8)
+    rng = bench.rng
+    rects = [(0, 0, 64, 64), (20, 20, 40, 40)]
+    await start_sig_pass(bench, 0x03, rects)
+    await bench.begin_tile(0, 0, 0, 0)
+    await fill_tile(bench, 0, rng)
+    await end_and_store(bench, 0, 0)
+    await bench.run_until(lambda: len(bench.mem.beats) >= 40)
+    await bench.reset()
+    # the next pass starts in the first cycle after the reset
+    dut.pass_start_i.value = 1
+    bench.mem.beats = []
+    await ReadOnly()
+    assert signatures(dut) == [0] * SIG_REGIONS, "signatures survived the reset"
+    assert val(dut.sig_busy_o) == 0, "signature unit busy after the reset"
+    await bench.step()
+    assert signatures(dut) == [0] * SIG_REGIONS
+    await store_walk(bench, [(1, 0), (0, 1)], rng, index=1)
+    check_signatures(bench, "after reset", beats=[512, 48])
