@@ -16,6 +16,9 @@ module mdr_cmd_fence
   input  logic [2:0]          status_i,
   input  logic [TileIdxW-1:0] last_tile_i,
   input  logic [31:0]         prims_i,
+  input  logic                rec_open_i,    // the region record of the pass owns the port
+  input  wr_req_t             rec_req_i,
+  output wr_rsp_t             rec_rsp_o,
   output wr_req_t             wr_req_o,
   input  wr_rsp_t             wr_rsp_i,
   output logic                done_o,
@@ -47,11 +50,13 @@ module mdr_cmd_fence
   logic [AddrW-1:0]  addr_q;
   logic [DataW-1:0]  record_q;
   logic              done_q;
+  wr_req_t           fence_req;
+  wr_rsp_t           fence_rsp;
 
   // QUEUE
   assign push_entry.addr  = push_addr_i;
   assign push_entry.value = push_value_i;
-  assign pop              = (state_q == FenceResp) && wr_rsp_i.b_valid;
+  assign pop              = (state_q == FenceResp) && fence_rsp.b_valid;
 
   mdr_fifo #(
     .data_t(fence_t),
@@ -89,18 +94,18 @@ module mdr_cmd_fence
           end
         end
         FenceSend: begin
-          if (wr_rsp_i.aw_ready) begin
+          if (fence_rsp.aw_ready) begin
             aw_valid_q <= 1'b0;
           end
-          if (wr_rsp_i.w_ready) begin
+          if (fence_rsp.w_ready) begin
             w_valid_q <= 1'b0;
           end
-          if ((!aw_valid_q || wr_rsp_i.aw_ready) && (!w_valid_q || wr_rsp_i.w_ready)) begin
+          if ((!aw_valid_q || fence_rsp.aw_ready) && (!w_valid_q || fence_rsp.w_ready)) begin
             state_q <= FenceResp;
           end
         end
         FenceResp: begin
-          if (wr_rsp_i.b_valid) begin
+          if (fence_rsp.b_valid) begin
             state_q <= FenceIdle;
           end
         end
@@ -116,13 +121,30 @@ module mdr_cmd_fence
     end
   end
 
-  assign wr_req_o.aw_addr  = addr_q;
-  assign wr_req_o.aw_len   = 4'd0;
-  assign wr_req_o.aw_valid = aw_valid_q;
-  assign wr_req_o.w_data   = record_q;
-  assign wr_req_o.w_strb   = '1;
-  assign wr_req_o.w_last   = 1'b1;
-  assign wr_req_o.w_valid  = w_valid_q;
+  assign fence_req.aw_addr  = addr_q;
+  assign fence_req.aw_len   = 4'd0;
+  assign fence_req.aw_valid = aw_valid_q;
+  assign fence_req.w_data   = record_q;
+  assign fence_req.w_strb   = '1;
+  assign fence_req.w_last   = 1'b1;
+  assign fence_req.w_valid  = w_valid_q;
+
+  // WRITE PORT
+  // The region record is written while its pass is active, so it never meets a fence write.
+  always_comb begin
+    wr_req_o  = rec_open_i ? rec_req_i : fence_req;
+    fence_rsp = wr_rsp_i;
+    rec_rsp_o = wr_rsp_i;
+    if (rec_open_i) begin
+      fence_rsp.aw_ready = 1'b0;
+      fence_rsp.w_ready  = 1'b0;
+      fence_rsp.b_valid  = 1'b0;
+    end else begin
+      rec_rsp_o.aw_ready = 1'b0;
+      rec_rsp_o.w_ready  = 1'b0;
+      rec_rsp_o.b_valid  = 1'b0;
+    end
+  end
 
   assign done_o = done_q;
   assign idle_o = (state_q == FenceIdle) && !head_valid;
@@ -130,7 +152,7 @@ module mdr_cmd_fence
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic unused_signals;
-  assign unused_signals = ^count ^ wr_rsp_i.b_err;
+  assign unused_signals = ^count ^ fence_rsp.b_err;
 
   a_push_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
     push_i |-> push_ready);
@@ -139,7 +161,12 @@ module mdr_cmd_fence
   a_w_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
     wr_req_o.w_valid && !wr_rsp_i.w_ready |=> wr_req_o.w_valid && $stable(wr_req_o.w_data));
   a_b_expected : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wr_rsp_i.b_valid |-> state_q == FenceResp);
+    wr_rsp_i.b_valid |-> (state_q == FenceResp) || rec_open_i);
+  a_record_alone : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rec_open_i |-> (state_q == FenceIdle) && !aw_valid_q && !w_valid_q);
+  a_record_burst : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rec_open_i && rec_req_i.aw_valid |-> (rec_req_i.aw_len == 4'd3) &&
+    (rec_req_i.aw_addr[5:0] == '0));
 `endif
 
 endmodule

@@ -95,6 +95,21 @@ module mdr_cmd_proc
   logic                fence_done;
   logic [2:0]          pass_status;
   logic                idle;
+  logic [31:0]         pass_count;
+
+  logic                sig_word_we;
+  logic [2:0]          sig_word_beat;
+  logic                sig_header_bad;
+  logic                sig_enabled;
+  logic                sig_take;
+  logic                sig_record_start;
+  logic                sig_record_done;
+  logic                sig_record_open;
+  wr_req_t             sig_wr_req;
+  wr_rsp_t             sig_wr_rsp;
+  logic                sig_end;
+  logic [31:0]         sig_status;
+  mdr_sig_values_t     sig_values;
 
   // REGISTERS
   mdr_cmd_regs #(
@@ -127,6 +142,10 @@ module mdr_cmd_proc
     .err_addr_i       (err_addr),
     .err_info_i       (err_info),
     .pass_end_i       (pass_end),
+    .pass_count_o     (pass_count),
+    .sig_end_i        (sig_end),
+    .sig_status_i     (sig_status),
+    .sig_values_i     (sig_values),
     .reject_inc_i     (reject_inc_i),
     .cull_inc_i       (cull_inc_i),
     .tile_stored_i    (tile_stored_i),
@@ -164,54 +183,61 @@ module mdr_cmd_proc
   mdr_cmd_seq #(
     .Cfg(Cfg)
   ) u_seq (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .beat_valid_i    (beat_valid),
-    .beat_ready_o    (beat_ready),
-    .beat_data_i     (beat_data),
-    .beat_err_i      (beat_err),
-    .enable_i        (enable),
-    .ring_size_i     (ring_size),
-    .ring_wptr_i     (ring_wptr),
-    .rptr_wr_i       (rptr_wr),
-    .rptr_wdata_i    (rptr_wdata),
-    .flush_o         (flush),
-    .rptr_o          (rptr),
-    .ring_halt_o     (ring_halt),
-    .ring_drained_i  (ring_drained),
-    .draw_valid_o    (draw_valid_o),
-    .draw_ready_i    (draw_ready_i),
-    .draw_o          (draw_o),
-    .dst_we_o        (dst_we_o),
-    .dst_waddr_o     (dst_waddr_o),
-    .dst_wdata_o     (dst_wdata_o),
-    .pass_o          (pass_o),
-    .pass_start_o    (pass_start_o),
-    .geom_done_i     (geom_done_i),
-    .render_start_o  (render_start_o),
-    .render_done_i   (render_done_i),
-    .abort_o         (abort_o),
-    .units_idle_i    (units_idle_i),
-    .time_limit_i    (time_limit),
-    .host_abort_i    (host_abort),
-    .bus_err_i       (bus_err_i),
-    .bus_err_addr_i  (bus_err_addr_i),
-    .bus_err_client_i(bus_err_client_i),
-    .abort_req_o     (abort_req),
-    .fence_push_o    (fence_push),
-    .fence_addr_o    (fence_addr),
-    .fence_value_o   (fence_value),
-    .fence_full_i    (fence_full),
-    .fence_idle_i    (fence_idle),
-    .pass_status_o   (pass_status),
-    .pass_active_o   (pass_active),
-    .phase_o         (phase),
-    .idle_o          (seq_idle),
-    .irq_set_o       (seq_irq),
-    .err_set_o       (err_set),
-    .err_addr_o      (err_addr),
-    .err_info_o      (err_info),
-    .pass_end_o      (pass_end)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .beat_valid_i      (beat_valid),
+    .beat_ready_o      (beat_ready),
+    .beat_data_i       (beat_data),
+    .beat_err_i        (beat_err),
+    .enable_i          (enable),
+    .ring_size_i       (ring_size),
+    .ring_wptr_i       (ring_wptr),
+    .rptr_wr_i         (rptr_wr),
+    .rptr_wdata_i      (rptr_wdata),
+    .flush_o           (flush),
+    .rptr_o            (rptr),
+    .ring_halt_o       (ring_halt),
+    .ring_drained_i    (ring_drained),
+    .draw_valid_o      (draw_valid_o),
+    .draw_ready_i      (draw_ready_i),
+    .draw_o            (draw_o),
+    .dst_we_o          (dst_we_o),
+    .dst_waddr_o       (dst_waddr_o),
+    .dst_wdata_o       (dst_wdata_o),
+    .pass_o            (pass_o),
+    .pass_start_o      (pass_start_o),
+    .geom_done_i       (geom_done_i),
+    .render_start_o    (render_start_o),
+    .render_done_i     (render_done_i),
+    .abort_o           (abort_o),
+    .units_idle_i      (units_idle_i),
+    .time_limit_i      (time_limit),
+    .sig_word_we_o     (sig_word_we),
+    .sig_word_beat_o   (sig_word_beat),
+    .sig_header_bad_i  (sig_header_bad),
+    .sig_enabled_i     (sig_enabled),
+    .sig_take_o        (sig_take),
+    .sig_record_start_o(sig_record_start),
+    .sig_record_done_i (sig_record_done),
+    .host_abort_i      (host_abort),
+    .bus_err_i         (bus_err_i),
+    .bus_err_addr_i    (bus_err_addr_i),
+    .bus_err_client_i  (bus_err_client_i),
+    .abort_req_o       (abort_req),
+    .fence_push_o      (fence_push),
+    .fence_addr_o      (fence_addr),
+    .fence_value_o     (fence_value),
+    .fence_full_i      (fence_full),
+    .fence_idle_i      (fence_idle),
+    .pass_status_o     (pass_status),
+    .pass_active_o     (pass_active),
+    .phase_o           (phase),
+    .idle_o            (seq_idle),
+    .irq_set_o         (seq_irq),
+    .err_set_o         (err_set),
+    .err_addr_o        (err_addr),
+    .err_info_o        (err_info),
+    .pass_end_o        (pass_end)
   );
 
   // FENCES
@@ -229,6 +255,9 @@ module mdr_cmd_proc
     .status_i    (pass_status),
     .last_tile_i (last_tile),
     .prims_i     (prims_binned_i),
+    .rec_open_i  (sig_record_open),
+    .rec_req_i   (sig_wr_req),
+    .rec_rsp_o   (sig_wr_rsp),
     .wr_req_o    (fence_wr_req_o),
     .wr_rsp_i    (fence_wr_rsp_i),
     .done_o      (fence_done),
@@ -254,11 +283,36 @@ module mdr_cmd_proc
 
   assign pool_arm_o = pool_arm_q;
 
-  // REGION SIGNATURES (placeholder until the signature command lands)
-  assign sig_pass_o = '0;
-
-  logic unused;
-  assign unused = ^{sig_i, sig_busy_i};
+  // REGION SIGNATURES
+  mdr_cmd_sig #(
+    .wr_req_t(wr_req_t),
+    .wr_rsp_t(wr_rsp_t)
+  ) u_sig (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .word_we_i     (sig_word_we),
+    .word_beat_i   (sig_word_beat),
+    .word_data_i   (beat_data),
+    .header_bad_o  (sig_header_bad),
+    .enabled_o     (sig_enabled),
+    .sig_pass_o    (sig_pass_o),
+    .pass_active_i (pass_active),
+    .pass_start_i  (pass_start_o),
+    .take_i        (sig_take),
+    .store_en_i    (pass_o.store_en),
+    .sig_i         (sig_i),
+    .sig_busy_i    (sig_busy_i),
+    .record_start_i(sig_record_start),
+    .status_i      (pass_status),
+    .pass_count_i  (pass_count),
+    .record_done_o (sig_record_done),
+    .record_open_o (sig_record_open),
+    .wr_req_o      (sig_wr_req),
+    .wr_rsp_i      (sig_wr_rsp),
+    .end_o         (sig_end),
+    .status_o      (sig_status),
+    .values_o      (sig_values)
+  );
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -30,11 +30,15 @@ module mdr_cmd_regs
   input  logic                ring_halt_i,
   input  logic [2:0]          phase_i,
   input  logic [31:0]         rptr_i,
-  input  logic [5:0]          irq_set_i,
+  input  logic [5:0]          irq_set_i,      // bits 5:0 of IRQ_STATUS
   input  logic                err_set_i,
   input  logic [31:0]         err_addr_i,
   input  logic [6:0]          err_info_i,
   input  logic                pass_end_i,
+  output logic [31:0]         pass_count_o,
+  input  logic                sig_end_i,      // pass end of a pass with a region enabled
+  input  logic [31:0]         sig_status_i,
+  input  mdr_sig_values_t     sig_values_i,
   input  logic [1:0]          reject_inc_i,
   input  logic [1:0]          cull_inc_i,
   input  logic                tile_stored_i,
@@ -64,21 +68,34 @@ module mdr_cmd_regs
     RegCntReject   = 10'h010,
     RegCntCull     = 10'h011,
     RegLastTile    = 10'h012,
-    RegPassCount   = 10'h013
+    RegPassCount   = 10'h013,
+    RegSigStatus   = 10'h014,
+    RegSigPass     = 10'h015,
+    RegSigMismatch = 10'h016,
+    RegSigFirst    = 10'h017,
+    RegSig0        = 10'h018,
+    RegSig1        = 10'h019,
+    RegSig2        = 10'h01A,
+    RegSig3        = 10'h01B,
+    RegSig4        = 10'h01C,
+    RegSig5        = 10'h01D,
+    RegSig6        = 10'h01E,
+    RegSig7        = 10'h01F
   } reg_e;
 
   localparam logic [31:0] IdValue      = 32'h4D44_5231;
-  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [31:0] VersionValue = 32'h0001_0100;
   localparam logic [1:0]  RespOkay     = 2'b00;
   localparam logic [1:0]  RespSlvErr   = 2'b10;
-  localparam int unsigned IrqW         = 6;
+  localparam int unsigned IrqW         = 7;
   localparam int unsigned IrqCmdErr    = 1;
   localparam int unsigned IrqBusErr    = 2;
   localparam int unsigned IrqPool      = 3;
   localparam int unsigned IrqTime      = 4;
+  localparam int unsigned IrqSigMiss   = 6;
 
   function automatic logic reg_mapped(input logic [9:0] word);
-    return word <= 10'(RegPassCount);
+    return word <= 10'(RegSig7);
   endfunction
 
   function automatic logic [31:0] merge(input logic [31:0] old_value,
@@ -120,6 +137,17 @@ module mdr_cmd_regs
   logic [31:0]         cnt_cull_q;
   logic [TileIdxW-1:0] last_tile_q;
   logic [31:0]         pass_count_q;
+  logic [31:0]         pass_next;
+  logic [31:0]         sig_status_q;
+  logic [31:0]         sig_pass_q;
+  mdr_sig_values_t     sig_values_q;
+  logic [31:0]         sig_read_pass_q;   // read latch, taken by a SIG_STATUS read
+  mdr_sig_values_t     sig_read_values_q;
+  logic [7:0]          sig_mismatch_q;
+  logic [31:0]         sig_first_q;
+  logic [7:0]          sig_clear;
+  logic [7:0]          sig_left;
+  logic                sig_miss;
   logic                pool_stall_q;
   logic                irq_q;
   logic [IrqW-1:0]     irq_clear;
@@ -194,6 +222,18 @@ module mdr_cmd_regs
       RegCntCull:     read_value = cnt_cull_q;
       RegLastTile:    read_value = 32'(last_tile_q);
       RegPassCount:   read_value = pass_count_q;
+      RegSigStatus:   read_value = sig_status_q;
+      RegSigPass:     read_value = sig_read_pass_q;
+      RegSigMismatch: read_value = 32'(sig_mismatch_q);
+      RegSigFirst:    read_value = sig_first_q;
+      RegSig0:        read_value = sig_read_values_q[0];
+      RegSig1:        read_value = sig_read_values_q[1];
+      RegSig2:        read_value = sig_read_values_q[2];
+      RegSig3:        read_value = sig_read_values_q[3];
+      RegSig4:        read_value = sig_read_values_q[4];
+      RegSig5:        read_value = sig_read_values_q[5];
+      RegSig6:        read_value = sig_read_values_q[6];
+      RegSig7:        read_value = sig_read_values_q[7];
       default:        read_value = '0;
     endcase
   end
@@ -242,8 +282,9 @@ module mdr_cmd_regs
     if (write_to(wr_fire, aw_word_q, RegIrqStatus) && w_strb_q[0]) begin
       irq_clear = w_data_q[IrqW-1:0];
     end
-    irq_events          = irq_set_i;
-    irq_events[IrqPool] = irq_set_i[IrqPool] || (pool_stall_i && !pool_stall_q);
+    irq_events             = {1'b0, irq_set_i};
+    irq_events[IrqPool]    = irq_set_i[IrqPool] || (pool_stall_i && !pool_stall_q);
+    irq_events[IrqSigMiss] = sig_miss;
   end
 
   // REGISTERS
@@ -318,7 +359,42 @@ module mdr_cmd_regs
         last_tile_q <= tile_stored_idx_i;
       end
       if (pass_end_i) begin
-        pass_count_q <= pass_count_q + 32'd1;
+        pass_count_q <= pass_next;
+      end
+    end
+  end
+
+  // REGION SIGNATURES
+  // A pass end sets its mismatch bits over a clear of the same bits in the same cycle.
+  // A SIG_STATUS read latches the values that it sees, so the reads behind it see one pass.
+  assign pass_next = pass_count_q + 32'd1;
+  assign sig_miss  = sig_end_i && (sig_status_i[7:0] != '0);
+  assign sig_clear = (write_to(wr_fire, aw_word_q, RegSigMismatch) && w_strb_q[0]) ?
+                     w_data_q[7:0] : '0;
+  assign sig_left  = sig_mismatch_q & ~sig_clear;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sig_status_q      <= '0;
+      sig_pass_q        <= '0;
+      sig_values_q      <= '0;
+      sig_read_pass_q   <= '0;
+      sig_read_values_q <= '0;
+      sig_mismatch_q    <= '0;
+      sig_first_q       <= '0;
+    end else begin
+      if (sig_end_i) begin
+        sig_status_q <= sig_status_i;
+        sig_pass_q   <= pass_next;
+        sig_values_q <= sig_values_i;
+      end
+      if (ar_fire && (lite_req_i.ar_addr[LiteAddrW-1:2] == 10'(RegSigStatus))) begin
+        sig_read_pass_q   <= sig_pass_q;
+        sig_read_values_q <= sig_values_q;
+      end
+      sig_mismatch_q <= sig_left | (sig_end_i ? sig_status_i[7:0] : 8'd0);
+      if (sig_miss && (sig_left == '0)) begin
+        sig_first_q <= pass_next;
       end
     end
   end
@@ -331,6 +407,7 @@ module mdr_cmd_regs
   assign pool_ext_base_o = pool_ext_base_q;
   assign pool_ext_end_o  = pool_ext_end_q;
   assign last_tile_o     = last_tile_q;
+  assign pass_count_o    = pass_count_q;
   assign irq_o           = irq_q;
 
   // ASSERTIONS
@@ -343,6 +420,10 @@ module mdr_cmd_regs
     $stable(lite_rsp_o.r_data) && $stable(lite_rsp_o.r_resp));
   a_one_write : assert property (@(posedge clk_i) disable iff (!rst_ni)
     wr_fire |-> !b_valid_q);
+  a_sig_end_pass : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sig_end_i |-> pass_end_i);
+  c_sig_mismatch : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    sig_end_i && (sig_status_i[7:0] != '0));
 `endif
 
 endmodule

@@ -40,6 +40,15 @@ module mdr_cmd_seq
   input  logic                  units_idle_i,
   input  logic [31:0]           time_limit_i,
 
+  // Region signatures
+  output logic                  sig_word_we_o,   // beat of an accepted SIGNATURE
+  output logic [2:0]            sig_word_beat_o,
+  input  logic                  sig_header_bad_i,
+  input  logic                  sig_enabled_i,
+  output logic                  sig_take_o,      // status fixed at the end of the render phase
+  output logic                  sig_record_start_o,
+  input  logic                  sig_record_done_i,
+
   // Abort sources
   input  logic                  host_abort_i,
   input  logic                  bus_err_i,
@@ -103,6 +112,7 @@ module mdr_cmd_seq
       OpDraw:      return 8'd3;
       OpEndPass:   return 8'd1;
       OpFence:     return 8'd1;
+      OpSignature: return 8'd7;
       default:     return 8'd0;
     endcase
   endfunction
@@ -148,6 +158,15 @@ module mdr_cmd_seq
   logic                 abort_start;
   logic                 abort_end;
   logic                 normal_end;
+  logic                 end_ready;
+  logic                 pass_finish;
+
+  logic                 pass_closed_q;     // END_PASS of the active pass parsed, skipped or not
+  logic                 sig_on_q;          // the pass has a region enabled
+  logic                 sig_fixed_q;
+  logic                 sig_late;
+  logic                 sig_wait;
+  logic                 record_started_q;
 
   mdr_pass_t            pass_q;
   mdr_draw_state_t      state_cur_q;
@@ -184,13 +203,16 @@ module mdr_cmd_seq
   assign wptr_off  = ring_wptr_i & size_mask & ~32'hF;
 
   // BEAT INTAKE
-  assign header     = (state_q == SeqHeader);
+  // A SIGNATURE behind the skipped END_PASS of a draining pass waits at its header until
+  // that pass has written its record, so the record keeps the configuration of its pass.
+  assign header       = (state_q == SeqHeader);
+  assign sig_wait     = (hdr_opcode == OpSignature) && !skip_q && pass_active_q && pass_closed_q;
   assign beat_ready_o = enable_i && (
-                        (header && !ring_halt_q && (beat_off_q != wptr_off)) ||
+                        (header && !ring_halt_q && (beat_off_q != wptr_off) && !sig_wait) ||
                         (state_q == SeqBody));
-  assign take       = beat_valid_i && beat_ready_o;
-  assign hdr_opcode = beat_data_i[7:0];
-  assign hdr_len    = beat_data_i[15:8];
+  assign take         = beat_valid_i && beat_ready_o;
+  assign hdr_opcode   = beat_data_i[7:0];
+  assign hdr_len      = beat_data_i[15:8];
 
   // Header checks. While skipping an aborted pass only the framing and BEGIN_PASS are checked.
   always_comb begin
@@ -200,6 +222,9 @@ module mdr_cmd_seq
     end
     if (!skip_q && ((hdr_opcode == OpSetState) || (hdr_opcode == OpDraw))) begin
       hdr_bad = hdr_bad || !pass_active_q;
+    end
+    if (!skip_q && (hdr_opcode == OpSignature)) begin
+      hdr_bad = hdr_bad || sig_header_bad_i || (pass_active_q && !pass_closed_q);
     end
   end
 
@@ -235,7 +260,7 @@ module mdr_cmd_seq
         endcase
       end
       SeqDrawSend:  retire = draw_ready_i;
-      SeqRender:    retire = render_seen_q && !abort_q;
+      SeqRender:    retire = render_seen_q && !abort_q && (!sig_on_q || sig_record_done_i);
       SeqPassEnd:   retire = !pass_active_q;
       SeqFenceWait: retire = fence_idle_i;
       default:      retire = 1'b0;
@@ -446,6 +471,11 @@ module mdr_cmd_seq
     end
   end
 
+  // SIGNATURE words go to the signature unit, the header only when it passes its checks
+  assign sig_word_we_o   = take && !beat_err_i && (beat_opcode == OpSignature) && !skip_q &&
+                           !(header && hdr_bad);
+  assign sig_word_beat_o = header ? 3'd0 : beat_idx_q;
+
   // DRAW SLOTS
   // The first DRAW of a pass always takes slot 0, so a state carried over from the last
   // pass is snapshotted again instead of pointing at a slot that may be rewritten.
@@ -482,16 +512,27 @@ module mdr_cmd_seq
   end
 
   // PASS AND ABORT
+  // The status of a pass with a region enabled is fixed at the end of its render phase, so
+  // an abort from that cycle on is ignored until its record is written.
+  assign sig_late     = sig_on_q && (sig_fixed_q || render_done_i);
   assign bus_err_pass = bus_err_i && (bus_err_client_i != {1'b0, 3'(RdRing)});
-  assign time_hit     = pass_active_q && !abort_q && (time_limit_q != '0) &&
+  assign time_hit     = pass_active_q && !abort_q && !sig_late && (time_limit_q != '0) &&
                         (time_count_q == time_limit_q);
   assign abort_req_o  = host_abort_i || bus_err_pass || halt || time_hit;
-  assign abort_start  = pass_active_q && !abort_q && abort_req_o;
+  assign abort_start  = pass_active_q && !abort_q && !sig_late && abort_req_o;
   assign abort_end    = abort_q && abort_age_q && units_idle_i && ring_drained_i &&
                         !draw_valid_q;
   assign endpass_seen = endpass_seen_q ||
                         ((state_q == SeqExec) && (opcode_q == OpEndPass) && !skip_q);
   assign normal_end   = (state_q == SeqRender) && render_seen_q && !abort_q;
+
+  // A pass with a region enabled writes its record first and ends at the record's response
+  assign end_ready   = abort_end || normal_end;
+  assign pass_finish = sig_on_q ? sig_record_done_i : end_ready;
+
+  assign sig_take_o         = sig_on_q && pass_active_q && !abort_q && !sig_fixed_q &&
+                              render_done_i;
+  assign sig_record_start_o = sig_on_q && end_ready && !record_started_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -508,6 +549,10 @@ module mdr_cmd_seq
       pass_status_q    <= PassDone;
       time_limit_q     <= '0;
       time_count_q     <= '0;
+      pass_closed_q    <= 1'b0;
+      sig_on_q         <= 1'b0;
+      sig_fixed_q      <= 1'b0;
+      record_started_q <= 1'b0;
     end else begin
       pass_start_q   <= 1'b0;
       render_start_q <= 1'b0;
@@ -525,6 +570,10 @@ module mdr_cmd_seq
         geom_seen_q      <= 1'b0;
         render_seen_q    <= 1'b0;
         endpass_seen_q   <= 1'b0;
+        pass_closed_q    <= 1'b0;
+        sig_on_q         <= sig_enabled_i;
+        sig_fixed_q      <= 1'b0;
+        record_started_q <= 1'b0;
       end else if (pass_active_q && !abort_q) begin
         time_count_q <= time_count_q + 32'd1;
       end
@@ -537,6 +586,15 @@ module mdr_cmd_seq
       end
       if ((state_q == SeqExec) && (opcode_q == OpEndPass) && !skip_q && pass_active_q) begin
         endpass_seen_q <= 1'b1;
+      end
+      if ((state_q == SeqExec) && (opcode_q == OpEndPass) && pass_active_q) begin
+        pass_closed_q <= 1'b1;
+      end
+      if (sig_take_o) begin
+        sig_fixed_q <= 1'b1;
+      end
+      if (sig_record_start_o) begin
+        record_started_q <= 1'b1;
       end
       if ((state_q == SeqGeom) && geom_seen_q && !abort_q) begin
         render_start_q   <= 1'b1;
@@ -558,7 +616,7 @@ module mdr_cmd_seq
         end
       end
 
-      if (abort_end || normal_end) begin
+      if (pass_finish) begin
         abort_q       <= 1'b0;
         pass_active_q <= 1'b0;
         pass_end_q    <= 1'b1;
@@ -578,7 +636,7 @@ module mdr_cmd_seq
       irq_set_q[IrqCmdErr]  <= cmd_err;
       irq_set_q[IrqBusErr]  <= ring_err || bus_err_pass;
       irq_set_q[IrqTime]    <= time_hit;
-      irq_set_q[IrqPassEnd] <= abort_end || normal_end;
+      irq_set_q[IrqPassEnd] <= pass_finish;
       err_set_q             <= cmd_err || ring_err || bus_err_pass || time_hit;
       if (cmd_err) begin
         err_addr_q <= cmd_off_q;
@@ -653,6 +711,16 @@ module mdr_cmd_seq
     pass_start_o |-> !draw_valid_o);
   a_abort_in_pass : assert property (@(posedge clk_i) disable iff (!rst_ni)
     abort_o |-> pass_active_q);
+  a_sig_fixed : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sig_on_q && sig_fixed_q |-> !abort_start && $stable(pass_status_q));
+  a_sig_record_once : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sig_record_start_o |-> pass_active_q && !record_started_q);
+  a_sig_done_started : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sig_record_done_i |-> sig_on_q && record_started_q && pass_active_q);
+  a_sig_end_after_record : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pass_active_q && sig_on_q ##1 !pass_active_q |-> $past(sig_record_done_i));
+  a_sig_not_in_pass : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sig_word_we_o |-> !pass_active_q);
 `endif
 
 endmodule

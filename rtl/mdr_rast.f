@@ -11,6 +11,7 @@ mdr_cmd_proc.sv
 mdr_cmd_regs.sv
 mdr_cmd_ring.sv
 mdr_cmd_seq.sv
+mdr_cmd_sig.sv
 mdr_color.sv
 mdr_color_blend.sv
 mdr_color_dispatch.sv

@@ -10,12 +10,15 @@ ID, VERSION, CTRL, STATUS, IRQ_STATUS, IRQ_ENABLE = 0x00, 0x04, 0x08, 0x0C, 0x10
 RING_BASE, RING_SIZE, RING_RPTR, RING_WPTR, TIME_LIMIT = 0x18, 0x1C, 0x20, 0x24, 0x28
 ERR_ADDR, ERR_INFO, POOL_EXT_BASE, POOL_EXT_END, POOL_EXT_ARM = 0x2C, 0x30, 0x34, 0x38, 0x3C
 CNT_REJECT, CNT_CULL, LAST_TILE, PASS_COUNT = 0x40, 0x44, 0x48, 0x4C
+SIG_STATUS, SIG_PASS, SIG_MISMATCH, SIG_FIRST, SIG_0 = 0x50, 0x54, 0x58, 0x5C, 0x60
 
-IRQ_FENCE, IRQ_CMD, IRQ_BUS, IRQ_POOL, IRQ_TIME, IRQ_PASS = (1 << b for b in range(6))
+IRQ_FENCE, IRQ_CMD, IRQ_BUS, IRQ_POOL, IRQ_TIME, IRQ_PASS, IRQ_SIG = (1 << b for b in range(7))
 DONE, CMD_ERROR, BUS_ERROR, HOST_ABORT, TIME_LIMIT_ST, RING_ERROR = range(6)
 
-OP_NOP, OP_SET_STATE, OP_BEGIN_PASS, OP_DRAW, OP_END_PASS, OP_FENCE = range(6)
-BEATS = {OP_NOP: 1, OP_SET_STATE: 3, OP_BEGIN_PASS: 7, OP_DRAW: 3, OP_END_PASS: 1, OP_FENCE: 1}
+OP_NOP, OP_SET_STATE, OP_BEGIN_PASS, OP_DRAW, OP_END_PASS, OP_FENCE, OP_SIGNATURE = range(7)
+BEATS = {OP_NOP: 1, OP_SET_STATE: 3, OP_BEGIN_PASS: 7, OP_DRAW: 3, OP_END_PASS: 1, OP_FENCE: 1,
+         OP_SIGNATURE: 7}
+FENCE_CLIENT = 1
 DRAW_STATES = 256
 MASK32 = 0xFFFFFFFF
 
@@ -138,9 +141,20 @@ class Bench:
         self.ring_err_addrs = set()
         self.ring_ars = []
         self.fence_writes = []
-        self.fence_aw = None
-        self.fence_w = None
+        self.record_writes = []
+        self.fence_aws = deque()
+        self.fence_beats = []
         self.fence_b = deque()
+        self.fence_open = 0
+        self.aw_valid_q = 0
+        self.b_latency = 5
+        self.record_b_latency = 5
+        self.b_err_addrs = set()
+        self.b_cycles = []
+        self.sig_layouts = []
+        self.planned = {}
+        self.plan_open = None
+        self.plan_results = {}
         self.draws = []
         self.slot_writes = []
         self.events = []
@@ -177,7 +191,7 @@ class Bench:
                      "fence_aw_ready", "fence_w_ready", "fence_b_err", "fence_b_valid",
                      "draw_ready", "geom_done", "render_done", "pool_stall", "bus_err",
                      "bus_err_addr", "bus_err_client", "reject_inc", "cull_inc", "tile_stored",
-                     "tile_stored_idx"):
+                     "tile_stored_idx", "sig_values", "sig_busy"):
             getattr(dut, name).value = 0
         dut.s_axil_wstrb.value = 0xF
         dut.units_idle.value = 1
@@ -322,14 +336,25 @@ class Bench:
         else:
             dut.ring_r_valid.value = 0
 
-        # fence writes
+        # fence writes, whose error responses the memory arbiter also reports two cycles later
         dut.fence_aw_ready.value = int(rng.random() < 0.6)
         dut.fence_w_ready.value = int(rng.random() < 0.6)
-        if self.fence_b and self.fence_b[0] <= self.cycle:
-            self.fence_b.popleft()
+        if self.fence_b and self.fence_b[0][0] <= self.cycle:
+            _, addr, err = self.fence_b.popleft()
             dut.fence_b_valid.value = 1
+            dut.fence_b_err.value = int(err)
+            self.fence_open -= 1
+            self.b_cycles.append((self.cycle, addr))
+            if err:
+                self.pulse("bus_err", 1, delay=2)
+                self.pulse("bus_err_addr", addr, delay=2)
+                self.pulse("bus_err_client", 8 | FENCE_CLIENT, delay=2)
         else:
             dut.fence_b_valid.value = 0
+            dut.fence_b_err.value = 0
+
+        # AXI4-Lite accesses planned for an exact cycle
+        self.drive_planned()
 
         # draws and pass responses
         dut.draw_ready.value = int(rng.random() < self.draw_ready_rate)
@@ -356,19 +381,39 @@ class Bench:
             start = max([c + self.ring_latency] + [b[0] for b in self.ring_bursts])
             self.ring_bursts.append((start, addr, beats))
 
+        # One write at a time on the fence client: a fence record or a region record
+        aw_valid = val(dut.fence_aw_valid)
+        if aw_valid and not self.aw_valid_q:
+            self.events.append((c, "aw_valid", val(dut.fence_aw_addr)))
+        self.aw_valid_q = aw_valid
         if val(dut.fence_aw_valid) and val(dut.fence_aw_ready):
-            self.fence_aw = val(dut.fence_aw_addr)
+            assert self.fence_open == 0 and not self.fence_aws, f"cycle {c}: second write open"
+            self.fence_aws.append((val(dut.fence_aw_addr), val(dut.fence_aw_len) + 1))
+            self.fence_open += 1
         if val(dut.fence_w_valid) and val(dut.fence_w_ready):
-            self.fence_w = (val(dut.fence_w_data), val(dut.fence_w_strb), val(dut.fence_w_last))
-        if self.fence_aw is not None and self.fence_w is not None:
-            data, strb, last = self.fence_w
-            assert strb == 0xFFFF and last == 1
-            words = state_words(data)[:4]
-            self.write_words(self.fence_aw, words)
-            self.fence_writes.append((c, self.fence_aw, words))
-            self.events.append((c, "fence", words[0]))
-            self.fence_b.append(c + 5)
-            self.fence_aw = self.fence_w = None
+            self.fence_beats.append((val(dut.fence_w_data), val(dut.fence_w_strb),
+                                     val(dut.fence_w_last)))
+            if not self.fence_aws:
+                assert self.fence_open == 0 and len(self.fence_beats) <= 4, \
+                    f"cycle {c}: W beats without an open write"
+        if self.fence_aws and len(self.fence_beats) >= self.fence_aws[0][1]:
+            addr, beats = self.fence_aws.popleft()
+            burst = self.fence_beats[:beats]
+            del self.fence_beats[:beats]
+            for k, (_, strb, last) in enumerate(burst):
+                assert strb == 0xFFFF and last == int(k == beats - 1), f"cycle {c}: beat {k}"
+            words = [w for data, _, _ in burst for w in state_words(data)[:4]]
+            self.write_words(addr, words)
+            if beats == 1:
+                self.fence_writes.append((c, addr, words))
+                self.events.append((c, "fence", words[0]))
+                latency = self.b_latency
+            else:
+                assert beats == 4 and addr % 64 == 0, f"record burst of {beats} beats at {addr:#x}"
+                self.record_writes.append((c, addr, words))
+                self.events.append((c, "record", words[0]))
+                latency = self.record_b_latency
+            self.fence_b.append((c + latency, addr, addr in self.b_err_addrs))
 
         if val(dut.draw_valid) and val(dut.draw_ready):
             if val(dut.draw_eop):
@@ -391,6 +436,7 @@ class Bench:
         if val(dut.pass_start):
             self.events.append((c, "pass_start", None))
             self.layouts.append(self.pass_layout())
+            self.sig_layouts.append(self.sig_layout())
         if val(dut.geom_done):
             self.events.append((c, "geom_done", None))
         if val(dut.render_start):
@@ -406,6 +452,72 @@ class Bench:
         self.abort_q = abort
         if val(dut.pool_arm):
             self.pool_arms.append(c)
+        if val(dut.render_done):
+            self.events.append((c, "render_done", None))
+        self.sample_planned()
+
+    # PLANNED ACCESSES
+    # The host side of an access set for one cycle: a read's AR or a write's AW and W
+    # handshake at the clock edge that ends that cycle.
+    def plan(self, cycle, addr, data=None):
+        assert cycle not in self.planned and cycle > self.cycle + 1, f"cannot plan cycle {cycle}"
+        self.planned[cycle] = (addr, data)
+
+    async def access_at(self, cycle, addr, data=None):
+        """Reads (data None) or writes addr with its handshake in the given cycle."""
+        for _ in range(200):
+            if not self.lite_busy:
+                break
+            await FallingEdge(self.clk)
+        self.lite_busy = True
+        self.plan(cycle, addr, data)
+        while cycle not in self.plan_results:
+            await FallingEdge(self.clk)
+        self.lite_busy = False
+        return self.plan_results.pop(cycle)
+
+    def drive_planned(self):
+        dut = self.dut
+        if self.plan_open and self.plan_open[2] == self.cycle - 1:
+            dut.s_axil_arvalid.value = 0
+            dut.s_axil_awvalid.value = 0
+            dut.s_axil_wvalid.value = 0
+        if self.plan_open and self.plan_open[3]:
+            dut.s_axil_rready.value = 0
+            dut.s_axil_bready.value = 0
+            self.plan_results[self.plan_open[2]] = self.plan_open[3][0]
+            self.plan_open = None
+        if self.cycle in self.planned:
+            assert self.plan_open is None, "planned accesses overlap"
+            addr, data = self.planned.pop(self.cycle)
+            if data is None:
+                dut.s_axil_araddr.value = addr
+                dut.s_axil_arvalid.value = 1
+                dut.s_axil_rready.value = 1
+            else:
+                dut.s_axil_awaddr.value = addr
+                dut.s_axil_wdata.value = data & MASK32
+                dut.s_axil_wstrb.value = 0xF
+                dut.s_axil_awvalid.value = 1
+                dut.s_axil_wvalid.value = 1
+                dut.s_axil_bready.value = 1
+            self.plan_open = [addr, data, self.cycle, None]
+
+    def sample_planned(self):
+        dut = self.dut
+        if self.plan_open is None:
+            return
+        addr, data, start, done = self.plan_open
+        if self.cycle == start:
+            if data is None:
+                assert val(dut.s_axil_arready), f"read planned at cycle {start} not taken"
+            else:
+                assert val(dut.s_axil_awready) and val(dut.s_axil_wready), \
+                    f"write planned at cycle {start} not taken"
+        if done is None and data is None and val(dut.s_axil_rvalid):
+            self.plan_open[3] = (val(dut.s_axil_rdata),)
+        elif done is None and data is not None and val(dut.s_axil_bvalid):
+            self.plan_open[3] = (val(dut.s_axil_bresp),)
 
     # HELPERS
     def pulse(self, name, value=1, length=1, delay=0):
@@ -444,6 +556,16 @@ class Bench:
                 return status
         raise AssertionError("command processor never idle")
 
+    def sig_layout(self):
+        dut = self.dut
+        rects = val(dut.sig_rect)
+        out = [val(dut.sig_enable)]
+        for r in range(8):
+            rect = (rects >> (52 * r)) & ((1 << 52) - 1)
+            out.append(((rect >> 39) & 0x1FFF, (rect >> 26) & 0x1FFF, (rect >> 13) & 0x1FFF,
+                        rect & 0x1FFF))
+        return out
+
     def pass_layout(self):
         dut = self.dut
         clip = val(dut.pass_clip)
@@ -465,3 +587,65 @@ def expected_layout(words):
     for r in range(8):
         out += [words[9 + 2 * r] & 0x1FFF1FFF, words[10 + 2 * r] & 0x1FFF1FFF]
     return out
+
+
+# REGION SIGNATURES, from the interface description
+class SigConfig:
+    def __init__(self, base=0, slots=1, enable=0, compare=0, rects=None, expected=None):
+        self.base = base
+        self.slots = slots
+        self.enable = enable
+        self.compare = compare
+        self.rects = list(rects) if rects else [(0, 0, 0, 0)] * 8
+        self.expected = list(expected) if expected else [0] * 8
+
+    @classmethod
+    def random(cls, rng, base=None, slots=None, enable=None, compare=None):
+        return cls(base=rng.randrange(0, 1 << 32, 64) if base is None else base,
+                   slots=1 << rng.randint(0, 8) if slots is None else slots,
+                   enable=rng.getrandbits(8) if enable is None else enable,
+                   compare=rng.getrandbits(8) if compare is None else compare,
+                   rects=[tuple(rng.getrandbits(13) for _ in range(4)) for _ in range(8)],
+                   expected=[rng.getrandbits(32) for _ in range(8)])
+
+    def command(self, rng=None, beats=7):
+        """The SIGNATURE command, with random bits in every field that is ignored."""
+        junk = (lambda bits: rng.getrandbits(bits)) if rng else (lambda bits: 0)
+        words = [self.base, self.slots | (junk(7) << 9) | (self.enable << 16) | (self.compare << 24)]
+        for x0, y0, x1, y1 in self.rects:
+            words += [x0 | (junk(3) << 13) | (y0 << 16) | (junk(3) << 29),
+                      x1 | (junk(3) << 13) | (y1 << 16) | (junk(3) << 29)]
+        words += self.expected + [junk(32)]
+        return command(OP_SIGNATURE, words, beats)
+
+    def layout(self):
+        return [self.enable] + [tuple(v & 0x1FFF for v in rect) for rect in self.rects]
+
+    def address(self, n):
+        return (self.base + 64 * (n % self.slots)) & MASK32
+
+
+def signature_off():
+    """A SIGNATURE that enables no region."""
+    return SigConfig(slots=1)
+
+
+def sig_record(cfg, pass_num, status, store, values):
+    """The 16 record words of a pass that has a region of cfg enabled."""
+    valid = int(status == DONE and bool(store))
+    used = cfg.compare & cfg.enable
+    sigs = [values[r] if valid and (cfg.enable >> r) & 1 else 0 for r in range(8)]
+    mismatch = sum(1 << r for r in range(8)
+                   if valid and (used >> r) & 1 and sigs[r] != cfg.expected[r])
+    word = mismatch | (cfg.enable << 8) | (used << 16) | (status << 24) | (valid << 31)
+    return [pass_num, word] + sigs + [0] * 5 + [pass_num]
+
+
+def sig_values_word(values):
+    return sum((v & MASK32) << (32 * r) for r, v in enumerate(values))
+
+
+def layout_with(rng, store=True, load=False):
+    words = random_layout(rng)
+    words[8] = int(load) | (int(store) << 1)
+    return words

@@ -5,5 +5,6 @@
 ../../../rtl/mdr_cmd_ring.sv
 ../../../rtl/mdr_cmd_seq.sv
 ../../../rtl/mdr_cmd_fence.sv
+../../../rtl/mdr_cmd_sig.sv
 ../../../rtl/mdr_cmd_proc.sv
 tb_cmd_proc.sv

@@ -76,6 +76,10 @@ module tb_cmd_proc
   output logic                  pass_store_en,
   output logic [8*52-1:0]       pass_clip,
   output logic                  pass_start,
+  output logic [7:0]            sig_enable,
+  output logic [8*52-1:0]       sig_rect,
+  input  logic [8*32-1:0]       sig_values,
+  input  logic                  sig_busy,
   input  logic                  geom_done,
   output logic                  render_start,
   input  logic                  render_done,
@@ -104,6 +108,7 @@ module tb_cmd_proc
   mdr_draw_cmd_t   draw;
   mdr_draw_state_t dst_state;
   mdr_pass_t       pass;
+  mdr_sig_pass_t   sig_pass;
 
   assign lite_req.aw_addr  = s_axil_awaddr;
   assign lite_req.aw_valid = s_axil_awvalid;
@@ -171,6 +176,8 @@ module tb_cmd_proc
   assign pass_color_load    = pass.color_load;
   assign pass_store_en      = pass.store_en;
   assign pass_clip          = pass.clip;
+  assign sig_enable         = sig_pass.enable;
+  assign sig_rect           = sig_pass.rect;
 
   mdr_cmd_proc #(
     .Cfg(MdrDefaultCfg)
@@ -191,6 +198,9 @@ module tb_cmd_proc
     .dst_wdata_o      (dst_state),
     .pass_o           (pass),
     .pass_start_o     (pass_start),
+    .sig_pass_o       (sig_pass),
+    .sig_i            (sig_values),
+    .sig_busy_i       (sig_busy),
     .geom_done_i      (geom_done),
     .render_start_o   (render_start),
     .render_done_i    (render_done),

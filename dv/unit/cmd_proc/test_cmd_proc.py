@@ -1,3 +1,5 @@
+from collections import deque
+
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
@@ -5,9 +7,11 @@ from cmd_bench import (
     CNT_CULL, CNT_REJECT, CTRL, ERR_ADDR, ERR_INFO, ID, IRQ_BUS, IRQ_CMD, IRQ_ENABLE, IRQ_FENCE,
     IRQ_PASS, IRQ_POOL, IRQ_STATUS, IRQ_TIME, LAST_TILE, PASS_COUNT, POOL_EXT_ARM, POOL_EXT_BASE,
     POOL_EXT_END, RING_BASE, RING_RPTR, RING_SIZE, RING_WPTR, STATUS, TIME_LIMIT, VERSION,
+    SIG_0, SIG_FIRST, SIG_MISMATCH, SIG_PASS, SIG_STATUS,
     BUS_ERROR, CMD_ERROR, DONE, HOST_ABORT, RING_ERROR, TIME_LIMIT_ST, DRAW_STATES,
-    Bench, Reference, begin_pass, command, draw, end_pass, expected_layout, fence, nop,
-    random_layout, random_state, set_state, val)
+    IRQ_SIG, OP_SIGNATURE, Bench, Reference, SigConfig, begin_pass, command, draw, end_pass,
+    expected_layout, fence, layout_with, nop, random_layout, random_state, set_state,
+    sig_record, sig_values_word, signature_off, val)
 
 FENCE_BASE = 0x80000
 
@@ -50,10 +54,11 @@ async def test_registers(dut):
     bench = Bench(dut, seed=1)
     await bench.start()
     assert await bench.read(ID) == 0x4D445231
-    assert await bench.read(VERSION) == 0x00010000
+    assert await bench.read(VERSION) == 0x00010100
     for addr in (CTRL, IRQ_STATUS, IRQ_ENABLE, RING_BASE, RING_SIZE, RING_RPTR, RING_WPTR,
                  TIME_LIMIT, ERR_ADDR, ERR_INFO, POOL_EXT_BASE, POOL_EXT_END, POOL_EXT_ARM,
-                 CNT_REJECT, CNT_CULL, LAST_TILE, PASS_COUNT):
+                 CNT_REJECT, CNT_CULL, LAST_TILE, PASS_COUNT, SIG_STATUS, SIG_PASS, SIG_MISMATCH,
+                 SIG_FIRST) + tuple(SIG_0 + 4 * r for r in range(8)):
         assert await bench.read(addr) == 0, f"register {addr:#x} not zero after reset"
     assert await bench.read(STATUS) == 1
 
@@ -70,14 +75,15 @@ async def test_registers(dut):
     await bench.write(RING_BASE, 0xFFFFFFFF)
     assert await bench.read(RING_BASE) == 0xFFFFFFF0
     await bench.write(IRQ_ENABLE, 0xFFFFFFFF)
-    assert await bench.read(IRQ_ENABLE) == 0x3F
+    assert await bench.read(IRQ_ENABLE) == 0x7F
     await bench.write(CTRL, 0xFFFFFFFD)
     assert await bench.read(CTRL) == 1
     await bench.write(CTRL, 0x2)
     assert await bench.read(CTRL) == 0
 
     # read-only registers ignore writes
-    for addr in (ID, VERSION, STATUS, ERR_ADDR, ERR_INFO, LAST_TILE, PASS_COUNT):
+    for addr in (ID, VERSION, STATUS, ERR_ADDR, ERR_INFO, LAST_TILE, PASS_COUNT, SIG_STATUS,
+                 SIG_PASS, SIG_MISMATCH, SIG_FIRST) + tuple(SIG_0 + 4 * r for r in range(8)):
         before = await bench.read(addr)
         assert await bench.write(addr, 0x5A5A5A5A) == 0
         assert await bench.read(addr) == before, f"register {addr:#x} changed"
@@ -94,7 +100,7 @@ async def test_registers(dut):
     await bench.write(CTRL, 0)
 
     # unmapped addresses
-    for addr in (0x050, 0x100, 0xFFC):
+    for addr in (0x080, 0x100, 0xFFC):
         assert (await bench.read_resp(addr))[1] == 2
         assert await bench.write(addr, 1) == 2
 
@@ -548,3 +554,549 @@ async def test_idle_status(dut):
     assert await bench.wait_idle() & 1
     check_draws(bench, ref)
     assert fence_records(bench) == [(FENCE_BASE + 16 * 4, [4, DONE, 0, 0])]
+
+
+# REGION SIGNATURES
+RECORD_BASE = 0x90000
+
+
+def sig_pass_cmds(rng, store=True, fence_value=None, draws=1):
+    cmds = [begin_pass(layout_with(rng, store)), set_state(random_state(rng))]
+    cmds += [draw(count=rng.getrandbits(16)) for _ in range(draws)] + [end_pass()]
+    if fence_value is not None:
+        cmds.append(fence(FENCE_BASE + 16 * fence_value, fence_value))
+    return cmds
+
+
+def set_values(bench, values):
+    bench.dut.sig_values.value = sig_values_word(values)
+
+
+def random_values(rng):
+    return [rng.getrandbits(32) for _ in range(8)]
+
+
+async def wait_records(bench, count, limit=20000):
+    await bench.wait_for(lambda: len(bench.record_writes) >= count and not bench.fence_b,
+                         limit=limit, text=f"{count} records")
+
+
+async def read_sig(bench):
+    status = await bench.read(SIG_STATUS)
+    pass_num = await bench.read(SIG_PASS)
+    values = [await bench.read(SIG_0 + 4 * r) for r in range(8)]
+    return status, pass_num, values
+
+
+def sig_view(record, failed=False):
+    """SIG_STATUS, SIG_PASS and SIG_0..7 as they show a pass with this record."""
+    return record[1] | (int(failed) << 30), record[0], record[2:10]
+
+
+def event_cycles(bench, kind):
+    return [e[0] for e in bench.events if e[1] == kind]
+
+
+async def start_sig_bench(dut, seed, ring_base=0x30000):
+    bench = Bench(dut, seed=seed)
+    await bench.start()
+    await bench.write(IRQ_ENABLE, 0x7F)
+    await bench.setup_ring(base=ring_base, size=4096)
+    return bench
+
+
+@cocotb.test()
+async def test_sig_command(dut):
+    """SIGNATURE words reach the pass and its record; registers and interrupt follow the pass."""
+    bench = await start_sig_bench(dut, seed=40)
+    rng = bench.rng
+    values = random_values(rng)
+    cfg = SigConfig.random(rng, base=RECORD_BASE + 0x1000, slots=4, enable=0b10110101,
+                           compare=0b01110011)
+    cfg.expected[0] = values[0]                 # compared, matches
+    cfg.expected[4] = values[4]                 # compared, matches
+    cfg.expected[1] = values[1] ^ 1             # compare set, region off
+    cfg.expected[7] = values[7] ^ 0x80000000    # enabled, compare off
+    set_values(bench, values)
+    assert val(dut.sig_enable) == 0, "a region enabled after reset"
+    await bench.submit([cfg.command(rng)] + sig_pass_cmds(rng, fence_value=1))
+    await wait_fences(bench, 1)
+
+    record = sig_record(cfg, 1, DONE, True, values)
+    assert record[1] & 0xFF == 0b00100000, "model: region 5 alone mismatches"
+    assert bench.record_writes[0][1:] == (cfg.address(0), record)
+    assert bench.sig_layouts == [cfg.layout()]
+    assert val(dut.sig_enable) == cfg.enable, "configuration lost after the pass"
+    assert fence_records(bench) == [(FENCE_BASE + 16, [1, DONE, 0, 0])]
+
+    # the pass ends at the record's response, the fence is written after it
+    b_cycle = [c for c, addr in bench.b_cycles if addr == cfg.address(0)][0]
+    assert bench.fence_writes[0][0] > b_cycle
+    assert await bench.read(PASS_COUNT) == 1
+    assert await read_sig(bench) == sig_view(record)
+    assert await bench.read(SIG_MISMATCH) == 0b00100000
+    assert await bench.read(SIG_FIRST) == 1
+    assert await bench.read(IRQ_STATUS) == IRQ_FENCE | IRQ_PASS | IRQ_SIG
+    assert not (await bench.read(STATUS)) & 0x2
+
+
+@cocotb.test()
+async def test_sig_command_errors(dut):
+    """Misaligned base, bad slot counts, bad length and SIGNATURE inside a pass are command errors."""
+    bench = await start_sig_bench(dut, seed=41)
+    rng = bench.rng
+    values = random_values(rng)
+    set_values(bench, values)
+    good = SigConfig.random(rng, base=RECORD_BASE, slots=8, enable=0xFF, compare=0)
+    await bench.submit([good.command(rng)])
+    await ClockCycles(dut.clk_i, 40)
+    assert val(dut.sig_enable) == 0xFF
+
+    def bad(**fields):
+        cfg = SigConfig.random(rng, base=RECORD_BASE + 0x4000, slots=2, enable=0x0F, compare=0x0F)
+        for name, value in fields.items():
+            setattr(cfg, name, value)
+        return cfg.command(rng)
+
+    cases = [bad(base=RECORD_BASE + 0x4001), bad(base=RECORD_BASE + 0x4020)]
+    cases += [bad(slots=n) for n in (0, 3, 6, 257, 384, 511)]
+    cases += [bad()[:24]]
+    cases[-1][0] = OP_SIGNATURE | (6 << 8)
+    passes = 0
+    for words in cases:
+        offsets = await bench.submit([nop(), words])
+        resume = await bench.submit(sig_pass_cmds(rng, fence_value=passes))
+        await bench.wait_for(lambda: val(dut.irq) == 1, text="error")
+        await ClockCycles(dut.clk_i, 20)
+        status = await bench.read(STATUS)
+        assert status & 0x8 and not status & 0x2, f"status {status:#x}"
+        assert await bench.read(RING_RPTR) == offsets[1]
+        assert await bench.read(ERR_ADDR) == offsets[1]
+        assert await bench.read(ERR_INFO) == CMD_ERROR
+        assert await bench.read(IRQ_STATUS) & IRQ_CMD
+        await bench.write(IRQ_STATUS, 0x7F)
+        await bench.write(RING_RPTR, resume[0])
+        passes += 1
+        await wait_fences(bench, passes)
+        await bench.write(IRQ_STATUS, 0x7F)
+
+    # every pass kept the good configuration and its slot count ran on
+    expected = [(good.address(n), sig_record(good, n + 1, DONE, True, values))
+                for n in range(passes)]
+    assert [r[1:] for r in bench.record_writes] == expected
+    assert bench.sig_layouts == [good.layout()] * passes
+
+    # SIGNATURE inside a pass aborts it, and the aborted pass writes its record
+    inside = SigConfig.random(rng, base=RECORD_BASE + 0x8000, slots=1, enable=1)
+    cmds = [begin_pass(layout_with(rng)), set_state(random_state(rng)), draw()]
+    offsets = await bench.submit(cmds + [inside.command(rng)])
+    resume = await bench.submit([end_pass(), fence(FENCE_BASE, 99)])
+    await bench.wait_for(lambda: val(dut.abort) == 0 and val(dut.irq) == 1 and
+                         len(bench.record_writes) > passes, text="abort")
+    await ClockCycles(dut.clk_i, 20)
+    assert (await bench.read(STATUS)) & 0x8
+    assert await bench.read(ERR_ADDR) == offsets[3]
+    assert await bench.read(ERR_INFO) == CMD_ERROR
+    await bench.write(RING_RPTR, resume[0])
+    await wait_fences(bench, passes + 1)
+    assert fence_records(bench)[-1] == (FENCE_BASE, [99, CMD_ERROR, 0, 0])
+    assert bench.record_writes[-1][1:] == (good.address(passes),
+                                           sig_record(good, passes + 1, CMD_ERROR, True, values))
+    assert val(dut.sig_enable) == 0xFF
+
+
+@cocotb.test()
+async def test_sig_skipped(dut):
+    """Inside an aborted pass a SIGNATURE is skipped, bad fields included, and the pass's record
+    is written once the units are idle, with its abort status and no signature."""
+    bench = await start_sig_bench(dut, seed=42)
+    rng = bench.rng
+    values = random_values(rng)
+    set_values(bench, values)
+    cfg = SigConfig.random(rng, base=RECORD_BASE, slots=2, enable=0x3C, compare=0xFF)
+    await bench.submit([cfg.command(rng)])
+    bad = SigConfig.random(rng, base=RECORD_BASE + 0x11, slots=5, enable=0xFF)
+    other = SigConfig.random(rng, base=RECORD_BASE + 0x2000, slots=1, enable=0xFF)
+    pass1 = [begin_pass(layout_with(rng)), set_state(random_state(rng))]
+    pass1 += [draw(count=k) for k in range(6)]
+    pass1 += [bad.command(rng), other.command(rng), draw(), end_pass(), fence(FENCE_BASE, 1)]
+    pass2 = sig_pass_cmds(rng, fence_value=2)
+    bench.draw_ready_rate = 0.05
+    bench.idle_hold = 40
+    await bench.submit(pass1 + pass2)
+    await bench.wait_for(lambda: len(bench.draws) >= 1, text="first draw")
+    await bench.write(CTRL, 3)
+    await bench.wait_for(lambda: any(e[1] == "abort" for e in bench.events), text="abort")
+    bench.draw_ready_rate = 0.6
+    await wait_fences(bench, 2)
+
+    assert not (await bench.read(IRQ_STATUS)) & IRQ_CMD
+    assert fence_records(bench) == [(FENCE_BASE, [1, HOST_ABORT, 0, 0]),
+                                    (FENCE_BASE + 32, [2, DONE, 0, 0])]
+    records = [r[1:] for r in bench.record_writes]
+    assert records == [(cfg.address(0), sig_record(cfg, 1, HOST_ABORT, True, values)),
+                       (cfg.address(1), sig_record(cfg, 2, DONE, True, values))]
+    assert records[0][1][1] == (0x3C << 8) | (0x3C << 16) | (HOST_ABORT << 24)
+
+    # record after the units went idle, abort raised until the pass end after its response
+    abort = event_cycles(bench, "abort")[0]
+    abort_end = event_cycles(bench, "abort_end")[0]
+    record_cycle = bench.record_writes[0][0]
+    b_cycle = [c for c, addr in bench.b_cycles if addr == cfg.address(0)][0]
+    assert record_cycle >= abort + bench.idle_hold
+    assert b_cycle < abort_end
+    assert bench.fence_writes[0][0] > b_cycle
+    assert bench.sig_layouts == [cfg.layout()] * 2
+
+
+@cocotb.test()
+async def test_sig_slots(dut):
+    """Records go to slot n mod N; a SIGNATURE restarts n, a pass without regions writes nothing."""
+    bench = await start_sig_bench(dut, seed=43)
+    rng = bench.rng
+    values = random_values(rng)
+    set_values(bench, values)
+
+    # a pass before any SIGNATURE gives the pass-end timing of a pass without regions
+    await bench.submit(sig_pass_cmds(rng, fence_value=0))
+    await wait_fences(bench, 1)
+    plain = event_cycles(bench, "aw_valid")[0] - event_cycles(bench, "render_done")[0]
+    assert bench.record_writes == []
+    fences = 1
+
+    cfg = SigConfig.random(rng, base=(RECORD_BASE + 0x3F00) & ~63, slots=4)
+    cfg.enable |= 1
+    expected = []
+    await bench.submit([cfg.command(rng)])
+    for n in range(6):
+        values = random_values(rng)
+        set_values(bench, values)
+        await bench.submit(sig_pass_cmds(rng, fence_value=fences))
+        fences += 1
+        await wait_fences(bench, fences)
+        expected.append((cfg.address(n), sig_record(cfg, fences, DONE, True, values)))
+    last = expected[-1][1]
+    assert [r[1:] for r in bench.record_writes] == expected
+    assert [addr - cfg.base for addr, _ in expected] == [0, 64, 128, 192, 0, 64]
+
+    # no region enabled: no record, SIG registers and timing as before
+    await bench.submit([signature_off().command(rng)] + sig_pass_cmds(rng, fence_value=fences))
+    fences += 1
+    await wait_fences(bench, fences)
+    assert len(bench.record_writes) == 6
+    render_done = event_cycles(bench, "render_done")[-1]
+    assert event_cycles(bench, "aw_valid")[-1] - render_done == plain
+    assert bench.sig_layouts[-1] == signature_off().layout()
+    assert await read_sig(bench) == sig_view(last)
+    assert await bench.read(PASS_COUNT) == fences
+
+    # one slot and 256 slots
+    for slots in (1, 256):
+        cfg = SigConfig.random(rng, slots=slots, enable=0x80)
+        cfg.base = (0xFFFFFFFF - 64 * slots + 1) & ~63 if slots == 256 else RECORD_BASE + 0x800
+        await bench.submit([cfg.command(rng)])
+        for n in range(3):
+            await bench.submit(sig_pass_cmds(rng, fence_value=fences))
+            fences += 1
+            await wait_fences(bench, fences)
+            assert bench.record_writes[-1][1:] == (cfg.address(n),
+                                                   sig_record(cfg, fences, DONE, True, values))
+
+
+async def record_response_cycle(bench, count, latency=60):
+    """Waits for record number count to be written and returns the cycle of its response."""
+    await bench.wait_for(lambda: len(bench.record_writes) >= count, text=f"record {count}")
+    cycle = bench.record_writes[count - 1][0]
+    assert bench.fence_b and bench.fence_b[0][0] == cycle + latency
+    return cycle + latency
+
+
+@cocotb.test()
+async def test_sig_read_latch(dut):
+    """A SIG_STATUS read latches SIG_PASS and SIG_0..7; in the cycle of a pass end it sees the
+    pass before, one cycle later the new pass."""
+    bench = await start_sig_bench(dut, seed=44)
+    rng = bench.rng
+    bench.record_b_latency = 60
+    cfg = SigConfig.random(rng, base=RECORD_BASE, slots=2, enable=0xFF, compare=0x00)
+    await bench.submit([cfg.command(rng)])
+    records = []
+    for k, offset in enumerate((None, -1, 0, 1, 2)):
+        values = random_values(rng)
+        set_values(bench, values)
+        await bench.submit(sig_pass_cmds(rng, fence_value=k))
+        records.append(sig_record(cfg, k + 1, DONE, True, values))
+        b_cycle = await record_response_cycle(bench, k + 1, bench.record_b_latency)
+        if offset is None:
+            await wait_fences(bench, k + 1)
+            assert await read_sig(bench) == sig_view(records[0])
+            continue
+        # The pass ends (its registers change) at the clock edge after the response, so
+        # the read whose AR handshake is at that edge is the one in the same cycle.
+        status = await bench.access_at(b_cycle + 1 + offset, SIG_STATUS)
+        seen = records[k] if offset > 0 else records[k - 1]
+        assert status == seen[1], f"offset {offset}: status {status:#x}"
+        await wait_fences(bench, k + 1)
+        pass_num = await bench.read(SIG_PASS)
+        sigs = [await bench.read(SIG_0 + 4 * r) for r in range(8)]
+        assert (pass_num, sigs) == (seen[0], seen[2:10]), f"offset {offset}: latch"
+        assert await read_sig(bench) == sig_view(records[k])
+
+
+@cocotb.test()
+async def test_sig_mismatch(dut):
+    """SIG_MISMATCH, SIG_FIRST and interrupt bit 6, with clears in the cycle of a pass end."""
+    bench = await start_sig_bench(dut, seed=45)
+    rng = bench.rng
+    bench.record_b_latency = 60
+    values = random_values(rng)
+    set_values(bench, values)
+    cfg = SigConfig.random(rng, base=RECORD_BASE, slots=16, enable=0b11110111,
+                           compare=0b01101110)
+    cfg.expected = list(values)
+    await bench.submit([cfg.command(rng)])
+
+    def miss(*regions):
+        """Sensor values that mismatch the expected ones in the given regions."""
+        out = list(values)
+        for r in regions:
+            out[r] ^= 1 << rng.randrange(32)
+        return out
+
+    # (regions changed, write (address, data) and its offset from the pass end, then
+    # SIG_MISMATCH, SIG_FIRST and whether interrupt bit 6 is left set)
+    steps = [
+        ((2,), None, 0x04, 1, True),
+        ((5,), (SIG_MISMATCH, 0x04, 0), 0x20, 2, True),        # clear wins only for old bits
+        ((2, 5), (IRQ_STATUS, IRQ_SIG, 0), 0x24, 2, True),     # new event keeps bit 6
+        ((5,), (SIG_MISMATCH, 0x04, 1), 0x20, 2, True),        # clear after the pass end
+        ((2,), (SIG_MISMATCH, 0x20, 0), 0x04, 5, True),        # nothing left: new first pass
+        ((2,), (SIG_MISMATCH, 0x04, 0), 0x04, 6, True),        # the pass sets the cleared bit
+        ((0, 3, 4), (SIG_MISMATCH, 0xFF, -1), 0x00, 6, False),  # no compare, or region off
+    ]
+    for k, (regions, write, mismatch, first, irq) in enumerate(steps):
+        await bench.write(IRQ_STATUS, IRQ_SIG)
+        pass_values = miss(*regions)
+        set_values(bench, pass_values)
+        await bench.submit(sig_pass_cmds(rng, fence_value=k))
+        record = sig_record(cfg, k + 1, DONE, True, pass_values)
+        b_cycle = await record_response_cycle(bench, k + 1, bench.record_b_latency)
+        if write:
+            addr, data, offset = write
+            # a write executes one cycle after its AW and W handshake
+            assert await bench.access_at(b_cycle + offset, addr, data) == 0
+        await wait_fences(bench, k + 1)
+        assert bench.record_writes[-1][1:] == (cfg.address(k), record)
+        assert await bench.read(SIG_MISMATCH) == mismatch, f"step {k}"
+        assert await bench.read(SIG_FIRST) == first, f"step {k}"
+        assert bool(await bench.read(IRQ_STATUS) & IRQ_SIG) == irq, f"step {k}"
+        assert bool(record[1] & 0xFF) == irq
+
+
+@cocotb.test()
+async def test_sig_abort_after_render(dut):
+    """Once the render phase of a pass with regions has ended, host abort, bus error and time
+    limit no longer abort it, from the cycle of render done on."""
+    bench = await start_sig_bench(dut, seed=46)
+    rng = bench.rng
+    bench.record_b_latency = 40
+    values = random_values(rng)
+    set_values(bench, values)
+    cfg = SigConfig.random(rng, base=RECORD_BASE, slots=32, enable=0x5A, compare=0x5A)
+    cfg.expected = list(values)
+    await bench.submit([cfg.command(rng)])
+
+    # (source, cycle of the request relative to render done, status)
+    cases = [("host", -1, HOST_ABORT), ("host", 0, DONE), ("host", 1, DONE), ("host", 30, DONE),
+             ("bus", -1, BUS_ERROR), ("bus", 0, DONE), ("bus", 2, DONE), ("bus", 20, DONE)]
+    for k, (source, offset, status) in enumerate(cases):
+        await bench.write(IRQ_STATUS, 0x7F)
+        await bench.submit(sig_pass_cmds(rng, fence_value=k))
+        await bench.wait_for(lambda: len(bench.pending_render) > k, text="render start")
+        render_done = bench.pending_render[k]
+        if source == "host":
+            # CTRL.ABORT acts in the cycle after its AW and W handshake
+            await bench.access_at(render_done + offset - 1, CTRL, 3)
+        else:
+            while bench.cycle < render_done + offset - 3:
+                await FallingEdge(dut.clk_i)
+            delay = render_done + offset - bench.cycle - 1
+            bench.pulse("bus_err_client", 0xA, delay=delay)
+            bench.pulse("bus_err_addr", 0xBAD00000 + k, delay=delay)
+            bench.pulse("bus_err", 1, delay=delay)
+        await wait_fences(bench, k + 1)
+        text = f"{source} at {offset}"
+        assert event_cycles(bench, "render_done")[-1] == render_done, text
+        assert fence_records(bench)[-1][1][:2] == [k, status], text
+        assert bench.record_writes[-1][1:] == (cfg.address(k),
+                                               sig_record(cfg, k + 1, status, True, values)), text
+        aborted = [c for c in event_cycles(bench, "abort") if c > render_done - 20]
+        assert bool(aborted) == (status != DONE), text
+        irq = await bench.read(IRQ_STATUS)
+        if source == "bus":
+            assert irq & IRQ_BUS, text
+            assert await bench.read(ERR_ADDR) == 0xBAD00000 + k, text
+        else:
+            assert not irq & (IRQ_BUS | IRQ_CMD | IRQ_TIME), text
+    assert await bench.read(PASS_COUNT) == len(cases)
+
+    # a time limit that runs out while the record is written is ignored, one that runs out
+    # before render done aborts
+    bench.record_b_latency = 500
+    await bench.write(TIME_LIMIT, 300)
+    await bench.write(IRQ_STATUS, 0x7F)
+    await bench.submit(sig_pass_cmds(rng, fence_value=20))
+    await wait_fences(bench, len(cases) + 1, limit=40000)
+    start = event_cycles(bench, "pass_start")[-1]
+    assert event_cycles(bench, "render_done")[-1] - start < 290
+    assert bench.fence_b == deque() and bench.b_cycles[-2][0] - start > 310
+    assert fence_records(bench)[-1][1][:2] == [20, DONE]
+    assert not (await bench.read(IRQ_STATUS)) & IRQ_TIME
+    bench.record_b_latency = 5
+    bench.geom_delay = 2000
+    await bench.submit(sig_pass_cmds(rng, fence_value=21))
+    await wait_fences(bench, len(cases) + 2, limit=40000)
+    assert fence_records(bench)[-1][1][:2] == [21, TIME_LIMIT_ST]
+    assert bench.record_writes[-1][2][1] >> 24 == TIME_LIMIT_ST
+    assert (await bench.read(IRQ_STATUS)) & IRQ_TIME
+
+
+@cocotb.test()
+async def test_sig_record_error(dut):
+    """An error response to the record: bus-error interrupt, ERR_ADDR and ERR_INFO, record-failed
+    bit, and neither an abort nor a second write."""
+    bench = await start_sig_bench(dut, seed=47)
+    rng = bench.rng
+    values = random_values(rng)
+    set_values(bench, values)
+    cfg = SigConfig.random(rng, base=RECORD_BASE, slots=4, enable=0xF0, compare=0x30)
+    await bench.submit([cfg.command(rng)])
+    bench.b_err_addrs.add(cfg.address(0))
+    await bench.submit(sig_pass_cmds(rng, fence_value=1))
+    await wait_fences(bench, 1)
+    await ClockCycles(dut.clk_i, 10)
+    record = sig_record(cfg, 1, DONE, True, values)
+    assert [r[1:] for r in bench.record_writes] == [(cfg.address(0), record)]
+    assert fence_records(bench) == [(FENCE_BASE + 16, [1, DONE, 0, 0])]
+    assert event_cycles(bench, "abort") == []
+    assert (await bench.read(IRQ_STATUS)) & IRQ_BUS
+    assert await bench.read(ERR_ADDR) == cfg.address(0)
+    assert await bench.read(ERR_INFO) == BUS_ERROR | 0x8 | (1 << 4)
+    assert await read_sig(bench) == sig_view(record, failed=True)
+    assert await bench.read(PASS_COUNT) == 1
+
+    # the next pass writes the next slot and clears the failed bit
+    await bench.write(IRQ_STATUS, 0x7F)
+    await bench.submit(sig_pass_cmds(rng, fence_value=2))
+    await wait_fences(bench, 2)
+    record = sig_record(cfg, 2, DONE, True, values)
+    assert bench.record_writes[-1][1:] == (cfg.address(1), record)
+    assert fence_records(bench)[-1] == (FENCE_BASE + 32, [2, DONE, 0, 0])
+    assert await read_sig(bench) == sig_view(record)
+    assert not (await bench.read(IRQ_STATUS)) & IRQ_BUS
+
+
+@cocotb.test()
+async def test_sig_store_off(dut):
+    """A pass with store off writes its record with valid clear, status 0 and no mismatch."""
+    bench = await start_sig_bench(dut, seed=48)
+    rng = bench.rng
+    values = random_values(rng)
+    set_values(bench, values)
+    cfg = SigConfig.random(rng, base=RECORD_BASE, slots=1, enable=0xFF, compare=0xFF)
+    await bench.submit([cfg.command(rng)] + sig_pass_cmds(rng, store=False, fence_value=1))
+    await wait_fences(bench, 1)
+    record = sig_record(cfg, 1, DONE, False, values)
+    assert record[1] == (0xFF << 8) | (0xFF << 16) and record[2:10] == [0] * 8
+    assert bench.record_writes[0][1:] == (cfg.address(0), record)
+    assert await read_sig(bench) == sig_view(record)
+    assert await bench.read(SIG_MISMATCH) == 0
+    assert not (await bench.read(IRQ_STATUS)) & IRQ_SIG
+
+
+@cocotb.test()
+async def test_sig_behind_pass(dut):
+    """A SIGNATURE behind END_PASS waits for that pass's record, also behind the skipped END_PASS
+    of an aborted pass that still drains."""
+    bench = await start_sig_bench(dut, seed=49)
+    rng = bench.rng
+    values = random_values(rng)
+    set_values(bench, values)
+    first = SigConfig.random(rng, base=RECORD_BASE, slots=8, enable=0x0F, compare=0x0F)
+    second = SigConfig.random(rng, base=RECORD_BASE + 0x1000, slots=2, enable=0xF0, compare=0xF0)
+    third = SigConfig.random(rng, base=RECORD_BASE + 0x2000, slots=4, enable=0x81, compare=0x81)
+    second.expected[4] = values[4]
+
+    # behind a pass still rendering
+    bench.render_delay = 200
+    await bench.submit([first.command(rng)] + sig_pass_cmds(rng) + [second.command(rng)] +
+                       sig_pass_cmds(rng, fence_value=1))
+    await wait_fences(bench, 1)
+    assert [r[1:] for r in bench.record_writes] == [
+        (first.address(0), sig_record(first, 1, DONE, True, values)),
+        (second.address(0), sig_record(second, 2, DONE, True, values))]
+    assert bench.sig_layouts == [first.layout(), second.layout()]
+    assert not (await bench.read(IRQ_STATUS)) & IRQ_CMD
+
+    # behind the skipped END_PASS of a pass that drains after a host abort
+    bench.render_delay = 25
+    bench.draw_ready_rate = 0.0
+    bench.idle_hold = 150
+    cmds = [begin_pass(layout_with(rng)), set_state(random_state(rng)), draw(), draw(), end_pass()]
+    offsets = await bench.submit(cmds + [third.command(rng)] + sig_pass_cmds(rng, fence_value=2))
+    await bench.wait_for(lambda: val(dut.draw_valid) == 1, text="draw")
+    await ClockCycles(dut.clk_i, 60)
+    await bench.write(CTRL, 3)
+    bench.draw_ready_rate = 1.0
+    await bench.wait_for(lambda: any(c > 0 for c in event_cycles(bench, "abort")), text="abort")
+    await ClockCycles(dut.clk_i, 60)
+    status = await bench.read(STATUS)
+    assert status & 0x2 and not status & 0x8, f"status {status:#x}"
+    assert await bench.read(RING_RPTR) == offsets[5], "SIGNATURE not waiting at its header"
+    await wait_fences(bench, 2)
+    assert [r[1:] for r in bench.record_writes[2:]] == [
+        (second.address(1), sig_record(second, 3, HOST_ABORT, True, values)),
+        (third.address(0), sig_record(third, 4, DONE, True, values))]
+    assert bench.sig_layouts[2:] == [second.layout(), third.layout()]
+    assert not (await bench.read(IRQ_STATUS)) & IRQ_CMD
+    assert fence_records(bench)[-1] == (FENCE_BASE + 32, [2, DONE, 0, 0])
+
+
+@cocotb.test()
+async def test_sig_reset(dut):
+    """A reset in a pass with regions writes no record and clears configuration and registers."""
+    bench = await start_sig_bench(dut, seed=50)
+    rng = bench.rng
+    values = random_values(rng)
+    set_values(bench, values)
+    cfg = SigConfig.random(rng, base=RECORD_BASE, slots=2, enable=0x11, compare=0x11)
+    await bench.submit([cfg.command(rng)] + sig_pass_cmds(rng, fence_value=1))
+    await wait_fences(bench, 1)
+    assert await bench.read(SIG_PASS) == 0
+    assert await bench.read(SIG_STATUS) != 0
+    bench.render_delay = 100
+    await bench.submit(sig_pass_cmds(rng, fence_value=2))
+    await bench.wait_for(lambda: len(event_cycles(bench, "render_start")) == 2, text="render")
+    await ClockCycles(dut.clk_i, 20)
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
+    bench.fence_b.clear()
+    bench.fence_open = 0
+    await ClockCycles(dut.clk_i, 3)
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    await ClockCycles(dut.clk_i, 2)
+    assert val(dut.sig_enable) == 0 and val(dut.sig_rect) == 0
+    for addr in (SIG_STATUS, SIG_PASS, SIG_MISMATCH, SIG_FIRST, IRQ_STATUS, PASS_COUNT):
+        assert await bench.read(addr) == 0
+    assert await bench.read(SIG_STATUS) == 0
+    assert [await bench.read(SIG_0 + 4 * r) for r in range(8)] == [0] * 8
+
+    bench.pending_render.clear()
+    await ClockCycles(dut.clk_i, 200)
+    assert len(bench.record_writes) == 1
+    await bench.setup_ring(base=0x30000, size=4096)
+    await bench.submit(sig_pass_cmds(rng, fence_value=3))
+    await wait_fences(bench, 2)
+    assert len(bench.record_writes) == 1
+    assert bench.sig_layouts[-1] == signature_off().layout()
