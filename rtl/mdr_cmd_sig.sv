@@ -39,11 +39,11 @@ module mdr_cmd_sig
   output mdr_sig_values_t  values_o
 );
 
-  localparam int unsigned SlotW      = 8;
+  localparam int unsigned SlotW       = 8;
   localparam int unsigned RecordBeats = 4;
-  localparam int unsigned BeatW      = $clog2(RecordBeats);
-  localparam int unsigned BaseLsb    = 6;     // 64-byte records
-  localparam int unsigned FailedBit  = 30;
+  localparam int unsigned BeatW       = $clog2(RecordBeats);
+  localparam int unsigned BaseLsb     = 6;     // 64-byte records
+  localparam int unsigned FailedBit   = 30;
 
   typedef enum logic [1:0] {
     RecIdle,
@@ -51,36 +51,36 @@ module mdr_cmd_sig
     RecResp
   } rec_state_e;
 
-  logic [AddrW-1:BaseLsb]           base_q;
-  logic [SlotW-1:0]                 slot_mask_q;     // slot count - 1
-  logic [SlotW-1:0]                 slot_q;          // records written under this configuration
-  logic [SigRegions-1:0]            enable_q;
-  logic [SigRegions-1:0]            enable_next_q;
-  logic [SigRegions-1:0]            compare_q;
-  mdr_rect_t [SigRegions-1:0]       rect_q;
-  logic [SigRegions-1:0][31:0]      expected_q;
+  logic [AddrW-1:BaseLsb]            base_q;
+  logic [SlotW-1:0]                  slot_mask_q;     // slot count - 1
+  logic [SlotW-1:0]                  slot_q;          // records written under this configuration
+  logic [SigRegions-1:0]             enable_q;
+  logic [SigRegions-1:0]             enable_next_q;
+  logic [SigRegions-1:0]             compare_q;
+  mdr_rect_t [SigRegions-1:0]        rect_q;
+  logic [SigRegions-1:0][31:0]       expected_q;
 
-  logic [3:0][31:0]                 word;
-  logic [8:0]                       slot_count;
-  logic                             valid_q;
-  mdr_sig_values_t                  values_q;
-  logic [SigRegions-1:0]            mismatch;
+  logic [3:0][31:0]                  word;
+  logic [8:0]                        slot_count;
+  logic                              valid_q;
+  mdr_sig_values_t                   values_q;
+  logic [SigRegions-1:0]             mismatch;
 
-  rec_state_e                       state_q;
-  logic                             aw_valid_q;
-  logic                             w_valid_q;
-  logic [BeatW-1:0]                 beat_q;
-  logic [AddrW-1:0]                 addr_q;
-  logic [31:0]                      pass_num_q;
-  logic [31:0]                      rec_status_q;
+  rec_state_e                        state_q;
+  logic                              aw_valid_q;
+  logic                              w_valid_q;
+  logic [BeatW-1:0]                  beat_q;
+  logic [AddrW-1:0]                  addr_q;
+  logic [31:0]                       pass_num_q;
+  logic [31:0]                       rec_status_q;
   logic [RecordBeats-1:0][DataW-1:0] record;
-  logic                             w_done;
-  logic                             end_q;
-  logic                             failed_q;
+  logic                              w_done;
+  logic                              end_q;
+  logic                              failed_q;
 
   // HEADER CHECKS
-  assign word       = word_data_i[127:0];
-  assign slot_count = word[2][8:0];
+  assign word         = word_data_i[127:0];
+  assign slot_count   = word[2][8:0];
   assign header_bad_o = (word[1][BaseLsb-1:0] != '0) || (slot_count == '0) ||
                         ((slot_count & (slot_count - 9'd1)) != '0);
 
@@ -222,7 +222,7 @@ module mdr_cmd_sig
 
   always_ff @(posedge clk_i) begin
     if ((state_q == RecIdle) && record_start_i) begin
-      addr_q       <= {base_q + (AddrW - BaseLsb)'(slot_q & slot_mask_q), 6'd0};
+      addr_q       <= {base_q + (AddrW - BaseLsb)'(slot_q & slot_mask_q), BaseLsb'(0)};
       pass_num_q   <= pass_count_i + 32'd1;
       rec_status_q <= {valid_q, 4'd0, status_i, compare_q & enable_q, enable_q, mismatch};
     end
