@@ -92,7 +92,6 @@ module mdr_cmd_regs
   localparam int unsigned IrqBusErr    = 2;
   localparam int unsigned IrqPool      = 3;
   localparam int unsigned IrqTime      = 4;
-  localparam int unsigned IrqSigMiss   = 6;
 
   function automatic logic reg_mapped(input logic [9:0] word);
     return word <= 10'(RegSig7);
@@ -282,9 +281,8 @@ module mdr_cmd_regs
     if (write_to(wr_fire, aw_word_q, RegIrqStatus) && w_strb_q[0]) begin
       irq_clear = w_data_q[IrqW-1:0];
     end
-    irq_events             = {1'b0, irq_set_i};
-    irq_events[IrqPool]    = irq_set_i[IrqPool] || (pool_stall_i && !pool_stall_q);
-    irq_events[IrqSigMiss] = sig_miss;
+    irq_events          = {sig_miss, irq_set_i};  // bit 6 signature mismatch
+    irq_events[IrqPool] = irq_set_i[IrqPool] || (pool_stall_i && !pool_stall_q);
   end
 
   // REGISTERS
