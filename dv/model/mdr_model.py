@@ -319,6 +319,13 @@ class Model:
         entry["values"] = list(values)
         self._sig_settle(entry)
 
+        # a later record in the same slot stays on top
+        later = [e for e in self.sig_records[self.sig_records.index(entry) + 1:] if e["address"] == entry["address"]]
+        if later:
+            words = record_words(later[-1]["pass_number"], later[-1]["status_word"], later[-1]["values"])
+            for k, word in enumerate(words):
+                self.wr32(entry["address"] + 4 * k, word)
+
     def _sig_tolerance(self, info, regions):
         """Regions holding a pixel that this pass, or an earlier one on its target, drew with a tolerance."""
         layout = info["layout"]
