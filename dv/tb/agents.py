@@ -74,6 +74,7 @@ class HostDriver(uvm_driver):
         self.wptr = 0
         self.started = False
         self.doorbell = 0          # memory cycle of the last doorbell write
+        self.irq_enable = 0x3F
 
     async def run_phase(self):
         while True:
@@ -96,7 +97,7 @@ class HostDriver(uvm_driver):
             await self.lite.write_dword(REG_RING_BASE, scene.ring_base)
             await self.lite.write_dword(REG_RING_SIZE, scene.ring_size)
             await self.lite.write_dword(REG_RING_RPTR, self.wptr)
-            await self.lite.write_dword(REG_IRQ_ENABLE, 0x3F)
+            await self.lite.write_dword(REG_IRQ_ENABLE, self.irq_enable)
             await self.lite.write_dword(REG_CTRL, 1)
             self.started = True
 

@@ -15,9 +15,11 @@ from agents import (BoundMonitor, EnvConfig, FrameSequence, HostAgent, MemoryAge
 from axi_mem import sig_int  # noqa: E402
 from figures import figure  # noqa: E402
 from mdr_model import Model  # noqa: E402
-from regs import REG_CNT_CULL, REG_CNT_REJECT, REG_IRQ_STATUS, REG_LAST_TILE, REG_PASS_COUNT, REG_STATUS  # noqa: E402
+from regs import (IRQ_SIG, RECORD_AFTER_STORE, REG_CNT_CULL, REG_CNT_REJECT, REG_IRQ_STATUS,  # noqa: E402
+                  REG_LAST_TILE, REG_PASS_COUNT, REG_SIG_0, REG_SIG_FIRST, REG_SIG_MISMATCH, REG_SIG_PASS,
+                  REG_SIG_STATUS, REG_STATUS, REG_VERSION, VERSION)
 from ring import Scene  # noqa: E402
-from scoreboard import compare_memory  # noqa: E402
+from scoreboard import RecordScoreboard, compare_memory  # noqa: E402
 
 CLOCK_NS = 10
 
@@ -55,6 +57,7 @@ class Env(uvm_env):
         self.model = None
         self.fence_seen = {}
         self.frames = []
+        self.record_delays = set()
 
     def connect_phase(self):
         self.shading.ap.connect(self.scoreboard.analysis_export)
@@ -62,6 +65,8 @@ class Env(uvm_env):
         self.host.driver.memory = self.memory
         self.host.driver.predictor = self.predict
         self.memory.write_hooks.append(self._on_write)
+        self.records = RecordScoreboard(self.memory, self.log)
+        self.records.watch = lambda: self.model is not None and self.model.sig_seen
 
     # MODELS OF THE AGENTS
 
@@ -113,6 +118,7 @@ class Env(uvm_env):
         self.rst.value = 1
         await ClockCycles(self.clk, 3)
         self.model = Model(self.memory.mem, self.shade_seed, self.kill_rate)
+        self.records.reset()
         self.wptr = 0
         self.started = False
 
@@ -129,10 +135,11 @@ class Env(uvm_env):
             self.model.mem[lo:hi] = scene.mem[lo:hi]
         self.model.mem[scene.ring_base:scene.ring_base + scene.ring_size] = \
             scene.mem[scene.ring_base:scene.ring_base + scene.ring_size]
-        npass = len(self.model.passes)
+        npass, nrecord = len(self.model.passes), len(self.model.sig_records)
         self.model.run(scene.ring_base, scene.ring_size, frame.rptr, frame.wptr)
         frame.passes = self.model.passes[npass:]
         self._expect(frame.passes)
+        self.records.expect(self.model.sig_records[nrecord:])
         self.fence_seen = {}
 
     def _expect(self, passes):
@@ -171,6 +178,8 @@ class Env(uvm_env):
 
     async def check_frame(self):
         m = self.model
+        if m.sig_seen:
+            await self.check_signatures()
         targets = [(info["layout"], info.get("tolerance", {})) for info in m.passes]
         errs = compare_memory(self.memory.mem, m.mem, m.compare_regions(), targets, {}, self.log)
         if errs:
@@ -189,9 +198,57 @@ class Env(uvm_env):
         else:
             self._fail(f"STATUS {status:#x} 2000 cycles after the last fence, expected idle")
         irq = await self.lite.read_dword(REG_IRQ_STATUS)
-        if irq & 0x3F != 0x21 or not sig_int(self.dut.irq_o):
+        if m.sig_seen:
+            want = 0x21 | (IRQ_SIG if m.sig_registers()["irq"] else 0)
+            if irq & 0x7F != want or not sig_int(self.dut.irq_o):
+                self._fail(f"IRQ_STATUS {irq:#x}, irq_o {sig_int(self.dut.irq_o)}, expected {want:#x}")
+        elif irq & 0x3F != 0x21 or not sig_int(self.dut.irq_o):
             self._fail(f"IRQ_STATUS {irq:#x}, irq_o {sig_int(self.dut.irq_o)}, expected fence and pass end only")
         await self.lite.write_dword(REG_IRQ_STATUS, irq)
+        if irq & IRQ_SIG and m.sig_seen:
+            m.clear_sig_irq()
+
+    # SIGNATURES
+
+    async def check_signatures(self):
+        """Checks the records written so far, then the SIG registers against the model."""
+        self.records.missing()
+        self.records.check(self.model)
+        self.check_record_timing()
+        await self.check_sig_registers()
+
+    def check_record_timing(self):
+        for pn, delay, stall in self.records.response_delays():
+            if (pn, delay) in self.record_delays:
+                continue
+            self.record_delays.add((pn, delay))
+            if delay > RECORD_AFTER_STORE + stall:
+                self._fail(f"signature record of pass {pn}: write response {delay} cycles after the last store "
+                           f"response, bound {RECORD_AFTER_STORE} + {stall} memory stall")
+
+    async def check_sig_registers(self):
+        regs = self.model.sig_registers()
+        # a read of SIG_STATUS latches SIG_PASS and the signatures
+        got = dict(status=await self.lite.read_dword(REG_SIG_STATUS))
+        got["pass_number"] = await self.lite.read_dword(REG_SIG_PASS)
+        got["values"] = [await self.lite.read_dword(REG_SIG_0 + 4 * r) for r in range(8)]
+        got["mismatch"] = await self.lite.read_dword(REG_SIG_MISMATCH)
+        got["first"] = await self.lite.read_dword(REG_SIG_FIRST)
+        for key, name in (("status", "SIG_STATUS"), ("pass_number", "SIG_PASS"), ("mismatch", "SIG_MISMATCH"),
+                          ("first", "SIG_FIRST")):
+            if got[key] != regs[key]:
+                self._fail(f"{name} {got[key]:#x}, expected {regs[key]:#x}")
+        for r in range(8):
+            if got["values"][r] != regs["values"][r]:
+                self._fail(f"SIG_{r} {got['values'][r]:#010x}, expected {regs['values'][r]:#010x}")
+        version = await self.lite.read_dword(REG_VERSION)
+        if version != VERSION:
+            self._fail(f"VERSION {version:#x}, expected {VERSION:#x}")
+        return got
+
+    async def clear_sig_mismatch(self, mask):
+        await self.lite.write_dword(REG_SIG_MISMATCH, mask)
+        self.model.clear_sig_mismatch(mask)
 
     def _fail(self, msg):
         self.log.error(msg)
@@ -229,7 +286,15 @@ class Env(uvm_env):
             with open(os.environ["MDR_DUMP"], "w") as f:
                 json.dump(dict(ar=self.memory.log["ar"], aw=self.memory.log["aw"], sh=self.shader.accept_cycles,
                                windows=self.bound.results), f)
+        if self.model is not None and self.model.sig_seen:
+            self.records.missing()
+            delays = self.records.response_delays()
+            if delays:
+                self.figure("record_after_store", max(d for _, d, _ in delays), "cycles", RECORD_AFTER_STORE,
+                            f"longest of {len(delays)} records, from the last store response to the record's "
+                            f"write response")
         errors = list(self.errors)
+        errors += [f"records: {e}" for e in self.records.errors[:10]]
         errors += [f"AXI: {e}" for e in self.memory.errors[:10]]
         errors += [f"sh_out: {e}" for e in self.quads.errors[:10]]
         errors += [f"bound: {e}" for e in self.bound.errors[:10]]

@@ -36,7 +36,10 @@ def store_beats(layout, tiles_x, tile):
 
 
 def rendered_tiles(info):
-    """Tiles that the pass renders: every tile, except the empty ones of a color-load pass."""
+    """Tiles that the pass renders: every tile, except the empty ones of a color-load pass that meet no
+    enabled signature region."""
+    if "rendered" in info:
+        return list(info["rendered"])
     return [t for t, bins in enumerate(info["bins"]) if bins or not info["layout"].color_load]
 
 

@@ -1,8 +1,10 @@
 import struct
+from dataclasses import replace
 
 import numpy as np
 
 from ring import bits_f32
+from sig import record_words, region_signatures
 
 
 class QuadScoreboard:
@@ -120,3 +122,144 @@ def compare_memory(actual, expected, exclude, targets, tolerance, log, max_repor
     if len(errors) > max_report:
         log.error(f"... {len(errors)} mismatching words in all")
     return errors
+
+
+class RecordScoreboard:
+    """Takes every signature record that the block writes on the fence client, with an image of its pass's
+    target taken at the record's write address, and checks it against crc32 of that image and the model."""
+
+    def __init__(self, memory, log):
+        self.memory, self.log = memory, log
+        self.pending = []          # model entries whose record is still to come
+        self.bursts = []           # fence-client writes awaiting their response, a capture or None
+        self.captures = []         # dict per record written
+        self.unchecked = []
+        self.errors = []
+        self.last_store_response = None
+        self.tolerance_all = False
+        self.watch = lambda: False  # whether the scene holds a SIGNATURE
+        memory.event_hooks.append(self._on_event)
+        memory.write_hooks.append(self._on_beat)
+
+    def reset(self):
+        self.pending, self.bursts, self.unchecked = [], [], []
+        self.last_store_response = None
+
+    def expect(self, entries):
+        self.pending.extend(entries)
+
+    def _error(self, msg):
+        self.log.error(msg)
+        self.errors.append(msg)
+
+    # CAPTURE
+
+    def _on_event(self, channel, aid, addr):
+        cycle = self.memory.cycle
+        if channel == "b" and aid == 2:
+            self.last_store_response = (cycle, self.memory.stall_cycles)
+        elif channel == "aw" and aid == 1:
+            length = self.memory.log["aw"][-1][3]
+            capture = self._start(addr, cycle) if length == 3 else None
+            self.bursts.append(capture)
+        elif channel == "b" and aid == 1 and self.bursts:
+            capture = self.bursts.pop(0)
+            if capture is not None:
+                capture["response"] = (cycle, self.memory.stall_cycles)
+
+    def _start(self, addr, cycle):
+        match = next((k for k, e in enumerate(self.pending) if e["address"] == addr), None)
+        if match is None:
+            if self.watch():
+                self._error(f"four-beat fence-client write at {addr:#x} matches no expected signature record")
+            return None
+        for missed in self.pending[:match]:
+            self._error(f"signature record of pass {missed['pass_number']} at {missed['address']:#x} not written "
+                        f"before a record at {addr:#x}")
+        entry = self.pending[match]
+        self.pending = self.pending[match + 1:]
+        layout = entry["info"]["layout"]
+        lo = layout.target_base
+        capture = dict(entry=entry, address=addr, cycle=cycle, beats=[], strobes=[], response=None,
+                       image=bytes(self.memory.mem[lo:lo + layout.stride * layout.height]),
+                       after_store=self.last_store_response)
+        self.captures.append(capture)
+        self.unchecked.append(capture)
+        return capture
+
+    def _on_beat(self, wid, addr, raw, strb):
+        if wid != 1:
+            return
+        for capture in reversed(self.captures[-4:]):
+            if len(capture["beats"]) < 4 and addr == capture["address"] + 16 * len(capture["beats"]):
+                capture["beats"].append(bytes(raw))
+                capture["strobes"].append(strb)
+                return
+
+    # CHECKS
+
+    def missing(self):
+        """Reports every expected record not written by now."""
+        for entry in self.pending:
+            self._error(f"signature record of pass {entry['pass_number']} at {entry['address']:#x} not written")
+        self.pending = []
+
+    def check(self, model):
+        """Checks the records captured since the last call; tolerance regions take crc32 of the block's image."""
+        for capture in self.unchecked:
+            self._check(model, capture)
+        self.unchecked = []
+
+    def _check(self, model, capture):
+        entry = capture["entry"]
+        pn = entry["pass_number"]
+        tag = f"signature record of pass {pn} at {capture['address']:#x}"
+        if len(capture["beats"]) != 4 or any(s != 0xFFFF for s in capture["strobes"]):
+            self._error(f"{tag}: {len(capture['beats'])} beats with strobes "
+                        f"{[hex(s) for s in capture['strobes']]}, expected four full beats")
+            return
+        words = list(struct.unpack("<16I", b"".join(capture["beats"])))
+        capture["words"] = words
+        if words[0] != pn or words[15] != pn:
+            self._error(f"{tag}: pass numbers {words[0]} and {words[15]}, expected {pn}")
+
+        # every enabled region against crc32 of the image taken at the record's address
+        if entry["valid"]:
+            info = entry["info"]
+            layout = replace(info["layout"], target_base=0)
+            image = region_signatures(capture["image"], layout, info["rendered"], entry["regions"])
+            capture["image_values"] = image
+            values = list(entry["values"])
+            for r, rect in enumerate(entry["regions"]):
+                if rect is None:
+                    continue
+                if words[2 + r] != image[r]:
+                    self._error(f"{tag}: region {r} {rect} signature {words[2 + r]:#010x}, crc32 of the memory "
+                                f"image {image[r]:#010x}")
+                if r in entry["tolerance"] or self.tolerance_all:
+                    values[r] = image[r]
+                elif image[r] != entry["values"][r]:
+                    self._error(f"{tag}: region {r} {rect}: crc32 of the memory image {image[r]:#010x}, model "
+                                f"{entry['values'][r]:#010x}")
+            if values != entry["values"]:
+                model.settle_signatures(entry, values)
+
+        # bit-exact against the model's record
+        want = record_words(pn, entry["status_word"], entry["values"])
+        if words != want:
+            bad = [k for k in range(16) if words[k] != want[k]]
+            self._error(f"{tag}: words {bad} are {[hex(words[k]) for k in bad]}, expected "
+                        f"{[hex(want[k]) for k in bad]}")
+
+    def response_delays(self):
+        """Cycles from the last store response to each record's response, with the memory stalls between."""
+        out = []
+        for capture in self.captures:
+            entry = capture["entry"]
+            if entry["status"] or not entry["info"]["layout"].store or not entry["info"]["rendered"]:
+                continue
+            if capture["after_store"] is None or capture["response"] is None:
+                continue
+            (store, store_stall), (response, response_stall) = capture["after_store"], capture["response"]
+            out.append((entry["pass_number"], response - store, response_stall - store_stall))
+        return out

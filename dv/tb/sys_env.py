@@ -4,8 +4,10 @@ from cocotb.triggers import ClockCycles
 
 from axi_mem import sig_int
 from env import Env, RastTest
+from monitors import rendered_tiles
 from mdr_model import TILE, unorm8
-from regs import REG_CNT_CULL, REG_CNT_REJECT, REG_IRQ_STATUS, REG_LAST_TILE, REG_PASS_COUNT, REG_RING_RPTR, REG_STATUS
+from regs import (IRQ_SIG, REG_CNT_CULL, REG_CNT_REJECT, REG_IRQ_STATUS, REG_LAST_TILE, REG_PASS_COUNT,
+                  REG_RING_RPTR, REG_STATUS)
 from scoreboard import compare_memory
 
 # STATUS AND IRQ BITS
@@ -60,9 +62,10 @@ class SysEnv(Env):
 
     async def resume(self, scene, rptr):
         """Host restart of a halted ring at rptr."""
-        npass = len(self.model.passes)
+        npass, nrecord = len(self.model.passes), len(self.model.sig_records)
         self.model.resume(scene.ring_base, scene.ring_size, rptr, self.wptr)
         self._expect(self.model.passes[npass:])
+        self.records.expect(self.model.sig_records[nrecord:])
         await self.wr(REG_RING_RPTR, rptr)
         return self.model.passes[npass:]
 
@@ -95,12 +98,19 @@ class SysEnv(Env):
         self._fail(f"{self.shader.accepted} quads sent on sh_out but {self.shader.returned} taken back")
 
     async def check_irq(self, required, allowed=0):
-        irq = await self.rd(REG_IRQ_STATUS) & 0x3F
+        if self.model.sig_seen:
+            irq = await self.rd(REG_IRQ_STATUS) & 0x7F
+            if self.model.sig_registers()["irq"]:
+                required |= IRQ_SIG
+        else:
+            irq = await self.rd(REG_IRQ_STATUS) & 0x3F
         if irq & required != required or irq & ~(required | allowed):
             self._fail(f"IRQ_STATUS {irq:#x}, expected {required:#x}" + (f" (may add {allowed:#x})" if allowed else ""))
         if bool(irq) != bool(sig_int(self.dut.irq_o)):
             self._fail(f"irq_o {sig_int(self.dut.irq_o)} with IRQ_STATUS {irq:#x}")
         await self.wr(REG_IRQ_STATUS, irq)
+        if irq & IRQ_SIG and self.model.sig_seen:
+            self.model.clear_sig_irq()
         return irq
 
     # CHECKS
@@ -137,8 +147,8 @@ class SysEnv(Env):
             self._fail(f"{tag}: fence record {[hex(w) for w in words]}, expected value {value:#x} status {status}")
         if not render and stored:
             self._fail(f"{tag}: tiles {sorted(stored)} stored by a pass aborted in the geometry phase")
-        # a color-load pass renders and stores only its binned tiles
-        walk = [t for t, (p, _) in enumerate(info["tile_pq"]) if p or not info["layout"].color_load]
+        # a color-load pass renders and stores only its binned tiles and those of its regions
+        walk = rendered_tiles(info)
         if stored and stored != set(walk[:len(stored)]):
             self._fail(f"{tag}: stored tiles {sorted(stored)} are not a prefix of the tile walk")
         if stored and last_tile != max(stored):
@@ -182,6 +192,8 @@ class SysEnv(Env):
 
     async def check_image(self, counters=True):
         m = self.model
+        if m.sig_seen:
+            await self.check_signatures()
         targets = [(info["layout"], info.get("tolerance", {})) for info in m.passes]
         errs = compare_memory(self.memory.mem, m.mem, m.compare_regions(), targets, {}, self.log)
         if errs:
