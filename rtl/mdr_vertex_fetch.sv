@@ -7,7 +7,7 @@ module mdr_vertex_fetch
   parameter type         rd_rsp_t   = mdr_rd_rsp_t,
   parameter int unsigned Slots      = 10,  // vertex store, at least the cache entries and two
   parameter int unsigned BufBeats   = 128, // vertex beat buffer, two banks of macros
-  parameter int unsigned OrderDepth = 16,
+  parameter int unsigned OrderDepth = 64,  // elements between request and decode
   parameter int unsigned MaxBurst   = 16,  // beats per burst of a vertex run
   parameter int unsigned QueueDepth = 4,   // decoded elements ahead of the assembly, a power of two
   localparam int unsigned SlotW     = $clog2(Slots)
@@ -167,8 +167,10 @@ module mdr_vertex_fetch
       b_valid_q <= 1'b0;
     end else if (abort_i) begin
       b_valid_q <= 1'b0;
-    end else if (a_ready) begin
-      b_valid_q <= a_valid_q;
+    end else if (a_valid_q && a_ready) begin
+      b_valid_q <= 1'b1;
+    end else if (b_done) begin
+      b_valid_q <= 1'b0;
     end
   end
 
@@ -232,39 +234,111 @@ module mdr_vertex_fetch
   logic                 issue_first;
   logic                 issue_second;
   logic                 issue_run;
+  logic                 issue_open;
   logic                 issue;
   logic                 beat_in;
   logic [BurstW-1:0]    run_burst;
   logic [BeatIdxW-1:0]  run_beat_q;   // next beat of the run to request
   logic [BeatIdxW-1:0]  prev_end_q;   // last beat of the vertex before, inside a run
   logic                 b_shared;
+  logic [BeatIdxW-1:0]  b_first_beat;
+  logic [BeatIdxW-1:0]  b_last_beat;
 
-  assign credit   = (BufCountW + 1)'(BufBeats) - {1'b0, buf_count} - outstanding_q;
-  assign b_fetch  = b_valid_q && !b_restart_q && !b_empty_q && !b_hit && !b_stream_q;
-  assign b_shared = b_stream_q && !b_first_q && (b_addr_q[AddrW-1:4] == prev_end_q);
+  assign credit       = (BufCountW + 1)'(BufBeats) - {1'b0, buf_count} - outstanding_q;
+  assign b_fetch      = b_valid_q && !b_restart_q && !b_empty_q && !b_hit && !b_stream_q;
+  assign b_shared     = b_stream_q && !b_first_q && (b_addr_q[AddrW-1:4] == prev_end_q);
+  assign b_first_beat = b_addr_q[AddrW-1:4];
+  assign b_last_beat  = b_end[AddrW-1:4];
 
-  // Single-vertex bursts wait for the run before them, to keep the beats in order
-  assign issue_first  = b_fetch && !b_second_q && ar_slot_free && order_in_ready && !abort_i &&
-                        !run_busy && (credit >= (BufCountW + 1)'(b_beats));
+  // OPEN BURST
+  // Misses outside a run collect into one burst while each starts in the last
+  // beat of the one before or in the beat after it, so that vertices that lie
+  // together in memory take one read slot instead of one each. A miss that
+  // shares the last beat takes it from the decode, like a run vertex. The
+  // burst is issued in the first cycle in which the request stage does not
+  // add to it, so a stalled stage never holds back the beats of the elements
+  // queued before it.
+  logic                open_valid_q;
+  logic [BeatIdxW-1:0] open_beat_q;    // first beat
+  logic [BeatIdxW-1:0] open_end_q;     // last beat
+  logic [BeatIdxW-1:0] open_next_q;    // beat after the last
+  logic [BurstW-1:0]   open_len_q;
+  logic                extend_shared;
+  logic                extend_next;
+  logic [BurstW:0]     extend_len;
+  logic                extend;
+  logic                open_start;
+
+  assign extend_shared = (b_first_beat == open_end_q) && (b_beats != 3'd1);
+  assign extend_next   = (b_first_beat == open_next_q) && (b_first_beat[7:0] != 8'h00);
+  assign extend_len    = (BurstW + 1)'(open_len_q) + (BurstW + 1)'(b_beats) -
+                         (BurstW + 1)'(extend_shared);
+
+  assign extend = open_valid_q && b_fetch && !b_split && !run_busy && order_in_ready && !abort_i &&
+                  (extend_shared || extend_next) && (extend_len <= (BurstW + 1)'(MaxBurst));
+
+  assign issue_open = open_valid_q && !extend && ar_slot_free && !abort_i &&
+                      (credit >= (BufCountW + 1)'(open_len_q));
+
+  assign open_start = b_fetch && !b_split && !extend && !run_busy && order_in_ready && !abort_i &&
+                      (!open_valid_q || issue_open);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_valid_q <= 1'b0;
+    end else if (abort_i) begin
+      open_valid_q <= 1'b0;
+    end else if (open_start) begin
+      open_valid_q <= 1'b1;
+    end else if (issue_open) begin
+      open_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (open_start) begin
+      open_beat_q <= b_first_beat;
+      open_len_q  <= BurstW'(b_beats);
+    end else if (extend) begin
+      open_len_q  <= BurstW'(extend_len);
+    end
+    if (open_start || extend) begin
+      open_end_q  <= b_last_beat;
+      open_next_q <= b_last_beat + 1'b1;
+    end
+  end
+
+  // A vertex over a page end is read as two bursts of its own. Single bursts
+  // and the open burst wait for the run before them, to keep the beats in order.
+  assign issue_first  = b_fetch && b_split && !b_second_q && !open_valid_q && ar_slot_free &&
+                        order_in_ready && !abort_i && !run_busy &&
+                        (credit >= (BufCountW + 1)'(b_beats));
   assign issue_second = b_valid_q && b_second_q && ar_slot_free && !abort_i;
-  assign issue        = issue_first || issue_second || issue_run;
+  assign issue        = issue_first || issue_second || issue_run || issue_open;
 
   // Beats of the burst being issued
   logic [2:0]         burst_beats;
   logic [BufCountW:0] issue_beats;
 
-  assign burst_beats = issue_second ? (b_beats - b_page_beats) :
-                       b_split      ? b_page_beats : b_beats;
-  assign issue_beats = issue_run ? (BufCountW + 1)'(run_burst) : (BufCountW + 1)'(burst_beats);
+  assign burst_beats = issue_second ? (b_beats - b_page_beats) : b_page_beats;
 
-  assign b_done = b_fetch ? ((issue_first && !b_split) || issue_second)
+  always_comb begin
+    issue_beats = (BufCountW + 1)'(burst_beats);
+    if (issue_run) begin
+      issue_beats = (BufCountW + 1)'(run_burst);
+    end else if (issue_open) begin
+      issue_beats = (BufCountW + 1)'(open_len_q);
+    end
+  end
+
+  assign b_done = b_fetch ? (extend || open_start || issue_second)
                           : (b_valid_q && order_in_ready && !abort_i);
 
   assign order_push           = b_done;
   assign order_in.hit         = b_hit;
   assign order_in.fill        = b_fetch && b_indexed_q;
   assign order_in.first       = b_first_q;
-  assign order_in.shared      = b_shared;
+  assign order_in.shared      = b_shared || (extend && extend_shared);
   assign order_in.restart     = b_restart_q;
   assign order_in.empty       = b_empty_q;
   assign order_in.last        = b_last_q;
@@ -282,7 +356,7 @@ module mdr_vertex_fetch
     end else begin
       if (abort_i) begin
         b_second_q <= 1'b0;
-      end else if (issue_first && b_split) begin
+      end else if (issue_first) begin
         b_second_q <= 1'b1;
       end else if (issue_second) begin
         b_second_q <= 1'b0;
@@ -311,11 +385,12 @@ module mdr_vertex_fetch
     end
   end
 
-  // Read requests wait in a slice with a registered ready, so that the
-  // arbiter's ready moves only the slice and never the request stage.
+  // AR REGISTER
+  // One request at a time, so that the arbiter's ready clears only the valid
+  // flag and an abort finds no request queued behind the one offered.
   ar_t  ar_in;
-  ar_t  ar_out;
-  logic ar_valid;
+  ar_t  ar_q;
+  logic ar_valid_q;
 
   always_comb begin
     ar_in.addr = {b_addr_q[AddrW-1:4], 4'h0};
@@ -323,27 +398,34 @@ module mdr_vertex_fetch
     if (issue_run) begin
       ar_in.addr = {run_beat_q, 4'h0};
       ar_in.len  = 4'(run_burst - 1'b1);
+    end else if (issue_open) begin
+      ar_in.addr = {open_beat_q, 4'h0};
+      ar_in.len  = 4'(open_len_q - 1'b1);
     end else if (issue_second) begin
       ar_in.addr = {b_end[AddrW-1:12], 12'h000};
     end
   end
 
-  mdr_skid #(
-    .data_t(ar_t)
-  ) u_ar (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (issue),
-    .in_ready_o (ar_slot_free),
-    .in_data_i  (ar_in),
-    .out_valid_o(ar_valid),
-    .out_ready_i(rd_rsp_i.ar_ready),
-    .out_data_o (ar_out)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+    end else if (issue) begin
+      ar_valid_q <= 1'b1;
+    end else if (rd_rsp_i.ar_ready) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
 
-  assign rd_req_o.ar_valid = ar_valid;
-  assign rd_req_o.ar_addr  = ar_out.addr;
-  assign rd_req_o.ar_len   = ar_out.len;
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      ar_q <= ar_in;
+    end
+  end
+
+  assign ar_slot_free      = !ar_valid_q;
+  assign rd_req_o.ar_valid = ar_valid_q;
+  assign rd_req_o.ar_addr  = ar_q.addr;
+  assign rd_req_o.ar_len   = ar_q.len;
 
   // RUN BURSTS
   // The run is sized from the draw count while its first vertex enters the
@@ -381,7 +463,8 @@ module mdr_vertex_fetch
     end
   end
 
-  assign issue_run = (run_state_q == RunIssue) && ar_slot_free && !abort_i &&
+  // The open burst holds misses from before the run, so it goes first
+  assign issue_run = (run_state_q == RunIssue) && !open_valid_q && ar_slot_free && !abort_i &&
                      (credit >= (BufCountW + 1)'(run_burst));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -692,7 +775,8 @@ module mdr_vertex_fetch
     end
   end
 
-  assign idle_o = !a_valid_q && !b_valid_q && !ar_valid && !run_busy && (outstanding_q == '0) &&
+  assign idle_o = !a_valid_q && !b_valid_q && !open_valid_q && !ar_valid_q && !run_busy &&
+                  (outstanding_q == '0) &&
                   !order_valid && !buf_valid && !(|queue_valid_q);
 
   // ASSERTIONS
@@ -722,7 +806,21 @@ module mdr_vertex_fetch
   a_slot_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
     queue_push && queue_in.vertex |-> (SlotW + 1)'(queue_in.slot) < (SlotW + 1)'(Slots));
   a_one_issuer : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    issue_run |-> !issue_first && !issue_second && !b_second_q);
+    issue_run |-> !issue_first && !issue_second && !b_second_q && !issue_open);
+  a_request_once : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    b_done && !(a_valid_q && a_ready) |=> !b_valid_q);
+  a_open_alone : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_open |-> !issue_first && !issue_second && !b_second_q);
+  a_open_len : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    open_valid_q |-> (open_len_q != '0) && (open_len_q <= BurstW'(MaxBurst)) &&
+                     ((BeatIdxW + 1)'(open_end_q) - (BeatIdxW + 1)'(open_beat_q) + 1'b1 ==
+                      (BeatIdxW + 1)'(open_len_q)));
+  a_open_page : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    open_valid_q |-> open_end_q[BeatIdxW-1:8] == open_beat_q[BeatIdxW-1:8]);
+  a_issue_one_ar : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue |-> !ar_valid_q);
+  a_no_issue_in_abort : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    abort_i |-> !issue);
   a_run_burst : assert property (@(posedge clk_i) disable iff (!rst_ni)
     issue_run |-> (run_burst != '0) && (run_left_q != '0));
   a_run_loads_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
