@@ -3,7 +3,6 @@
 ../../../rtl/mdr_fifo.sv
 ../../../rtl/mdr_ram_sp.sv
 ../../../rtl/mdr_beat_buf.sv
-../../../rtl/mdr_skid.sv
 ../../../rtl/mdr_index_fetch.sv
 ../../../rtl/mdr_vertex_fetch.sv
 ../../../rtl/mdr_prim_asm.sv

@@ -12,6 +12,7 @@ from mdr_types import DRAW, PRIM, VERTEX, pack_state
 TOPO_POINTS, TOPO_LINES, TOPO_LINE_STRIP, TOPO_TRIS, TOPO_TRI_STRIP, TOPO_FAN = range(6)
 PRIM_POINT, PRIM_LINE, PRIM_TRI = range(3)
 LAT = int(__import__("os").environ.get("LAT", "40"))
+INDEX_REGION = 1 << 24   # index buffers, above every vertex of the tests
 
 
 class Memory:
@@ -90,6 +91,168 @@ class ReadPort:
                     self.bursts.popleft()
                     beat_index = 0
             self.sig("r_valid_i").value = valid
+
+
+class SharedPort:
+    """Both read clients on one port, as at the top level: one AR and one R beat a cycle in all,
+    at most 16 bursts in flight, bursts answered in the order they were accepted.
+
+    Each client keeps the view that the tests read from a ReadPort: its bursts, AR count and errors.
+    The port also logs every AR as (cycle, client, address, beats) and notes any AR that a client
+    raises while abort_i is high.
+    """
+
+    class Client:
+        def __init__(self, dut, prefix):
+            self.prefix = prefix
+            self.sig = lambda name: getattr(dut, f"{prefix}_{name}")
+            self.bursts = deque()
+            self.ar_count = 0
+            self.errors = []
+            self.valid_before = 0
+
+    def __init__(self, dut, mem, latency, slots=16):
+        self.dut = dut
+        self.mem = mem
+        self.latency = latency
+        self.slots = slots
+        self.clients = [SharedPort.Client(dut, "idx"), SharedPort.Client(dut, "vtx")]
+        self.idx, self.vtx = self.clients
+        self.order = deque()      # [due, client, addr, beats, sent]
+        self.log = []
+        self.cycle = 0
+        self.turn = 0
+        for c in self.clients:
+            c.sig("ar_ready_i").value = 0
+            c.sig("r_valid_i").value = 0
+            c.sig("r_data_i").value = 0
+            c.sig("r_last_i").value = 0
+
+    def in_flight(self):
+        return len(self.order)
+
+    async def run(self):
+        while True:
+            await FallingEdge(self.dut.clk_i)
+            self.cycle += 1
+            abort = int(self.dut.abort_i.value)
+            valid = [int(c.sig("ar_valid_o").value) for c in self.clients]
+            for c, v in zip(self.clients, valid):
+                if abort and v and not c.valid_before:
+                    c.errors.append(f"{c.prefix} read raised at cycle {self.cycle} during an abort")
+                c.valid_before = v
+            pick = None
+            if len(self.order) < self.slots:
+                for i in (self.turn, 1 - self.turn):
+                    if valid[i]:
+                        pick = i
+                        break
+            for i, c in enumerate(self.clients):
+                c.sig("ar_ready_i").value = int(pick == i)
+            if pick is not None:
+                c = self.clients[pick]
+                addr = int(c.sig("ar_addr_o").value)
+                beats = int(c.sig("ar_len_o").value) + 1
+                if addr % 16:
+                    c.errors.append(f"unaligned burst {addr:#x}")
+                if (addr % 4096) // 16 + beats > 256:
+                    c.errors.append(f"burst {addr:#x}+{beats} crosses 4 KB")
+                burst = [self.cycle + self.latency, pick, addr, beats, 0]
+                self.order.append(burst)
+                c.bursts.append(burst)
+                c.ar_count += 1
+                self.log.append((self.cycle, pick, addr, beats))
+                self.turn = 1 - pick
+            r_valid = [0, 0]
+            if self.order and self.order[0][0] <= self.cycle:
+                burst = self.order[0]
+                _, i, addr, beats, sent = burst
+                c = self.clients[i]
+                r_valid[i] = 1
+                c.sig("r_data_i").value = self.mem.beat(addr + 16 * sent)
+                c.sig("r_last_i").value = int(sent == beats - 1)
+                burst[4] += 1
+                if burst[4] == beats:
+                    self.order.popleft()
+                    c.bursts.popleft()
+            for c, v in zip(self.clients, r_valid):
+                c.sig("r_valid_i").value = v
+
+
+def element_stream(draw, mem):
+    """Elements of one draw as assembly must take them: a vertex, a restart or an empty marker."""
+    if draw["eop"] or draw["count"] == 0:
+        return [("empty", None, True)]
+    size = {0: 0, 1: 2, 2: 4}[draw["index_type"]]
+    elements = []
+    for n in range(draw["count"]):
+        last = n == draw["count"] - 1
+        if size:
+            addr = draw["index_base"] + (draw["first"] + n) * size
+            index = mem.word(addr) if size == 4 else mem.byte(addr) | (mem.byte(addr + 1) << 8)
+            if draw["restart_en"] and index == draw["restart_index"]:
+                elements.append(("restart", None, last))
+                continue
+        else:
+            index = (draw["first"] + n) & 0xFFFFFFFF
+        vertex = decode_vertex(mem, (draw["vertex_base"] + index * draw["stride"]) & 0xFFFFFFFF,
+                               draw["attr_count"])
+        elements.append(("vertex", vertex, last))
+    return elements
+
+
+class AssemblyOrder:
+    """Checks every element that assembly takes against the model's element stream, in order.
+
+    Vertex data is followed into the store by slot, from the store writes, so the check sees what
+    assembly reads, and the expected values come from memory through the index stream.
+    """
+
+    def __init__(self, dut, mem):
+        self.dut = dut
+        self.mem = mem
+        self.expected = deque()
+        self.store = {}
+        self.errors = []
+        self.taken = []     # (cycle, kind) of every element taken
+        self.cycle = 0
+
+    def add_draw(self, draw):
+        self.expected.extend(element_stream(draw, self.mem))
+
+    def clear(self):
+        self.expected.clear()
+
+    async def run(self):
+        unit = self.dut.u_dut
+        while True:
+            # Sampled at the edge, before it updates anything
+            await RisingEdge(self.dut.clk_i)
+            self.cycle += 1
+            if int(unit.take.value):
+                restart, empty = int(unit.vx_restart.value), int(unit.vx_empty.value)
+                last = int(unit.vx_last.value)
+                kind = "restart" if restart else "empty" if empty else "vertex"
+                vertex = self.store.get(int(unit.vx_slot.value)) if kind == "vertex" else None
+                self.check(kind, vertex, last)
+            if int(unit.store_write.value):
+                fields = VERTEX.unpack(int(unit.store_vertex.value))
+                self.store[int(unit.store_slot.value)] = fields
+
+    def check(self, kind, vertex, last):
+        n = len(self.taken)
+        self.taken.append((self.cycle, kind))
+        if not self.expected:
+            self.errors.append(f"element {n}: {kind} taken, none expected")
+            return
+        exp_kind, exp_vertex, exp_last = self.expected.popleft()
+        if (kind, last) != (exp_kind, exp_last):
+            self.errors.append(f"element {n}: {kind} last={last}, expected {exp_kind} last={int(exp_last)}")
+        elif kind == "vertex":
+            for key in ZERO_VERTEX:
+                if vertex is None or vertex[key] != exp_vertex[key]:
+                    self.errors.append(f"element {n}: vertex {key} differs from the model")
+                    break
 
 
 def decode_vertex(mem, addr, attr_count):
@@ -175,12 +338,17 @@ def pack_draw(draw):
 
 class Bench:
     def __init__(self, dut, seed, latency=20, ready_pct=80, gap_pct=10, prim_ready_pct=80,
-                 setup_reads=0):
+                 setup_reads=0, shared=False):
         self.dut = dut
         self.rng = random.Random(seed)
         self.mem = Memory(self.rng)
-        self.idx = ReadPort(dut, "idx", self.mem, self.rng, latency, ready_pct, gap_pct)
-        self.vtx = ReadPort(dut, "vtx", self.mem, self.rng, latency, ready_pct, gap_pct)
+        self.port = SharedPort(dut, self.mem, latency) if shared else None
+        if shared:
+            self.idx, self.vtx = self.port.idx, self.port.vtx
+        else:
+            self.idx = ReadPort(dut, "idx", self.mem, self.rng, latency, ready_pct, gap_pct)
+            self.vtx = ReadPort(dut, "vtx", self.mem, self.rng, latency, ready_pct, gap_pct)
+        self.order = AssemblyOrder(dut, self.mem) if shared else None
         self.prim_ready_pct = prim_ready_pct
         self.setup_reads = setup_reads   # ready only in this cycle of a valid, when nonzero
         self.offered = 0
@@ -201,8 +369,12 @@ class Bench:
         assert int(dut.draw_ready_o.value) == 0
         assert int(dut.prim_valid_o.value) == 0
         dut.rst_ni.value = 1
-        cocotb.start_soon(self.idx.run())
-        cocotb.start_soon(self.vtx.run())
+        if self.port:
+            cocotb.start_soon(self.port.run())
+            cocotb.start_soon(self.order.run())
+        else:
+            cocotb.start_soon(self.idx.run())
+            cocotb.start_soon(self.vtx.run())
         cocotb.start_soon(self.collect())
 
     async def collect(self):
@@ -224,6 +396,8 @@ class Bench:
 
     async def send(self, draw):
         dut = self.dut
+        if self.order and not int(dut.abort_i.value):
+            self.order.add_draw(draw)
         await FallingEdge(dut.clk_i)
         dut.draw_i.value = pack_draw(draw)
         dut.draw_valid_i.value = 1
@@ -247,6 +421,10 @@ class Bench:
 
     def check(self, expected):
         errors = self.idx.errors + self.vtx.errors
+        if self.order:
+            errors += self.order.errors
+            if self.order.expected:
+                errors.append(f"{len(self.order.expected)} elements never reached assembly")
         assert not errors, errors[:5]
         assert len(self.received) == len(expected), \
             f"{len(self.received)} prims, expected {len(expected)}: {[p['draw_idx'] for p in self.received]}"
@@ -274,9 +452,19 @@ def random_draw(rng, topology, indexed, draw_idx, count=None, attr_count=None, r
     return draw
 
 
+def place_indices(rng, draw, size):
+    """Index buffer of its own for each draw, above every vertex.
+
+    Fetch runs several draws ahead of assembly, so the indices that the test writes for a later draw
+    must never land on vertices or indices of a draw still in flight.
+    """
+    offset = rng.randrange(1 << 16, 1 << 22) * size
+    draw["index_base"] = INDEX_REGION + ((draw["draw_idx"] & 0xFF) << 16) + (offset & 0xFFF)
+
+
 def fill_indices(rng, mem, draw, pool, restart_pct=0):
     size = 2 if draw["index_type"] == 1 else 4
-    draw["index_base"] = rng.randrange(1 << 16, 1 << 22) * size
+    place_indices(rng, draw, size)
     for n in range(draw["count"]):
         addr = draw["index_base"] + (draw["first"] + n) * size
         if restart_pct and rng.randrange(100) < restart_pct:
@@ -437,7 +625,7 @@ async def test_strip_rate_setup_reads(dut):
 
 def write_indices(rng, mem, draw, values):
     size = 2 if draw["index_type"] == 1 else 4
-    draw["index_base"] = rng.randrange(1 << 16, 1 << 22) * size
+    place_indices(rng, draw, size)
     draw["count"] = len(values)
     for n, value in enumerate(values):
         addr = draw["index_base"] + (draw["first"] + n) * size
@@ -492,3 +680,195 @@ async def test_slow_setup_store(dut):
     bench.check(expected)
     dut._log.info("%d cycles with a decoded vertex waiting for a free store slot", len(full))
     assert full, "the store never filled, so the test did not reach its case"
+
+
+# FETCH RUN-AHEAD
+# These tests put both read clients on one shared port model with the top level's 40-cycle
+# latency and 16 bursts in flight, and check every element at the assembly against the model.
+
+def first_read(port, client, lo, hi):
+    """Cycle of the first accepted read of the client that covers a byte in [lo, hi)."""
+    for cycle, who, addr, beats in port.log:
+        if who == client and addr < hi and addr + 16 * beats > lo:
+            return cycle
+    return None
+
+
+@cocotb.test()
+async def test_fetch_across_restart(dut):
+    # Strips of five sequential 32-byte vertices split by restarts, fed to a setup that takes a
+    # triangle every four cycles. The reads of each strip must go out before the strip before it
+    # has left assembly, and the triangles must keep the setup's pace.
+    bench = Bench(dut, seed=11, latency=LAT, ready_pct=100, gap_pct=0, setup_reads=4, shared=True)
+    await bench.start()
+    segments, length = 40, 5
+    draw = random_draw(bench.rng, TOPO_TRI_STRIP, 1, 1, attr_count=4, restart=True)
+    draw["stride"] = 32
+    draw["vertex_base"] = 0x40000
+    draw["first"] = 0
+    values = []
+    for k in range(segments):
+        if values:
+            values.append(draw["restart_index"])
+        values += [length * k + n for n in range(length)]
+    write_indices(bench.rng, bench.mem, draw, values)
+    await bench.send(draw)
+    expected = reference(draw, bench.mem)
+    await bench.wait_idle()
+    bench.check(expected)
+
+    cycles = bench.prim_cycles
+    per_segment = length - 2
+    late = []
+    for k in range(1, segments):
+        lo = draw["vertex_base"] + length * k * draw["stride"]
+        read = first_read(bench.port, 1, lo, lo + draw["stride"])
+        left = cycles[per_segment * k - 1]
+        if read is None or read >= left:
+            late.append((k, read, left))
+    assert not late, f"strip reads issued after the strip before had left: {late[:4]}"
+    rate = (cycles[-1] - cycles[20]) / (len(cycles) - 21)
+    beats = sum(b for _, _, _, b in bench.port.log)
+    dut._log.info("restart strips: %.2f cycles per triangle, %.2f read beats per triangle, %d bursts",
+                  rate, beats / len(cycles), len(bench.port.log))
+    assert rate <= 4.0, f"{rate:.2f} cycles per triangle across restarts"
+
+
+@cocotb.test()
+async def test_fetch_across_draws(dut):
+    # Short indexed draws back to back, each with its own vertices and indices. The indices and
+    # the vertices of every draw must be read before the last primitive of the draw before leaves.
+    bench = Bench(dut, seed=12, latency=LAT, ready_pct=100, gap_pct=0, setup_reads=4, shared=True)
+    await bench.start()
+    expected = []
+    draws = []
+    topologies = [TOPO_TRI_STRIP, TOPO_TRIS, TOPO_FAN, TOPO_TRI_STRIP, TOPO_LINE_STRIP]
+    for n in range(24):
+        draw = random_draw(bench.rng, topologies[n % 5], 1 + n % 2, n, attr_count=[4, 0, 8, 2][n % 4],
+                           restart=(n % 3 == 0))
+        draw["vertex_base"] = 0x40000 * (n + 1) + 4 * bench.rng.randrange(0, 16)
+        draw["stride"] = 4 * (4 + draw["attr_count"]) + 4 * bench.rng.randrange(0, 3)
+        draw["first"] = bench.rng.randrange(0, 8)
+        count = bench.rng.randrange(9, 16)
+        if n % 4 == 3:
+            values = [bench.rng.randrange(0, 12) for _ in range(count)]
+        else:
+            start = bench.rng.randrange(0, 50)
+            values = [start + k for k in range(count)]
+        if draw["restart_en"]:
+            values[count // 2] = draw["restart_index"]
+        write_indices(bench.rng, bench.mem, draw, [0] * draw["first"] + values)
+        draw["count"] = count
+        draws.append(draw)
+    for draw in draws:
+        await bench.send(draw)
+        expected += reference(draw, bench.mem)
+    await bench.wait_idle()
+    bench.check(expected)
+
+    # Last primitive of each draw, from the draw slots of the primitives taken
+    last_prim = {}
+    for cycle, prim in zip(bench.prim_cycles, bench.received):
+        last_prim[prim["draw_idx"]] = cycle
+    late = []
+    for n in range(1, len(draws)):
+        if n - 1 not in last_prim:
+            continue
+        draw = draws[n]
+        size = 2 if draw["index_type"] == 1 else 4
+        index_lo = draw["index_base"] + draw["first"] * size
+        index_read = first_read(bench.port, 0, index_lo, index_lo + size * draw["count"])
+        vertex_read = first_read(bench.port, 1, draw["vertex_base"], draw["vertex_base"] + 0x40000)
+        left = last_prim[n - 1]
+        if index_read is None or vertex_read is None or index_read >= left or vertex_read >= left:
+            late.append((n, index_read, vertex_read, left))
+    assert not late, f"draws read after the draw before had left: {late[:4]}"
+    span = bench.prim_cycles[-1] - bench.prim_cycles[0]
+    dut._log.info("%d primitives of %d draws in %d cycles, %.2f cycles per primitive",
+                  len(bench.prim_cycles), len(draws), span, span / max(1, len(bench.prim_cycles) - 1))
+
+
+@cocotb.test()
+async def test_abort_during_run_ahead(dut):
+    # Long restart strips fill the run-ahead. The abort comes with many reads in flight: no read
+    # may start after it, every read in flight is answered before the unit reports idle, and no
+    # primitive starts during it. The unit then works normally.
+    bench = Bench(dut, seed=13, latency=LAT, ready_pct=100, gap_pct=0, setup_reads=4, shared=True)
+    await bench.start()
+    sent = []
+    for n in range(3):
+        draw = random_draw(bench.rng, TOPO_TRI_STRIP, 1 + n % 2, n, attr_count=4, restart=True)
+        draw["stride"] = 32
+        draw["vertex_base"] = 0x100000 * (n + 1)
+        draw["first"] = 0
+        values = []
+        for k in range(30):
+            if values:
+                values.append(draw["restart_index"])
+            values += [5 * k + m for m in range(5)]
+        write_indices(bench.rng, bench.mem, draw, values)
+        sent.append(draw)
+    for draw in sent:
+        await bench.send(draw)
+
+    # Abort once the port holds many bursts of both clients' run-ahead
+    for _ in range(2000):
+        await FallingEdge(dut.clk_i)
+        if bench.port.in_flight() >= 10 and len(bench.received) >= 6:
+            break
+    else:
+        raise AssertionError("run-ahead never reached 10 reads in flight")
+    in_flight = bench.port.in_flight()
+    reads_before = len(bench.port.log)
+    offered = int(dut.idx_ar_valid_o.value) + int(dut.vtx_ar_valid_o.value)
+    received_before = len(bench.received)
+    dut.abort_i.value = 1
+    prim_prev = int(dut.prim_valid_o.value)
+
+    # A draw offered during the abort is taken and dropped
+    dropped = random_draw(bench.rng, TOPO_TRIS, 0, 99, count=9)
+    await bench.send(dropped)
+    early_idle = []
+    rises = []
+    for _ in range(400):
+        await FallingEdge(dut.clk_i)
+        pending = bench.port.in_flight() or bench.port.idx.bursts or bench.port.vtx.bursts
+        if int(dut.idle_o.value) and pending:
+            early_idle.append(bench.port.cycle)
+        valid = int(dut.prim_valid_o.value)
+        if valid and not prim_prev:
+            rises.append(bench.port.cycle)
+        prim_prev = valid
+    assert not bench.port.order, "reads still unanswered 400 cycles after the abort"
+    assert int(dut.idle_o.value), "unit not idle after the abort drained"
+    dut.abort_i.value = 0
+    await RisingEdge(dut.clk_i)
+
+    accepted_after = len(bench.port.log) - reads_before
+    dut._log.info("abort with %d reads in flight, %d primitives out, %d reads accepted after it",
+                  in_flight, received_before, accepted_after)
+    errors = bench.idx.errors + bench.vtx.errors + bench.order.errors
+    assert not errors, errors[:5]
+    assert accepted_after <= offered, f"{accepted_after} reads accepted after the abort, {offered} offered at it"
+    assert not early_idle, f"idle with reads in flight at cycles {early_idle[:4]}"
+    assert not rises, f"primitive offered during the abort at cycles {rises[:4]}"
+
+    # What left before the abort is the start of the model's primitives
+    expected = []
+    for draw in sent:
+        expected += reference(draw, bench.mem)
+    assert len(bench.received) <= len(expected)
+    for n, (got, exp) in enumerate(zip(bench.received, expected)):
+        assert (got["kind"], got["draw_idx"], got["v"]) == (exp["kind"], exp["draw_idx"], exp["v"]), \
+            f"prim {n} before the abort differs from the model"
+
+    # The unit works normally after the abort
+    bench.order.clear()
+    before = len(bench.received)
+    draw = random_draw(bench.rng, TOPO_TRI_STRIP, 1, 7, count=12, restart=True)
+    draw["vertex_base"] = 0x800000
+    write_indices(bench.rng, bench.mem, draw, [0, 1, 2, 3, draw["restart_index"], 4, 5, 6, 7, 8, 9, 10])
+    await bench.send(draw)
+    await bench.wait_idle()
+    bench.received = bench.received[before:]
+    bench.check(reference(draw, bench.mem))
