@@ -19,7 +19,8 @@ def render_phase_bound(tiles, store, color_load, record_beats=RECORD_BEATS_MAX):
 
     tiles holds (allowance, gap bound, tile beats, binned primitives) per rendered tile in walk order. Tile
     beats count the tile's store and its load, whether or not the pass stores. record_beats is the longest
-    record of the pass.
+    record of the pass. A tile that a color-load pass loads and stores only because it meets a signature
+    region is a rendered tile like any other, with no primitives, so it reads no bin list or record.
     """
     if not tiles:
         return 0
