@@ -821,8 +821,9 @@ LATCH_REGIONS = [(0, 0, 32, 32), (3, 5, 17, 29), (16, 0, 32, 16), (30, 30, 40, 4
 @pyuvm.test()
 class test_sig_reg_latch(SigFaultTest):
     # A host reads SIG_STATUS, SIG_PASS and SIG_0 to SIG_7 in a loop while short signature passes end back
-    # to back. Each group must describe one pass, the one whose record SIG_PASS names. Then single groups
-    # are placed on edges around each pass end, one of them in the cycle of the pass end.
+    # to back. Each group must describe one pass, the one whose record SIG_PASS names. Then single groups,
+    # and single reads of PASS_COUNT, are placed on edges around each pass end, one of them in the cycle of
+    # the pass end.
     passes_free = 8
     offsets = range(-4, 5)
 
@@ -830,7 +831,7 @@ class test_sig_reg_latch(SigFaultTest):
         return Scene()
 
     def add_passes(self, sc, first, count, base):
-        sc.signature(base, 16, 0x0F, rects=LATCH_REGIONS)
+        sc.signature(base, 32, 0x0F, rects=LATCH_REGIONS)
         layouts = []
         for k in range(first, first + count):
             layout = PassLayout(width=32, height=32, target_base=TARGET_BASE + 0x1000 * k,
@@ -891,60 +892,72 @@ class test_sig_reg_latch(SigFaultTest):
         env.log.info(f"{len(groups)} groups while {self.passes_free} passes ended: passes {sorted(set(numbers))}")
         await env.check_frame()
 
-        # single groups around each pass end, placed from the pass's last store burst
+        # single reads around each pass end, placed from the pass's last store burst
         base = RECORD_BASE + 0x1000
-        count = 1 + len(self.offsets)
+        plan = [(REG_SIG_STATUS, offset) for offset in self.offsets] + [(REG_PASS_COUNT, offset) for offset in
+                                                                         self.offsets]
+        count = 1 + len(plan)
         layouts = self.add_passes(sc, self.passes_free, count, base)
         fence = sc.fences[-1]
         await env.wr(REG_IRQ_STATUS, 0x7F)
         start = w.edge()
         await env.start_frame(sc)
-        bursts = None
-        end_after = None
+        first = layouts[0]
+        anchor = await w.wait_for(lambda: (w.stores(first, start) or [None])[0], 30_000, "first store")
+        rise = await w.wait_for(lambda: next((c for c in w.irq_rises if c > anchor), None), 30_000,
+                                "end of the first pass")
+        if rise is None:
+            return
+        bursts = len(w.stores(first, start))
+        end_after = rise - w.stores(first, start)[-1]
+        env.log.info(f"first pass: {bursts} store bursts, irq_o rises {end_after} edges after the last")
+        await env.wr(REG_IRQ_STATUS, 0x7F)
         placed = []
-        for k, layout in enumerate(layouts):
-            if bursts is None:
-                anchor = await w.wait_for(lambda: (w.stores(layout, start) or [None])[-1], 30_000, "first store")
-                rise = await w.wait_for(lambda: next((c for c in w.irq_rises if c > anchor), None), 30_000,
-                                        "pass end of the first pass")
-                if rise is None:
-                    return
-                bursts = len(w.stores(layout, start))
-                end_after = rise - w.stores(layout, start)[-1]
-                env.log.info(f"first pass: {bursts} store bursts, irq_o rises {end_after} edges after the last")
-                await env.wr(REG_IRQ_STATUS, 0x7F)
-                continue
+        for k, (layout, (reg, offset)) in enumerate(zip(layouts[1:], plan), start=1):
             anchor = await w.wait_for(lambda: (w.stores(layout, start)[bursts - 1:] or [None])[0], 30_000,
                                       f"last store of pass {k}")
             if anchor is None:
                 return
-            offset = self.offsets[k - 1]
             out = []
-            task = self.timed.read_soon(REG_SIG_STATUS, anchor + end_after + offset, out)
-            await task
-            number = await env.rd(REG_SIG_PASS)
-            values = [await env.rd(REG_SIG_0 + 4 * r) for r in range(REGIONS)]
+            await self.timed.read_soon(reg, anchor + end_after + offset, out)
+            group = None
+            if reg == REG_SIG_STATUS:
+                number = await env.rd(REG_SIG_PASS)
+                group = (out[0], number, [await env.rd(REG_SIG_0 + 4 * r) for r in range(REGIONS)])
             rise = await w.wait_for(lambda: next((c for c in w.irq_rises if c > anchor), None), 30_000,
-                                    f"pass end of pass {k}")
+                                    f"end of pass {k}")
             if rise is None:
                 return
-            placed.append((out[1] - rise, (out[0], number, values), self.passes_free + 1 + k))
+            placed.append((reg, out[1] - rise, out[0], group, self.passes_free + 1 + k))
             await env.wr(REG_IRQ_STATUS, 0x7F)
-        await env.wait_fence_or_fail(*fence, 20_000, "placed reads")
+        if not await env.wait_fence_or_fail(*fence, 20_000, "placed reads"):
+            return
         records = self.records(env, RECORD_BASE, self.passes_free)
         records.update(self.records(env, base, count))
-        seen = []
-        for offset, g, newest in sorted(placed):
-            ok = self.check_group(env, f"SIG_STATUS read {offset:+d} edges from the rise of irq_o", g, records)
-            age = "new" if g[1] == newest else "old" if g[1] == newest - 1 else "other"
-            if ok and age == "other":
-                env._fail(f"SIG_STATUS read {offset:+d} edges from the rise of irq_o saw pass {g[1]}, expected "
-                          f"{newest - 1} or {newest}")
-            seen.append((offset, age))
-        ages = [age for _, age in seen]
-        env.log.info(f"reads by edge from the rise of irq_o: {seen}")
-        if "old" not in ages or "new" not in ages or sum(1 for a, b in zip(ages, ages[1:]) if a != b) != 1:
-            env._fail(f"placed reads {seen}: expected the earlier pass up to one edge and the new pass after it")
+
+        # each read sees the pass before or the new pass, switching at one edge
+        switch = {}
+        for reg, name in ((REG_SIG_STATUS, "SIG_STATUS"), (REG_PASS_COUNT, "PASS_COUNT")):
+            seen = []
+            for _, offset, value, group, newest in sorted(p for p in placed if p[0] == reg):
+                tag = f"{name} read {offset:+d} edges from the rise of irq_o"
+                ok = group is None or self.check_group(env, tag, group, records)
+                number = group[1] if group else value
+                age = "new" if number == newest else "old" if number == newest - 1 else "other"
+                if ok and age == "other":
+                    env._fail(f"{tag}: pass {number}, expected {newest - 1} or {newest}")
+                seen.append((offset, age))
+            ages = [age for _, age in seen]
+            env.log.info(f"{name} reads by edge from the rise of irq_o: {seen}")
+            if "old" not in ages or "new" not in ages or sum(1 for a, b in zip(ages, ages[1:]) if a != b) != 1:
+                env._fail(f"{name} reads {seen}: expected the earlier pass up to one edge and the new pass after it")
+            else:
+                switch[name] = max(offset for offset, age in seen if age == "old")
+
+        # Both reads pass the same register port, so a SIG_STATUS read in the cycle of the pass end, which
+        # must see the earlier pass, is the one at the last edge at which PASS_COUNT still reads its old count.
+        if len(switch) == 2 and switch["SIG_STATUS"] != switch["PASS_COUNT"]:
+            env._fail(f"last read edge that saw the earlier pass: {switch}")
         await env.check_image()
 
 
@@ -1053,9 +1066,11 @@ class test_sig_mismatch_clear(SigFaultTest):
             else:
                 boundaries[name] = max(when for when, kept in seen if kept)
         env.log.info(f"last write edge that left the new bits set, from the rise of irq_o: {boundaries}")
-        if boundaries.get("IRQ_STATUS bit 6") != boundaries.get("IRQ_STATUS bits 5 and 6"):
-            env._fail(f"a W1C of IRQ_STATUS bit 6 alone and with bit 5 lose the race at different edges: "
-                      f"{boundaries}")
+
+        # All writes pass the same register port. The last edge at which a W1C leaves the pass-end bit 5 set
+        # puts the write in the cycle of the pass end, and there the new mismatch bits must stay as well.
+        if len(set(boundaries.values())) != 1 or len(boundaries) != 3:
+            env._fail(f"last write edge that left the new bits set differs between the registers: {boundaries}")
 
     def classify(self, env, frame, variant, when):
         """Whether the new bits survived the write; None, with a failure, for a mix of outcomes."""
