@@ -35,7 +35,7 @@ module mdr_prim_asm
   localparam int unsigned CacheEntries = (Cfg.VertexCache > 1) ? Cfg.VertexCache : 2;
   localparam int unsigned Slots        = CacheEntries + 2;  // vertex store
   localparam int unsigned SlotW        = $clog2(Slots);
-  localparam int unsigned Draws        = 4;                 // draw table, a power of two
+  localparam int unsigned Draws        = 8;                 // draw table, a power of two
   localparam int unsigned TagW         = $clog2(Draws);
 
   typedef struct packed {

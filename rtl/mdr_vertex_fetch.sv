@@ -57,16 +57,17 @@ module mdr_vertex_fetch
   output logic             idle_o
 );
 
-  localparam int unsigned Entries   = (Cfg.VertexCache > 1) ? Cfg.VertexCache : 2;
-  localparam int unsigned EntryW    = $clog2(Entries);
-  localparam int unsigned BufCountW = $clog2(BufBeats + 1);
-  localparam int unsigned MaxBeats  = 4;   // 48 bytes at any word offset
-  localparam int unsigned WordsMax  = 4 + MaxAttrs;
-  localparam int unsigned BeatIdxW  = AddrW - 4;
-  localparam int unsigned SpanW     = 44;  // bytes of a run, count times stride
-  localparam int unsigned RunLeftW  = SpanW - 4;
-  localparam int unsigned BurstW    = $clog2(MaxBurst + 1);
-  localparam int unsigned QueueW    = $clog2(QueueDepth);
+  localparam int unsigned Entries     = (Cfg.VertexCache > 1) ? Cfg.VertexCache : 2;
+  localparam int unsigned EntryW      = $clog2(Entries);
+  localparam int unsigned BufCountW   = $clog2(BufBeats + 1);
+  localparam int unsigned MaxBeats    = 4;   // 48 bytes at any word offset
+  localparam int unsigned WordsMax    = 4 + MaxAttrs;
+  localparam int unsigned BeatIdxW    = AddrW - 4;
+  localparam int unsigned SpanW       = 44;  // bytes of a run, count times stride
+  localparam int unsigned RunLeftW    = SpanW - 4;
+  localparam int unsigned BurstW      = $clog2(MaxBurst + 1);
+  localparam int unsigned QueueW      = $clog2(QueueDepth);
+  localparam int unsigned OrderCountW = $clog2(OrderDepth + 1);
 
   typedef struct packed {
     logic              hit;
@@ -223,26 +224,28 @@ module mdr_vertex_fetch
   assign b_hit = b_indexed_q && !b_first_q && !b_restart_q && !b_empty_q && (|tag_match);
 
   // Requests
-  logic                 order_in_ready;
-  logic                 order_push;
-  order_t               order_in;
-  logic                 ar_slot_free;
-  logic [BufCountW:0]   outstanding_q;
-  logic [BufCountW-1:0] buf_count;
-  logic [BufCountW:0]   credit;
-  logic                 b_fetch;
-  logic                 issue_first;
-  logic                 issue_second;
-  logic                 issue_run;
-  logic                 issue_open;
-  logic                 issue;
-  logic                 beat_in;
-  logic [BurstW-1:0]    run_burst;
-  logic [BeatIdxW-1:0]  run_beat_q;   // next beat of the run to request
-  logic [BeatIdxW-1:0]  prev_end_q;   // last beat of the vertex before, inside a run
-  logic                 b_shared;
-  logic [BeatIdxW-1:0]  b_first_beat;
-  logic [BeatIdxW-1:0]  b_last_beat;
+  logic                   order_in_ready;
+  logic [OrderCountW-1:0] order_count;
+  logic                   order_push;
+  logic                   order_pop;
+  order_t                 order_in;
+  logic                   ar_slot_free;
+  logic [BufCountW:0]     outstanding_q;
+  logic [BufCountW-1:0]   buf_count;
+  logic [BufCountW:0]     credit;
+  logic                   b_fetch;
+  logic                   issue_first;
+  logic                   issue_second;
+  logic                   issue_run;
+  logic                   issue_open;
+  logic                   issue;
+  logic                   beat_in;
+  logic [BurstW-1:0]      run_burst;
+  logic [BeatIdxW-1:0]    run_beat_q;   // next beat of the run to request
+  logic [BeatIdxW-1:0]    prev_end_q;   // last beat of the vertex before, inside a run
+  logic                   b_shared;
+  logic [BeatIdxW-1:0]    b_first_beat;
+  logic [BeatIdxW-1:0]    b_last_beat;
 
   assign credit       = (BufCountW + 1)'(BufBeats) - {1'b0, buf_count} - outstanding_q;
   assign b_fetch      = b_valid_q && !b_restart_q && !b_empty_q && !b_hit && !b_stream_q;
@@ -256,18 +259,22 @@ module mdr_vertex_fetch
   // together in memory take one read slot instead of one each. A miss that
   // shares the last beat takes it from the decode, like a run vertex. The
   // burst is issued in the first cycle in which the request stage does not
-  // add to it, so a stalled stage never holds back the beats of the elements
-  // queued before it.
-  logic                open_valid_q;
-  logic [BeatIdxW-1:0] open_beat_q;    // first beat
-  logic [BeatIdxW-1:0] open_end_q;     // last beat
-  logic [BeatIdxW-1:0] open_next_q;    // beat after the last
-  logic [BurstW-1:0]   open_len_q;
-  logic                extend_shared;
-  logic                extend_next;
-  logic [BurstW:0]     extend_len;
-  logic                extend;
-  logic                open_start;
+  // add to it. A full order queue holds it back only while elements older
+  // than the burst are queued, because those drain without it and their room
+  // lets the burst grow, where issuing at once would spend a read slot on each
+  // vertex.
+  logic                   open_valid_q;
+  logic [BeatIdxW-1:0]    open_beat_q;    // first beat
+  logic [BeatIdxW-1:0]    open_end_q;     // last beat
+  logic [BeatIdxW-1:0]    open_next_q;    // beat after the last
+  logic [BurstW-1:0]      open_len_q;
+  logic [OrderCountW-1:0] open_older_q;   // queued elements older than the burst
+  logic                   extend_shared;
+  logic                   extend_next;
+  logic [BurstW:0]        extend_len;
+  logic                   extend;
+  logic                   open_start;
+  logic                   open_wait;
 
   assign extend_shared = (b_first_beat == open_end_q) && (b_beats != 3'd1);
   assign extend_next   = (b_first_beat == open_next_q) && (b_first_beat[7:0] != 8'h00);
@@ -277,7 +284,8 @@ module mdr_vertex_fetch
   assign extend = open_valid_q && b_fetch && !b_split && !run_busy && order_in_ready && !abort_i &&
                   (extend_shared || extend_next) && (extend_len <= (BurstW + 1)'(MaxBurst));
 
-  assign issue_open = open_valid_q && !extend && ar_slot_free && !abort_i &&
+  assign open_wait  = !order_in_ready && (open_older_q != '0);
+  assign issue_open = open_valid_q && !extend && !open_wait && ar_slot_free && !abort_i &&
                       (credit >= (BufCountW + 1)'(open_len_q));
 
   assign open_start = b_fetch && !b_split && !extend && !run_busy && order_in_ready && !abort_i &&
@@ -286,12 +294,20 @@ module mdr_vertex_fetch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_valid_q <= 1'b0;
+      open_older_q <= '0;
     end else if (abort_i) begin
       open_valid_q <= 1'b0;
+      open_older_q <= '0;
     end else if (open_start) begin
       open_valid_q <= 1'b1;
-    end else if (issue_open) begin
-      open_valid_q <= 1'b0;
+      open_older_q <= order_count - OrderCountW'(order_pop);
+    end else begin
+      if (issue_open) begin
+        open_valid_q <= 1'b0;
+      end
+      if (order_pop && (open_older_q != '0)) begin
+        open_older_q <= open_older_q - 1'b1;
+      end
     end
   end
 
@@ -300,7 +316,7 @@ module mdr_vertex_fetch
       open_beat_q <= b_first_beat;
       open_len_q  <= BurstW'(b_beats);
     end else if (extend) begin
-      open_len_q  <= BurstW'(extend_len);
+      open_len_q <= BurstW'(extend_len);
     end
     if (open_start || extend) begin
       open_end_q  <= b_last_beat;
@@ -510,12 +526,7 @@ module mdr_vertex_fetch
   end
 
   // ORDER QUEUE AND BEAT BUFFER
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Occupancy is tracked by the ready outputs
-  logic [$clog2(OrderDepth + 1)-1:0] order_count;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic             order_valid;
-  logic             order_pop;
   order_t           order_head;
   logic             buf_in_ready;
   logic             buf_valid;
@@ -815,6 +826,8 @@ module mdr_vertex_fetch
     open_valid_q |-> (open_len_q != '0) && (open_len_q <= BurstW'(MaxBurst)) &&
                      ((BeatIdxW + 1)'(open_end_q) - (BeatIdxW + 1)'(open_beat_q) + 1'b1 ==
                       (BeatIdxW + 1)'(open_len_q)));
+  a_open_older : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    open_valid_q |-> open_older_q < order_count);
   a_open_page : assert property (@(posedge clk_i) disable iff (!rst_ni)
     open_valid_q |-> open_end_q[BeatIdxW-1:8] == open_beat_q[BeatIdxW-1:8]);
   a_issue_one_ar : assert property (@(posedge clk_i) disable iff (!rst_ni)

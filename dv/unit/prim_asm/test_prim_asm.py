@@ -5,7 +5,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from mdr_types import DRAW, PRIM, VERTEX, pack_state
 
@@ -111,11 +111,13 @@ class SharedPort:
             self.errors = []
             self.valid_before = 0
 
-    def __init__(self, dut, mem, latency, slots=16):
+    def __init__(self, dut, mem, rng, latency, slots=16):
         self.dut = dut
         self.mem = mem
+        self.rng = rng
         self.latency = latency
         self.slots = slots
+        self.ar_stall_pct = 0     # chance of a cycle with no AR accepted
         self.clients = [SharedPort.Client(dut, "idx"), SharedPort.Client(dut, "vtx")]
         self.idx, self.vtx = self.clients
         self.order = deque()      # [due, client, addr, beats, sent]
@@ -142,7 +144,8 @@ class SharedPort:
                     c.errors.append(f"{c.prefix} read raised at cycle {self.cycle} during an abort")
                 c.valid_before = v
             pick = None
-            if len(self.order) < self.slots:
+            stall = self.ar_stall_pct and self.rng.randrange(100) < self.ar_stall_pct
+            if len(self.order) < self.slots and not stall:
                 for i in (self.turn, 1 - self.turn):
                     if valid[i]:
                         pick = i
@@ -342,7 +345,7 @@ class Bench:
         self.dut = dut
         self.rng = random.Random(seed)
         self.mem = Memory(self.rng)
-        self.port = SharedPort(dut, self.mem, latency) if shared else None
+        self.port = SharedPort(dut, self.mem, self.rng, latency) if shared else None
         if shared:
             self.idx, self.vtx = self.port.idx, self.port.vtx
         else:
@@ -784,91 +787,130 @@ async def test_fetch_across_draws(dut):
             late.append((n, index_read, vertex_read, left))
     assert not late, f"draws read after the draw before had left: {late[:4]}"
     span = bench.prim_cycles[-1] - bench.prim_cycles[0]
-    dut._log.info("%d primitives of %d draws in %d cycles, %.2f cycles per primitive",
-                  len(bench.prim_cycles), len(draws), span, span / max(1, len(bench.prim_cycles) - 1))
+    beats = sum(b for _, _, _, b in bench.port.log)
+    dut._log.info("%d primitives of %d draws in %d cycles, %.2f cycles and %.2f read beats per primitive",
+                  len(bench.prim_cycles), len(draws), span, span / max(1, len(bench.prim_cycles) - 1),
+                  beats / len(bench.prim_cycles))
 
 
 @cocotb.test()
 async def test_abort_during_run_ahead(dut):
-    # Long restart strips fill the run-ahead. The abort comes with many reads in flight: no read
-    # may start after it, every read in flight is answered before the unit reports idle, and no
-    # primitive starts during it. The unit then works normally.
+    # Long restart strips fill the run-ahead, and each round aborts at another depth of it. No
+    # read may start after the abort, every read in flight is answered before the unit reports
+    # idle, and no primitive starts during it. The unit then works normally.
     bench = Bench(dut, seed=13, latency=LAT, ready_pct=100, gap_pct=0, setup_reads=4, shared=True)
     await bench.start()
-    sent = []
-    for n in range(3):
-        draw = random_draw(bench.rng, TOPO_TRI_STRIP, 1 + n % 2, n, attr_count=4, restart=True)
-        draw["stride"] = 32
-        draw["vertex_base"] = 0x100000 * (n + 1)
+    for round_, (depth, offer, out) in enumerate([(6, 0, 4), (2, 1, 0), (8, 0, 12), (4, 1, 8)]):
+        bench.received = []
+        bench.order.clear()
+        sent = []
+        for n in range(3):
+            draw = random_draw(bench.rng, TOPO_TRI_STRIP, 1 + n % 2, 10 * round_ + n, attr_count=4, restart=True)
+            draw["stride"] = 32
+            draw["vertex_base"] = 0x100000 * (n + 1) + 0x10000 * round_
+            draw["first"] = 0
+            values = []
+            for k in range(30):
+                if values:
+                    values.append(draw["restart_index"])
+                values += [5 * k + m for m in range(5)]
+            write_indices(bench.rng, bench.mem, draw, values)
+            sent.append(draw)
+        for draw in sent:
+            await bench.send(draw)
+
+        # Abort once the port holds this many bursts of both clients' run-ahead and this many
+        # primitives have left, in some rounds while the port holds back an offered vertex read
+        for _ in range(bench.rng.randrange(0, 6)):
+            await FallingEdge(dut.clk_i)
+        for _ in range(2000):
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if bench.port.in_flight() >= depth and len(bench.received) >= out and \
+                    (not offer or int(dut.vtx_ar_valid_o.value)):
+                break
+        else:
+            raise AssertionError(f"run-ahead never reached {depth} reads in flight")
+        bench.port.ar_stall_pct = 100 if offer else 0
+        await FallingEdge(dut.clk_i)
+        in_flight = bench.port.in_flight()
+        reads_before = len(bench.port.log)
+        offered = int(dut.idx_ar_valid_o.value) + int(dut.vtx_ar_valid_o.value)
+        received_before = len(bench.received)
+        dut.abort_i.value = 1
+        prim_prev = int(dut.prim_valid_o.value)
+
+        # A draw offered during the abort is taken and dropped
+        dropped = random_draw(bench.rng, TOPO_TRIS, 0, 99, count=9)
+        await bench.send(dropped)
+        early_idle = []
+        rises = []
+        for cycle in range(400):
+            await FallingEdge(dut.clk_i)
+            if cycle == 5:
+                bench.port.ar_stall_pct = 0
+            pending = bench.port.in_flight() or bench.port.idx.bursts or bench.port.vtx.bursts
+            if int(dut.idle_o.value) and pending:
+                early_idle.append(bench.port.cycle)
+            valid = int(dut.prim_valid_o.value)
+            if valid and not prim_prev:
+                rises.append(bench.port.cycle)
+            prim_prev = valid
+        assert not bench.port.order, "reads still unanswered 400 cycles after the abort"
+        assert int(dut.idle_o.value), "unit not idle after the abort drained"
+        dut.abort_i.value = 0
+        await RisingEdge(dut.clk_i)
+
+        accepted_after = len(bench.port.log) - reads_before
+        dut._log.info("abort with %d reads in flight, %d primitives out, %d reads accepted after it",
+                      in_flight, received_before, accepted_after)
+        errors = bench.idx.errors + bench.vtx.errors + bench.order.errors
+        assert not errors, errors[:5]
+        assert accepted_after <= offered, f"{accepted_after} reads accepted after the abort, {offered} offered at it"
+        assert not early_idle, f"idle with reads in flight at cycles {early_idle[:4]}"
+        assert not rises, f"primitive offered during the abort at cycles {rises[:4]}"
+
+        # What left before the abort is the start of the model's primitives
+        expected = []
+        for draw in sent:
+            expected += reference(draw, bench.mem)
+        assert len(bench.received) <= len(expected)
+        for n, (got, exp) in enumerate(zip(bench.received, expected)):
+            assert (got["kind"], got["draw_idx"], got["v"]) == (exp["kind"], exp["draw_idx"], exp["v"]), \
+                f"prim {n} before the abort differs from the model"
+
+        # The unit works normally after the abort
+        bench.order.clear()
+        bench.received = []
+        draw = random_draw(bench.rng, TOPO_TRI_STRIP, 1, 10 * round_ + 7, count=12, restart=True)
+        draw["vertex_base"] = 0x800000 + 0x10000 * round_
+        write_indices(bench.rng, bench.mem, draw, [0, 1, 2, 3, draw["restart_index"], 4, 5, 6, 7, 8, 9, 10])
+        await bench.send(draw)
+        await bench.wait_idle()
+        bench.check(reference(draw, bench.mem))
+
+
+@cocotb.test()
+async def test_queue_full_behind_burst(dut):
+    # Runs of sequential misses, each followed by a long run of cache hits, with a setup that
+    # seldom takes. The order queue fills with hits behind a burst of misses still being
+    # collected, and that burst must still go out.
+    bench = Bench(dut, seed=14, latency=LAT, ready_pct=100, gap_pct=0, prim_ready_pct=10, shared=True)
+    await bench.start()
+    expected = []
+    for n in range(6):
+        draw = random_draw(bench.rng, [TOPO_TRIS, TOPO_POINTS, TOPO_TRI_STRIP][n % 3], 1 + n % 2, n,
+                           attr_count=[0, 4, 8][n % 3])
+        draw["stride"] = 4 * (4 + draw["attr_count"])
+        draw["vertex_base"] = 0x40000 * (n + 1)
         draw["first"] = 0
         values = []
-        for k in range(30):
-            if values:
-                values.append(draw["restart_index"])
-            values += [5 * k + m for m in range(5)]
+        for k in range(3):
+            base = 20 * k
+            values += [base + m for m in range(6)]
+            values += [base + bench.rng.randrange(6) for _ in range(90)]
         write_indices(bench.rng, bench.mem, draw, values)
-        sent.append(draw)
-    for draw in sent:
         await bench.send(draw)
-
-    # Abort once the port holds many bursts of both clients' run-ahead
-    for _ in range(2000):
-        await FallingEdge(dut.clk_i)
-        if bench.port.in_flight() >= 10 and len(bench.received) >= 6:
-            break
-    else:
-        raise AssertionError("run-ahead never reached 10 reads in flight")
-    in_flight = bench.port.in_flight()
-    reads_before = len(bench.port.log)
-    offered = int(dut.idx_ar_valid_o.value) + int(dut.vtx_ar_valid_o.value)
-    received_before = len(bench.received)
-    dut.abort_i.value = 1
-    prim_prev = int(dut.prim_valid_o.value)
-
-    # A draw offered during the abort is taken and dropped
-    dropped = random_draw(bench.rng, TOPO_TRIS, 0, 99, count=9)
-    await bench.send(dropped)
-    early_idle = []
-    rises = []
-    for _ in range(400):
-        await FallingEdge(dut.clk_i)
-        pending = bench.port.in_flight() or bench.port.idx.bursts or bench.port.vtx.bursts
-        if int(dut.idle_o.value) and pending:
-            early_idle.append(bench.port.cycle)
-        valid = int(dut.prim_valid_o.value)
-        if valid and not prim_prev:
-            rises.append(bench.port.cycle)
-        prim_prev = valid
-    assert not bench.port.order, "reads still unanswered 400 cycles after the abort"
-    assert int(dut.idle_o.value), "unit not idle after the abort drained"
-    dut.abort_i.value = 0
-    await RisingEdge(dut.clk_i)
-
-    accepted_after = len(bench.port.log) - reads_before
-    dut._log.info("abort with %d reads in flight, %d primitives out, %d reads accepted after it",
-                  in_flight, received_before, accepted_after)
-    errors = bench.idx.errors + bench.vtx.errors + bench.order.errors
-    assert not errors, errors[:5]
-    assert accepted_after <= offered, f"{accepted_after} reads accepted after the abort, {offered} offered at it"
-    assert not early_idle, f"idle with reads in flight at cycles {early_idle[:4]}"
-    assert not rises, f"primitive offered during the abort at cycles {rises[:4]}"
-
-    # What left before the abort is the start of the model's primitives
-    expected = []
-    for draw in sent:
         expected += reference(draw, bench.mem)
-    assert len(bench.received) <= len(expected)
-    for n, (got, exp) in enumerate(zip(bench.received, expected)):
-        assert (got["kind"], got["draw_idx"], got["v"]) == (exp["kind"], exp["draw_idx"], exp["v"]), \
-            f"prim {n} before the abort differs from the model"
-
-    # The unit works normally after the abort
-    bench.order.clear()
-    before = len(bench.received)
-    draw = random_draw(bench.rng, TOPO_TRI_STRIP, 1, 7, count=12, restart=True)
-    draw["vertex_base"] = 0x800000
-    write_indices(bench.rng, bench.mem, draw, [0, 1, 2, 3, draw["restart_index"], 4, 5, 6, 7, 8, 9, 10])
-    await bench.send(draw)
-    await bench.wait_idle()
-    bench.received = bench.received[before:]
-    bench.check(reference(draw, bench.mem))
+    await bench.wait_idle(limit=100000)
+    bench.check(expected)
