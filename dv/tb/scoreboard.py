@@ -126,7 +126,8 @@ def compare_memory(actual, expected, exclude, targets, tolerance, log, max_repor
 
 class RecordScoreboard:
     """Takes every signature record that the block writes on the fence client, with an image of its pass's
-    target taken at the record's write address, and checks it against crc32 of that image and the model."""
+    target copied when the record's write address is accepted, and checks it against crc32 of that image and
+    the model."""
 
     def __init__(self, memory, log):
         self.memory, self.log = memory, log
