@@ -72,5 +72,6 @@ mdr_tri_planes.sv
 mdr_tri_record.sv
 mdr_tri_row.sv
 mdr_tri_setup.sv
+mdr_vertex_decode.sv
 mdr_vertex_fetch.sv
 mdr_wr_history.sv

@@ -1,4 +1,4 @@
-// Vertex reads and decode in index order into the vertex store, with a cache of stored vertices keyed by index.
+// Vertex reads in index order for the vertex store, with a cache of stored vertices keyed by index.
 module mdr_vertex_fetch
   import mdr_pkg::*;
 #(
@@ -60,13 +60,10 @@ module mdr_vertex_fetch
   localparam int unsigned Entries     = (Cfg.VertexCache > 1) ? Cfg.VertexCache : 2;
   localparam int unsigned EntryW      = $clog2(Entries);
   localparam int unsigned BufCountW   = $clog2(BufBeats + 1);
-  localparam int unsigned MaxBeats    = 4;   // 48 bytes at any word offset
-  localparam int unsigned WordsMax    = 4 + MaxAttrs;
   localparam int unsigned BeatIdxW    = AddrW - 4;
   localparam int unsigned SpanW       = 44;  // bytes of a run, count times stride
   localparam int unsigned RunLeftW    = SpanW - 4;
   localparam int unsigned BurstW      = $clog2(MaxBurst + 1);
-  localparam int unsigned QueueW      = $clog2(QueueDepth);
   localparam int unsigned OrderCountW = $clog2(OrderDepth + 1);
 
   typedef struct packed {
@@ -571,234 +568,52 @@ module mdr_vertex_fetch
     .count_o    (buf_count)
   );
 
-  // SLOT MAP
-  // Each cache entry names the store slot of its latest fill. The map moves in
-  // decode order, so a hit finds the fill that its tag matched, and a live
-  // entry keeps its slot from being written.
-  logic [Entries-1:0][SlotW-1:0] entry_slot_q;
-  logic [Entries-1:0]            entry_live_q;
-  logic [Entries-1:0]            entry_live_next;
-  logic [Slots-1:0]              cache_slots;
-  logic [Slots-1:0]              queue_slots;
-  logic [Slots-1:0]              free_slots;
-  logic [SlotW-1:0]              free_slot;
-  logic                          free_any;
+  // DECODE
+  logic decode_busy;
 
-  always_comb begin
-    cache_slots = '0;
-    for (int unsigned e = 0; e < Entries; e++) begin
-      if (entry_live_q[e]) begin
-        cache_slots[entry_slot_q[e]] = 1'b1;
-      end
-    end
-  end
-
-  assign free_slots = ~(cache_slots | queue_slots | held_slots_i);
-  assign free_any   = |free_slots;
-
-  // Lowest free slot
-  always_comb begin
-    free_slot = '0;
-    for (int unsigned s = Slots; s > 0; s--) begin
-      if (free_slots[s-1]) begin
-        free_slot = SlotW'(s - 1);
-      end
-    end
-  end
-
-  // ASSEMBLY OF BEATS
-  logic [MaxBeats-2:0][DataW-1:0] gather_q;     // entry 0 keeps the final beat of the vertex before
-  logic [1:0]                     gather_count_q;
-  logic [2:0]                     gather_held;
-  logic                           head_miss;
-  logic                           head_whole;   // final beat of a miss at the buffer head
-  logic                           queue_push;
-  mdr_vertex_t                    decoded;
-
-  assign head_miss   = order_valid && !order_head.hit && !order_head.restart && !order_head.empty;
-  assign gather_held = {1'b0, gather_count_q} + {2'b00, order_head.shared};
-  assign head_whole  = head_miss && buf_valid && (gather_held + 3'd1 == order_head.beats);
-
-  // Words of the vertex from the gathered beats and the final beat
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The last word of the fourth beat is past any vertex
-  logic [MaxBeats-1:0][DataW-1:0]  span;
-  logic [MaxBeats*DataW-1:0]       span_bits;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [WordsMax-1:0][31:0]       words;
-
-  always_comb begin
-    for (int unsigned k = 0; k < MaxBeats; k++) begin
-      if (k < MaxBeats - 1 && 3'(k) < gather_held) begin
-        span[k] = gather_q[k];
-      end else if (3'(k) == gather_held) begin
-        span[k] = buf_data;
-      end else begin
-        span[k] = '0;
-      end
-    end
-    span_bits = span;
-    words     = span_bits[{2'b00, order_head.word_offset, 5'd0} +: WordsMax * 32];
-  end
-
-  always_comb begin
-    decoded.x         = words[0];
-    decoded.y         = words[1];
-    decoded.z         = words[2][ZW-1:0];
-    decoded.edge_flag = words[2][31];
-    decoded.rhw       = words[3];
-    for (int unsigned k = 0; k < MaxAttrs; k++) begin
-      decoded.attr[k] = (4'(k) < order_head.attr_count) ? words[4+k] : 32'h0;
-    end
-  end
-
-  // ELEMENT QUEUE
-  // Decoded elements wait here for the assembly, so that decode runs ahead
-  // of a primitive held in the output. A queued vertex keeps its slot, and a
-  // miss is written to the store as it enters.
-  typedef struct packed {
-    logic [SlotW-1:0] slot;
-    logic             vertex;
-    logic             restart;
-    logic             empty;
-    logic             last;
-  } elem_t;
-
-  elem_t [QueueDepth-1:0] queue_q;
-  logic [QueueDepth-1:0]  queue_valid_q;
-  logic [QueueW-1:0]      queue_wr_q;
-  logic [QueueW-1:0]      queue_rd_q;
-  logic                   queue_pop;
-  logic                   head_ready;
-  elem_t                  queue_in;
-  elem_t                  queue_head;
-
-  always_comb begin
-    queue_slots = '0;
-    for (int unsigned q = 0; q < QueueDepth; q++) begin
-      if (queue_valid_q[q] && queue_q[q].vertex) begin
-        queue_slots[queue_q[q].slot] = 1'b1;
-      end
-    end
-  end
-
-  // A hit names the slot of its entry. A miss waits for its final beat and a
-  // free slot.
-  always_comb begin
-    head_ready    = 1'b0;
-    queue_in.slot = free_slot;
-    if (order_valid && !abort_i) begin
-      if (order_head.restart || order_head.empty) begin
-        head_ready    = 1'b1;
-      end else if (order_head.hit) begin
-        head_ready    = 1'b1;
-        queue_in.slot = entry_slot_q[order_head.entry];
-      end else begin
-        head_ready    = head_whole && free_any;
-      end
-    end
-  end
-
-  assign queue_in.vertex  = !order_head.restart && !order_head.empty;
-  assign queue_in.restart = order_head.restart;
-  assign queue_in.empty   = order_head.empty;
-  assign queue_in.last    = order_head.last;
-
-  assign queue_push     = head_ready && !queue_valid_q[queue_wr_q];
-  assign order_pop      = queue_push;
-  assign store_write_o  = queue_push && head_miss;
-  assign store_slot_o   = free_slot;
-  assign store_vertex_o = decoded;
-  assign buf_pop        = store_write_o || (head_miss && !abort_i && buf_valid &&
-                                            (gather_held + 3'd1 < order_head.beats));
-
-  assign queue_head    = queue_q[queue_rd_q];
-  assign out_valid_o   = queue_valid_q[queue_rd_q] && !abort_i;
-  assign out_slot_o    = queue_head.slot;
-  assign out_restart_o = queue_head.restart;
-  assign out_empty_o   = queue_head.empty;
-  assign out_last_o    = queue_head.last;
-  assign queue_pop     = out_valid_o && out_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_valid_q <= '0;
-      queue_wr_q    <= '0;
-      queue_rd_q    <= '0;
-    end else if (abort_i) begin
-      queue_valid_q <= '0;
-      queue_wr_q    <= '0;
-      queue_rd_q    <= '0;
-    end else begin
-      if (queue_push) begin
-        queue_valid_q[queue_wr_q] <= 1'b1;
-        queue_wr_q                <= queue_wr_q + 1'b1;
-      end
-      if (queue_pop) begin
-        queue_valid_q[queue_rd_q] <= 1'b0;
-        queue_rd_q                <= queue_rd_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (queue_push) begin
-      queue_q[queue_wr_q] <= queue_in;
-    end
-  end
-
-  always_comb begin
-    entry_live_next = entry_live_q;
-    if (queue_push && order_head.first) begin
-      entry_live_next = '0;
-    end
-    if (store_write_o && order_head.fill) begin
-      entry_live_next[order_head.entry] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gather_count_q <= '0;
-      entry_live_q   <= '0;
-      entry_slot_q   <= '0;
-    end else if (abort_i) begin
-      gather_count_q <= '0;
-      entry_live_q   <= '0;
-    end else begin
-      if (store_write_o) begin
-        gather_count_q <= '0;
-      end else if (buf_pop) begin
-        gather_count_q <= gather_count_q + 1'b1;
-      end
-      entry_live_q <= entry_live_next;
-      if (store_write_o && order_head.fill) begin
-        entry_slot_q[order_head.entry] <= free_slot;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (store_write_o) begin
-      gather_q[0] <= buf_data;
-    end else if (buf_pop) begin
-      gather_q[gather_held[1:0]] <= buf_data;
-    end
-  end
+  mdr_vertex_decode #(
+    .Cfg       (Cfg),
+    .Slots     (Slots),
+    .QueueDepth(QueueDepth)
+  ) u_decode (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .abort_i            (abort_i),
+    .order_valid_i      (order_valid),
+    .order_pop_o        (order_pop),
+    .order_hit_i        (order_head.hit),
+    .order_fill_i       (order_head.fill),
+    .order_first_i      (order_head.first),
+    .order_shared_i     (order_head.shared),
+    .order_restart_i    (order_head.restart),
+    .order_empty_i      (order_head.empty),
+    .order_last_i       (order_head.last),
+    .order_entry_i      (order_head.entry),
+    .order_beats_i      (order_head.beats),
+    .order_word_offset_i(order_head.word_offset),
+    .order_attr_count_i (order_head.attr_count),
+    .beat_valid_i       (buf_valid),
+    .beat_pop_o         (buf_pop),
+    .beat_data_i        (buf_data),
+    .out_valid_o        (out_valid_o),
+    .out_ready_i        (out_ready_i),
+    .out_slot_o         (out_slot_o),
+    .out_restart_o      (out_restart_o),
+    .out_empty_o        (out_empty_o),
+    .out_last_o         (out_last_o),
+    .store_write_o      (store_write_o),
+    .store_slot_o       (store_slot_o),
+    .store_vertex_o     (store_vertex_o),
+    .held_slots_i       (held_slots_i),
+    .busy_o             (decode_busy)
+  );
 
   assign idle_o = !a_valid_q && !b_valid_q && !open_valid_q && !ar_valid_q && !run_busy &&
                   (outstanding_q == '0) &&
-                  !order_valid && !buf_valid && !(|queue_valid_q);
+                  !order_valid && !buf_valid && !decode_busy;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  if (Slots < Entries + 2) begin : g_slots_check
-    $error("the vertex store needs at least two slots beyond the cache entries");
-  end
-  if ((QueueDepth & (QueueDepth - 1)) != 0) begin : g_queue_check
-    $error("the element queue depth must be a power of two");
-  end
-
   a_ar_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_req_o.ar_valid && !rd_rsp_i.ar_ready |=> rd_req_o.ar_valid && $stable(rd_req_o));
   a_no_4k_cross : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -807,15 +622,6 @@ module mdr_vertex_fetch
     rd_rsp_i.r_valid && !abort_i |-> buf_in_ready);
   a_beat_expected : assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_rsp_i.r_valid |-> outstanding_q != '0);
-  a_out_hold : assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
-    out_valid_o && !out_ready_i |=> out_valid_o && $stable(queue_head));
-  a_hit_live : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    order_valid && order_head.hit |-> entry_live_q[order_head.entry]);
-  a_store_free : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    store_write_o |-> !held_slots_i[store_slot_o] && !cache_slots[store_slot_o] &&
-                      !queue_slots[store_slot_o]);
-  a_slot_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    queue_push && queue_in.vertex |-> (SlotW + 1)'(queue_in.slot) < (SlotW + 1)'(Slots));
   a_one_issuer : assert property (@(posedge clk_i) disable iff (!rst_ni)
     issue_run |-> !issue_first && !issue_second && !b_second_q && !issue_open);
   a_request_once : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -838,8 +644,6 @@ module mdr_vertex_fetch
     issue_run |-> (run_burst != '0) && (run_left_q != '0));
   a_run_loads_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
     run_load |-> !run_busy);
-  a_shared_span : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    order_valid && order_head.shared |-> !order_head.hit && (order_head.beats >= 3'd2));
 `endif
 
 endmodule

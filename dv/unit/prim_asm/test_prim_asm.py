@@ -646,7 +646,7 @@ async def test_slow_setup_store(dut):
     # evicted before the output is taken, so every slot of the store is held.
     bench = Bench(dut, seed=7, latency=12, ready_pct=90, gap_pct=5, prim_ready_pct=10)
     await bench.start()
-    fetch = dut.u_dut.u_vertex_fetch
+    fetch = dut.u_dut.u_vertex_fetch.u_decode
     full = []
 
     async def count_full_store():
