@@ -1,0 +1,1 @@
+sig_crc_check.sv
