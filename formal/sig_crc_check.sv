@@ -2,10 +2,10 @@
 module sig_crc_check
 `ifdef FORMAL
 (
-  input logic        clk_i,
-  input logic [31:0] state,
+  input logic         clk_i,
+  input logic [31:0]  state,
   input logic [127:0] data,
-  input logic [3:0]  mask
+  input logic [3:0]   mask
 )
 `endif
 ;
