@@ -15,7 +15,7 @@ from env import RastTest  # noqa: E402
 from mdr_model import Model  # noqa: E402
 from phase_bound import MEMORY_LATENCY  # noqa: E402
 from regs import (REG_CNT_CULL, REG_ID, REG_IRQ_ENABLE, REG_LAST_TILE, REG_PASS_COUNT, REG_RING_BASE,  # noqa: E402
-                  REG_STATUS, REG_TIME_LIMIT, REG_VERSION)
+                  REG_STATUS, REG_TIME_LIMIT, REG_VERSION, VERSION)
 from ring import TOPO_LINES, TOPO_POINTS, TOPO_TRIS, DrawState, PassLayout, Scene, Vtx
 from stimulus import color, random_triangle
 
@@ -376,7 +376,7 @@ class test_reset_mid_traffic(RastTest):
             env._fail(f"first AXI4-Lite read accepted at edge {waited}, presented at edge {first_valid}")
         if value != 0x4D445231:
             env._fail(f"ID read after reset gave {value:#x}")
-        if await env.lite.read_dword(REG_VERSION) != 0x00010000:
+        if await env.lite.read_dword(REG_VERSION) != VERSION:
             env._fail("VERSION wrong after reset")
 
         # a correct frame after the reset
@@ -486,14 +486,14 @@ class test_registers(RastTest):
     async def scenario(self, env):
         dut = env.dut
         lite = env.lite
-        expect = {REG_ID: 0x4D445231, REG_VERSION: 0x00010000, REG_STATUS: 0x1, REG_PASS_COUNT: 0, REG_LAST_TILE: 0}
+        expect = {REG_ID: 0x4D445231, REG_VERSION: VERSION, REG_STATUS: 0x1, REG_PASS_COUNT: 0, REG_LAST_TILE: 0}
         for reg, want in expect.items():
             got = await lite.read_dword(reg)
             if got != want:
                 env._fail(f"register {reg:#x} reads {got:#x} after reset, expected {want:#x}")
 
         # RW fields, reserved bits and byte strobes
-        for reg, value, want in ((REG_RING_BASE, 0x12345678, 0x12345670), (REG_IRQ_ENABLE, 0xFFFFFFFF, 0x3F),
+        for reg, value, want in ((REG_RING_BASE, 0x12345678, 0x12345670), (REG_IRQ_ENABLE, 0xFFFFFFFF, 0x7F),
                                  (REG_TIME_LIMIT, 0x11223344, 0x11223344), (REG_CNT_CULL, 77, 77)):
             await lite.write_dword(reg, value)
             got = await lite.read_dword(reg)
