@@ -320,6 +320,16 @@ Setup rate
 
 The setup units take a new triangle every 4 cycles. The binner keeps that rate for records of at most 3 beats with one tile each, also when every record lands on a tile whose open block is not in the binner's cache, so that a record and the eviction it causes take at most 4 beats of the write port. Larger records are bound by the write port at one beat a cycle.
 
+Vertices reach setup at that rate only if index and vertex reads run far enough ahead of assembly to hide the memory latency. Index fetch and vertex fetch therefore run ahead across restarts and from one draw into the next, and stop only when their queues are full. We size them from the read latency and the beats per vertex. A read spends 40 cycles in memory and about 8 more in the address and data registers of the arbiter and of fetch, so about 48 beats must be in flight to keep the 16-byte port busy. A vertex of ``16 + 4*attr_count`` bytes takes one to three beats where its stride keeps it aligned, so up to 48 vertices of one beat, 24 of two or 16 of three are in flight at once.
+
+* The order queue between the vertex requests and their decode holds 64 entries, enough for 48 one-beat vertices and the restart markers among them.
+* The vertex beat buffer holds 128 beats, and a burst is requested only against free room in it.
+* The port allows 16 bursts in flight for all clients, so 48 beats need bursts of three beats or more on average. Cache misses that start in the last beat of the miss before or in the beat after it are read as one burst of up to 16 beats within a 4 KB page. That burst is issued in the first cycle in which no miss joins it, and it waits only while the order queue is full and holds entries older than the burst.
+* Index fetch hands on one index a cycle at most. Its beat buffer holds 16 beats, it reads in bursts of up to 8 beats, and it requests the indices of the two draws queued behind the one it walks.
+* The first vertex of a draw arrives about two round trips after the draw is taken, one for its indices and one for the vertex. Primitive assembly holds 8 draws, which keeps setup busy down to draws of about three triangles.
+
+Vertices still reach assembly in index order, and a restart still ends its strip. An abort starts no read: the burst being collected is dropped, each fetch client offers one read at a time from a register, and every read in flight returns before primitive assembly reports idle.
+
 Render pipeline
 ---------------
 
