@@ -54,6 +54,7 @@ module mdr_cmd_seq
   input  logic                  bus_err_i,
   input  logic [AddrW-1:0]      bus_err_addr_i,
   input  logic [3:0]            bus_err_client_i,
+  input  logic                  bus_err_pending_i,  // a write error response not yet past bus_err_i
   output logic                  abort_req_o,    // an abort source fires in this cycle
 
   // Fences
@@ -165,7 +166,8 @@ module mdr_cmd_seq
   logic                 sig_on_q;          // the pass has a region enabled
   logic                 sig_fixed_q;
   logic                 sig_late;
-  logic                 sig_wait;
+  logic                 plain_end;
+  logic                 end_wait;
   logic                 record_started_q;
 
   mdr_pass_t            pass_q;
@@ -203,12 +205,13 @@ module mdr_cmd_seq
   assign wptr_off  = ring_wptr_i & size_mask & ~32'hF;
 
   // BEAT INTAKE
-  // A SIGNATURE behind the skipped END_PASS of a draining pass waits at its header until
-  // that pass has written its record, so the record keeps the configuration of its pass.
+  // A command behind the skipped END_PASS of a draining pass waits at its header until that
+  // pass has ended and written its record. It is then checked as a command outside a pass, and
+  // a SIGNATURE cannot change the record of the pass before it.
   assign header       = (state_q == SeqHeader);
-  assign sig_wait     = (hdr_opcode == OpSignature) && !skip_q && pass_active_q && pass_closed_q;
+  assign end_wait     = pass_active_q && pass_closed_q && !skip_q;
   assign beat_ready_o = enable_i && (
-                        (header && !ring_halt_q && (beat_off_q != wptr_off) && !sig_wait) ||
+                        (header && !ring_halt_q && (beat_off_q != wptr_off) && !end_wait) ||
                         (state_q == SeqBody));
   assign take         = beat_valid_i && beat_ready_o;
   assign hdr_opcode   = beat_data_i[7:0];
@@ -260,7 +263,7 @@ module mdr_cmd_seq
         endcase
       end
       SeqDrawSend:  retire = draw_ready_i;
-      SeqRender:    retire = render_seen_q && !abort_q && (!sig_on_q || sig_record_done_i);
+      SeqRender:    retire = !abort_q && (sig_on_q ? sig_record_done_i : plain_end);
       SeqPassEnd:   retire = !pass_active_q;
       SeqFenceWait: retire = fence_idle_i;
       default:      retire = 1'b0;
@@ -512,9 +515,11 @@ module mdr_cmd_seq
   end
 
   // PASS AND ABORT
-  // The status of a pass with a region enabled is fixed at the end of its render phase, so
-  // an abort from that cycle on is ignored until its record is written.
-  assign sig_late     = sig_on_q && (sig_fixed_q || render_done_i);
+  // A pass completes at render done, but not while a write error is still on its way to
+  // bus_err_i. The arbiter holds a write error back while it reports read errors, so the error
+  // of the last store response can come after render done, and it must still abort the pass.
+  // A pass with a region enabled fixes its status there and ignores every later abort.
+  assign sig_late     = sig_on_q && (sig_fixed_q || sig_take_o);
   assign bus_err_pass = bus_err_i && (bus_err_client_i != {1'b0, 3'(RdRing)});
   assign time_hit     = pass_active_q && !abort_q && !sig_late && (time_limit_q != '0) &&
                         (time_count_q == time_limit_q);
@@ -524,14 +529,15 @@ module mdr_cmd_seq
                         !draw_valid_q;
   assign endpass_seen = endpass_seen_q ||
                         ((state_q == SeqExec) && (opcode_q == OpEndPass) && !skip_q);
-  assign normal_end   = (state_q == SeqRender) && render_seen_q && !abort_q;
+  assign plain_end    = render_seen_q && !bus_err_pending_i;
+  assign normal_end   = (state_q == SeqRender) && !abort_q && (sig_on_q ? sig_fixed_q : plain_end);
 
   // A pass with a region enabled writes its record first and ends at the record's response
   assign end_ready   = abort_end || normal_end;
   assign pass_finish = sig_on_q ? sig_record_done_i : end_ready;
 
   assign sig_take_o         = sig_on_q && pass_active_q && !abort_q && !sig_fixed_q &&
-                              render_done_i;
+                              (render_done_i || render_seen_q) && !bus_err_pending_i;
   assign sig_record_start_o = sig_on_q && end_ready && !record_started_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -721,6 +727,10 @@ module mdr_cmd_seq
     pass_active_q && sig_on_q ##1 !pass_active_q |-> $past(sig_record_done_i));
   a_sig_not_in_pass : assert property (@(posedge clk_i) disable iff (!rst_ni)
     sig_word_we_o |-> !pass_active_q);
+  a_write_err_pending : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bus_err_i && bus_err_client_i[3] |-> bus_err_pending_i);
+  a_fix_after_errors : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sig_take_o || (normal_end && !sig_on_q) |-> !bus_err_pending_i);
 `endif
 
 endmodule

@@ -24,6 +24,7 @@ module mdr_mem_arb
   output logic                       bus_err_o,
   output logic [AddrW-1:0]           bus_err_addr_o,
   output logic [3:0]                 bus_err_client_o,  // {is_write, id}
+  output logic                       wr_err_pending_o,  // a write error until it is on bus_err_o
   output logic                       idle_o
 );
 
@@ -135,6 +136,7 @@ module mdr_mem_arb
   assign bus_err_o        = bus_err_q;
   assign bus_err_addr_o   = bus_err_addr_q;
   assign bus_err_client_o = bus_err_client_q;
+  assign wr_err_pending_o = wr_err || wr_err_held_q || (bus_err_q && bus_err_client_q[3]);
   assign idle_o           = rd_idle && wr_idle && !wr_err_held_q && !bus_err_q;
 
   // ASSERTIONS

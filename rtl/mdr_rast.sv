@@ -373,6 +373,7 @@ module mdr_rast
   logic             bus_err;
   logic [AddrW-1:0] bus_err_addr;
   logic [3:0]       bus_err_client;
+  logic             bus_err_pending;
   logic             arb_idle;
 
   mdr_mem_arb #(
@@ -395,6 +396,7 @@ module mdr_rast
     .bus_err_o       (bus_err),
     .bus_err_addr_o  (bus_err_addr),
     .bus_err_client_o(bus_err_client),
+    .wr_err_pending_o(bus_err_pending),
     .idle_o          (arb_idle)
   );
 
@@ -465,6 +467,7 @@ module mdr_rast
     .bus_err_i        (bus_err),
     .bus_err_addr_i   (bus_err_addr),
     .bus_err_client_i (bus_err_client),
+    .bus_err_pending_i(bus_err_pending),
     .reject_inc_i     (reject_inc),
     .cull_inc_i       (cull_inc),
     .tile_stored_i    (tile_stored),

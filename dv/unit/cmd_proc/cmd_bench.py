@@ -167,6 +167,7 @@ class Bench:
         self.idle_hold = 0
         self.idle_left = 0
         self.abort_q = 0
+        self.irq_q = 0
         self.inputs = {}
         self.pool_arms = []
         self.lite_busy = False
@@ -190,7 +191,8 @@ class Bench:
                      "ring_ar_ready", "ring_r_data", "ring_r_err", "ring_r_last", "ring_r_valid",
                      "fence_aw_ready", "fence_w_ready", "fence_b_err", "fence_b_valid",
                      "draw_ready", "geom_done", "render_done", "pool_stall", "bus_err",
-                     "bus_err_addr", "bus_err_client", "reject_inc", "cull_inc", "tile_stored",
+                     "bus_err_addr", "bus_err_client", "bus_err_pending", "reject_inc",
+                     "cull_inc", "tile_stored",
                      "tile_stored_idx", "sig_values", "sig_busy"):
             getattr(dut, name).value = 0
         dut.s_axil_wstrb.value = 0xF
@@ -336,7 +338,8 @@ class Bench:
         else:
             dut.ring_r_valid.value = 0
 
-        # fence writes, whose error responses the memory arbiter also reports two cycles later
+        # fence writes, whose error responses the memory arbiter also reports two cycles later,
+        # pending from the cycle after the response
         dut.fence_aw_ready.value = int(rng.random() < 0.6)
         dut.fence_w_ready.value = int(rng.random() < 0.6)
         if self.fence_b and self.fence_b[0][0] <= self.cycle:
@@ -349,6 +352,7 @@ class Bench:
                 self.pulse("bus_err", 1, delay=2)
                 self.pulse("bus_err_addr", addr, delay=2)
                 self.pulse("bus_err_client", 8 | FENCE_CLIENT, delay=2)
+                self.pulse("bus_err_pending", 1, length=2, delay=1)
         else:
             dut.fence_b_valid.value = 0
             dut.fence_b_err.value = 0
@@ -454,6 +458,11 @@ class Bench:
             self.pool_arms.append(c)
         if val(dut.render_done):
             self.events.append((c, "render_done", None))
+        if val(dut.bus_err):
+            self.events.append((c, "bus_err", val(dut.bus_err_client)))
+        if val(dut.irq) and not self.irq_q:
+            self.events.append((c, "irq", None))
+        self.irq_q = val(dut.irq)
         self.sample_planned()
 
     # PLANNED ACCESSES
@@ -522,6 +531,18 @@ class Bench:
     # HELPERS
     def pulse(self, name, value=1, length=1, delay=0):
         self.inputs[name] = deque([0] * delay + [value] * length + [0])
+
+    def report_error(self, cycle, addr, client, held=0):
+        """The arbiter's report of an error response on bus_err in the given cycle. A write error
+        is pending from the cycle after its response reached the client, two cycles before the
+        report, and read errors reported meanwhile hold it back by held cycles more."""
+        delay = cycle - self.cycle - 1
+        assert delay >= held + 1, f"report at cycle {cycle} planned too late"
+        self.pulse("bus_err", 1, delay=delay)
+        self.pulse("bus_err_addr", addr, delay=delay)
+        self.pulse("bus_err_client", client, delay=delay)
+        if client & 8:
+            self.pulse("bus_err_pending", 1, length=2 + held, delay=delay - 1 - held)
 
     async def wait_for(self, predicate, limit=5000, text="condition"):
         for _ in range(limit):

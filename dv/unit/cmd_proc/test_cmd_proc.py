@@ -321,9 +321,7 @@ async def test_bus_error_abort(dut):
         bench.pulse("bus_err", 1)
         await ClockCycles(dut.clk_i, 10)
         assert not any(e[1] == "abort" for e in bench.events), "ring bus error aborted the pass"
-        bench.pulse("bus_err_addr", 0xDEAD0040, length=2)
-        bench.pulse("bus_err_client", 0xA, length=2)
-        bench.pulse("bus_err", 1)
+        bench.report_error(bench.cycle + 3, 0xDEAD0040, 0xA)
 
     await abort_scenario(bench, trigger, BUS_ERROR)
     assert await bench.read(ERR_ADDR) == 0xDEAD0040
@@ -446,6 +444,7 @@ async def test_pool_arm(dut):
 
     # a bus error in the cycle of the write wins
     bench.pulse("bus_err_client", 0xA, length=3)
+    bench.pulse("bus_err_pending", 1, length=2)
     bench.pulse("bus_err", 1, delay=1)
     await bench.write(POOL_EXT_ARM, 0)
     await ClockCycles(dut.clk_i, 3)
@@ -896,7 +895,8 @@ async def test_sig_mismatch(dut):
 @cocotb.test()
 async def test_sig_abort_after_render(dut):
     """Once the render phase of a pass with regions has ended, host abort, bus error and time
-    limit no longer abort it, from the cycle of render done on."""
+    limit no longer abort it, from the cycle of render done on. A write error reported in that
+    cycle was pending before it and still aborts."""
     bench = await start_sig_bench(dut, seed=46)
     rng = bench.rng
     bench.record_b_latency = 40
@@ -906,9 +906,11 @@ async def test_sig_abort_after_render(dut):
     cfg.expected = list(values)
     await bench.submit([cfg.command(rng)])
 
-    # (source, cycle of the request relative to render done, status)
+    # (source, cycle of the request relative to render done, status); a bus error is a write
+    # error pending from the cycle before its report, so the one at 2 comes from a response in
+    # the cycle of render done
     cases = [("host", -1, HOST_ABORT), ("host", 0, DONE), ("host", 1, DONE), ("host", 30, DONE),
-             ("bus", -1, BUS_ERROR), ("bus", 0, DONE), ("bus", 2, DONE), ("bus", 20, DONE)]
+             ("bus", -1, BUS_ERROR), ("bus", 0, BUS_ERROR), ("bus", 2, DONE), ("bus", 20, DONE)]
     for k, (source, offset, status) in enumerate(cases):
         await bench.write(IRQ_STATUS, 0x7F)
         await bench.submit(sig_pass_cmds(rng, fence_value=k))
@@ -920,10 +922,7 @@ async def test_sig_abort_after_render(dut):
         else:
             while bench.cycle < render_done + offset - 3:
                 await FallingEdge(dut.clk_i)
-            delay = render_done + offset - bench.cycle - 1
-            bench.pulse("bus_err_client", 0xA, delay=delay)
-            bench.pulse("bus_err_addr", 0xBAD00000 + k, delay=delay)
-            bench.pulse("bus_err", 1, delay=delay)
+            bench.report_error(render_done + offset, 0xBAD00000 + k, 0xA)
         await wait_fences(bench, k + 1)
         text = f"{source} at {offset}"
         assert event_cycles(bench, "render_done")[-1] == render_done, text
@@ -1100,3 +1099,195 @@ async def test_sig_reset(dut):
     await wait_fences(bench, 2)
     assert len(bench.record_writes) == 1
     assert bench.sig_layouts[-1] == signature_off().layout()
+
+
+# COMMANDS BEHIND A SKIPPED END_PASS
+async def abort_source(bench, source, k):
+    """Aborts the running pass by a host write, a store error or the time limit."""
+    if source == "host":
+        await bench.write(CTRL, 3)
+    elif source == "bus":
+        bench.report_error(bench.cycle + 4, 0xBAD10000 + 64 * k, 0xA)
+    await bench.wait_for(lambda: len(event_cycles(bench, "abort")) > k, text=f"abort {k}")
+    if source == "time":
+        await bench.write(TIME_LIMIT, 0)
+
+
+@cocotb.test()
+async def test_behind_skipped_end_pass(dut):
+    """A command right behind the skipped END_PASS of an aborted pass waits at its header while
+    the units drain, and runs as a command outside a pass once that pass has ended."""
+    bench = await start_sig_bench(dut, seed=51)
+    rng = bench.rng
+    values = random_values(rng)
+    set_values(bench, values)
+    cfg = SigConfig.random(rng, base=RECORD_BASE, slots=16, enable=0x33, compare=0x33)
+    cfg.expected = list(values)
+    status_of = {"host": HOST_ABORT, "bus": BUS_ERROR, "time": TIME_LIMIT_ST}
+
+    # (command behind END_PASS, abort source, regions enabled)
+    cases = [("begin", "host", False), ("begin", "bus", True), ("begin", "time", False),
+             ("begin", "host", True), ("set_state", "host", False), ("draw", "bus", True),
+             ("end_pass", "time", False), ("fence", "host", True), ("nop", "bus", False),
+             ("signature", "time", True)]
+    passes = fences = records = 0
+    for k, (kind, source, regions) in enumerate(cases):
+        text = f"{kind} behind a pass aborted by {source}"
+        await bench.submit([(cfg if regions else signature_off()).command(rng)])
+        slot = 0
+        await bench.write(IRQ_STATUS, 0x7F)
+        await bench.write(IRQ_ENABLE, IRQ_CMD)
+        await bench.write(TIME_LIMIT, 250 if source == "time" else 0)
+        bench.draw_ready_rate = 0.0
+        bench.idle_hold = 150
+        fence_value = 0x40 + k
+        behind = {"begin": sig_pass_cmds(rng, fence_value=fence_value),
+                  "set_state": [set_state(random_state(rng)), fence(FENCE_BASE + 16 * fence_value,
+                                                                    fence_value)],
+                  "draw": [draw(count=77), fence(FENCE_BASE + 16 * fence_value, fence_value)],
+                  "end_pass": [end_pass(), fence(FENCE_BASE + 16 * fence_value, fence_value)],
+                  "fence": [fence(FENCE_BASE + 16 * fence_value, fence_value)],
+                  "nop": [nop(), fence(FENCE_BASE + 16 * fence_value, fence_value)],
+                  "signature": [signature_off().command(rng),
+                                fence(FENCE_BASE + 16 * fence_value, fence_value)]}[kind]
+        head = [begin_pass(layout_with(rng)), set_state(random_state(rng)), draw(), draw(),
+                end_pass()]
+        offsets = await bench.submit(head + behind)
+        draws_before = len(bench.draws)
+        await bench.wait_for(lambda: val(dut.draw_valid) == 1, text="draw")
+        await ClockCycles(dut.clk_i, 40)
+        await abort_source(bench, source, k)
+        abort = event_cycles(bench, "abort")[-1]
+        bench.draw_ready_rate = 1.0
+        passes += 1
+
+        # the pass drains with the command waiting at its header
+        await ClockCycles(dut.clk_i, 60)
+        status = await bench.read(STATUS)
+        assert status & 0x2 and not status & 0x8, f"{text}: status {status:#x} while draining"
+        assert all(c < abort for c in event_cycles(bench, "abort_end")), f"{text}: pass ended"
+        assert await bench.read(RING_RPTR) == offsets[5], f"{text}: command not waiting"
+        assert not (await bench.read(IRQ_STATUS)) & IRQ_CMD, f"{text}: command error in the drain"
+        await bench.write(IRQ_STATUS, 0x7F)   # so ERR_ADDR can take a later error
+        await bench.wait_for(lambda: any(c > abort for c in event_cycles(bench, "abort_end")),
+                             text="pass end")
+        end = event_cycles(bench, "abort_end")[-1]
+        if regions:
+            records += 1
+            await bench.wait_for(lambda: len(bench.record_writes) == records, text="record")
+            assert bench.record_writes[-1][1:] == (
+                cfg.address(slot), sig_record(cfg, passes, status_of[source], True, values))
+            slot += 1
+        fence_status = status_of[source]
+
+        if kind in ("set_state", "draw"):
+            # outside a pass: a command error once the pass has ended, and no abort
+            await bench.wait_for(lambda: any(c > abort for c in event_cycles(bench, "irq")),
+                                 text="error")
+            assert event_cycles(bench, "irq")[-1] > end, f"{text}: error before the pass end"
+            status = await bench.read(STATUS)
+            assert status & 0x8 and not status & 0x2, f"{text}: status {status:#x}"
+            assert await bench.read(RING_RPTR) == offsets[5]
+            assert await bench.read(ERR_ADDR) == offsets[5]
+            assert await bench.read(ERR_INFO) == CMD_ERROR
+            await bench.write(RING_RPTR, offsets[6])
+        elif kind == "begin":
+            # a new pass that runs to its end
+            passes += 1
+            fence_status = DONE
+            if regions:
+                records += 1
+        fences += 1
+        await wait_fences(bench, fences)
+        assert fence_records(bench)[-1] == (FENCE_BASE + 16 * fence_value,
+                                            [fence_value, fence_status, 0, 0]), text
+        assert bench.fence_writes[-1][0] > end, f"{text}: fence before the pass end"
+        assert await bench.read(PASS_COUNT) == passes, text
+        assert event_cycles(bench, "abort")[-1] == abort, f"{text}: a second abort"
+        if kind != "begin":
+            assert event_cycles(bench, "pass_start")[-1] < abort, f"{text}: a pass started"
+        if kind in ("set_state", "draw"):
+            assert (await bench.read(IRQ_STATUS)) & IRQ_CMD, text
+        else:
+            assert not (await bench.read(IRQ_STATUS)) & IRQ_CMD, f"{text}: command error"
+            assert not (await bench.read(STATUS)) & 0x8, f"{text}: ring halted"
+
+        # draws after the abort: the one in flight, then those of a new pass only
+        late = bench.draws[draws_before:]
+        if kind == "begin":
+            assert [d["eop"] for d in late][-2:] == [0, 1], f"{text}: draws {late}"
+            assert event_cycles(bench, "pass_start")[-1] > end, f"{text}: pass started early"
+            assert len(bench.record_writes) == records, text
+            if regions:
+                assert bench.record_writes[-1][1:] == (
+                    cfg.address(slot), sig_record(cfg, passes, DONE, True, values)), text
+                assert bench.record_writes[-2][0] < event_cycles(bench, "pass_start")[-1], text
+        else:
+            assert all(not d["eop"] and d["count"] != 77 for d in late), f"{text}: draws {late}"
+        if kind == "signature":
+            assert val(dut.sig_enable) == 0, f"{text}: SIGNATURE not taken after the pass"
+            assert bench.sig_layouts[-1] == cfg.layout()
+    await bench.write(IRQ_ENABLE, 0x7F)
+
+
+# ERROR RESPONSE TO THE LAST STORE
+@cocotb.test()
+async def test_store_error_after_render_done(dut):
+    """An error response to the last store burst aborts the pass with a bus error, whether the
+    arbiter reports it before render done or, held back by read errors, up to four cycles after
+    it. The store's last response reaches the store four cycles before render done."""
+    bench = await start_sig_bench(dut, seed=52)
+    rng = bench.rng
+    values = random_values(rng)
+    set_values(bench, values)
+    cfg = SigConfig.random(rng, base=RECORD_BASE, slots=32, enable=0xC3, compare=0xC3)
+    cfg.expected = list(values)
+    plain = signature_off()
+    response = -4    # the last store response at its client, from render done
+    k = records = 0
+    for regions in (True, False):
+        await bench.submit([(cfg if regions else plain).command(rng)])
+        slot = 0
+        for report in (-2, -1, 0, 1, 2, 3, 4):
+            text = f"report {report:+d} from render done, regions {regions}"
+            held = report - response - 2
+            await bench.write(IRQ_STATUS, 0x7F)
+            await bench.submit(sig_pass_cmds(rng, fence_value=k))
+            await bench.wait_for(lambda: len(bench.pending_render) > k, text="render start")
+            render_done = bench.pending_render[k]
+            while bench.cycle < render_done - 12:
+                await FallingEdge(dut.clk_i)
+            addr = 0xBAD20000 + 64 * k
+            bench.report_error(render_done + report, addr, 0xA, held=held)
+            await wait_fences(bench, k + 1)
+            k += 1
+            assert event_cycles(bench, "render_done")[-1] == render_done, text
+            reported = [c for c in event_cycles(bench, "bus_err") if c > render_done - 20]
+            assert reported == [render_done + report], f"{text}: reported at {reported}"
+            assert fence_records(bench)[-1][1][:2] == [k - 1, BUS_ERROR], text
+            assert [c for c in event_cycles(bench, "abort") if c > render_done - 20], text
+            assert (await bench.read(IRQ_STATUS)) & IRQ_BUS, text
+            assert await bench.read(ERR_ADDR) == addr, text
+            assert await bench.read(ERR_INFO) == BUS_ERROR | 0x8 | (2 << 4), text
+            if regions:
+                records += 1
+                assert bench.record_writes[-1][1:] == (
+                    cfg.address(slot), sig_record(cfg, k, BUS_ERROR, True, values)), text
+                slot += 1
+                assert await read_sig(bench) == sig_view(bench.record_writes[-1][2])
+                assert await bench.read(SIG_MISMATCH) == 0, text
+            assert len(bench.record_writes) == records, text
+            assert await bench.read(PASS_COUNT) == k, text
+
+    # without an error the same passes complete
+    for regions in (True, False):
+        await bench.submit([(cfg if regions else plain).command(rng)] +
+                           sig_pass_cmds(rng, fence_value=k))
+        await wait_fences(bench, k + 1)
+        k += 1
+        assert fence_records(bench)[-1][1][:2] == [k - 1, DONE]
+        if regions:
+            records += 1
+            assert bench.record_writes[-1][1:] == (cfg.address(0),
+                                                   sig_record(cfg, k, DONE, True, values))
+    assert len(bench.record_writes) == records
