@@ -398,8 +398,9 @@ module mdr_cmd_seq
     assign word_idx[w] = {header ? 3'd0 : beat_idx_q, 2'(w)};
   end
 
+  // A command refused at its header writes none of its words
   always_ff @(posedge clk_i) begin
-    if (take && !beat_err_i) begin
+    if (take && !beat_err_i && !(header && hdr_bad)) begin
       for (int w = 0; w < 4; w++) begin
         unique case (beat_opcode)
           OpSetState: begin
