@@ -1291,3 +1291,70 @@ async def test_store_error_after_render_done(dut):
             assert bench.record_writes[-1][1:] == (cfg.address(0),
                                                    sig_record(cfg, k, DONE, True, values))
     assert len(bench.record_writes) == records
+
+
+# REFUSED COMMANDS
+async def wait_halt(bench, limit=5000):
+    for _ in range(limit // 10):
+        if (await bench.read(STATUS)) & 0x8:
+            return
+        await ClockCycles(bench.clk, 10)
+    raise AssertionError("ring never halted")
+
+
+@cocotb.test()
+async def test_refused_command_changes_nothing(dut):
+    """A SET_STATE outside a pass and a SIGNATURE with a misaligned base are refused at their
+    header and change neither the draw state nor the signature configuration."""
+    bench = await start_sig_bench(dut, seed=53)
+    rng = bench.rng
+    values = random_values(rng)
+    set_values(bench, values)
+    cfg = SigConfig.random(rng, base=RECORD_BASE + 0x2000, slots=4, enable=0x5A, compare=0x0F)
+    cfg.expected[1] = values[1]
+    kept = random_state(rng)
+    refused = [~word & 0xFFFFFFFF for word in kept]
+
+    # the first pass sets the draw state and takes slot 0
+    await bench.submit([cfg.command(rng), begin_pass(layout_with(rng)), set_state(kept),
+                        draw(count=11), end_pass(), fence(FENCE_BASE + 16, 1)])
+    await wait_fences(bench, 1)
+
+    # SET_STATE outside a pass, then a pass with a draw after the restart
+    offsets = await bench.submit([nop(), set_state(refused), begin_pass(layout_with(rng)),
+                                  draw(count=22), end_pass(), fence(FENCE_BASE + 32, 2)])
+    await wait_halt(bench)
+    assert await bench.read(RING_RPTR) == offsets[1]
+    assert await bench.read(ERR_ADDR) == offsets[1]
+    assert await bench.read(ERR_INFO) == CMD_ERROR
+    assert not (await bench.read(STATUS)) & 0x2, "a pass is active"
+    await bench.write(IRQ_STATUS, 0x7F)
+    await bench.write(RING_RPTR, offsets[2])
+    await wait_fences(bench, 2)
+    draws = [d for d in bench.draws if not d["eop"]]
+    assert [d["count"] for d in draws] == [11, 22]
+    assert bench.slot_writes == [(0, kept), (0, kept)], "refused SET_STATE reached the table"
+    assert draws[1]["state"] == kept and draws[1]["draw_idx"] == 0
+    assert fence_records(bench)[-1] == (FENCE_BASE + 32, [2, DONE, 0, 0])
+
+    # SIGNATURE with a misaligned base and every other field changed
+    bad = SigConfig.random(rng, base=RECORD_BASE + 0x8020, slots=2, enable=0xA5, compare=0xF0)
+    offsets = await bench.submit([bad.command(rng), begin_pass(layout_with(rng)), draw(count=33),
+                                  end_pass(), fence(FENCE_BASE + 48, 3)])
+    await wait_halt(bench)
+    assert await bench.read(RING_RPTR) == offsets[0]
+    assert await bench.read(ERR_ADDR) == offsets[0]
+    assert await bench.read(ERR_INFO) == CMD_ERROR
+    assert val(dut.sig_enable) == cfg.enable, "refused SIGNATURE changed the enables"
+    await bench.write(IRQ_STATUS, 0x7F)
+    await bench.write(RING_RPTR, offsets[1])
+    await wait_fences(bench, 3)
+
+    # the third pass takes slot 2 of the first configuration, with its regions and values
+    records = [(cfg.address(n), sig_record(cfg, n + 1, DONE, True, values)) for n in range(3)]
+    assert [r[1:] for r in bench.record_writes] == records
+    assert bench.sig_layouts == [cfg.layout()] * 3
+    assert bench.slot_writes == [(0, kept)] * 3
+    assert fence_records(bench)[-1] == (FENCE_BASE + 48, [3, DONE, 0, 0])
+    assert await read_sig(bench) == sig_view(records[2][1])
+    assert await bench.read(PASS_COUNT) == 3
