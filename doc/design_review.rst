@@ -206,7 +206,7 @@ The architecture was reviewed before design work by reviewers who had no part in
 Review of the region signatures
 -------------------------------
 
-The region signatures of release 1.1 were reviewed by one reviewer who had no part in the plan.
+The region signatures of release 1.1 were reviewed by one reviewer who had no part in the plan. SR-1 to SR-5 are that review's findings.
 
 .. list-table::
    :header-rows: 1
@@ -242,5 +242,15 @@ The region signatures of release 1.1 were reviewed by one reviewer who had no pa
      - low
      - The test holds bit 2 or higher against the data, on two tiles of the same half (tiles i and i + 2, or a vertical pair), and checks that the stored image changed before it checks the signature.
      - ``test_rast_sig_fault.test_sig_stuck_bit``
+   * - SR-6
+     - Found while the feature was built, not by the review: an abort with the ring already written behind the pass. A ``BEGIN_PASS`` right behind the skipped ``END_PASS`` of the pass still draining was refused as a command error (``RING_HALT``), and ``SET_STATE``, ``DRAW``, ``FENCE`` and ``NOP`` ran during the drain.
+     - high
+     - Every command behind a skipped ``END_PASS`` waits at its header until the aborted pass has ended and written its record, and is then taken as a command outside a pass.
+     - ``test_rast_feat.test_feat_begin_behind_abort``, ``test_cmd_proc.test_behind_skipped_end_pass``
+   * - SR-7
+     - Found while the feature was built, not by the review: the memory arbiter holds a write error back behind read errors that it reports in consecutive cycles, so an error response to the last store burst was reported after render done. The pass reported completed, and with regions wrote a valid record, over a target whose last burst had failed.
+     - high
+     - A pass completes only when render done has come and no write error response is pending in the arbiter. An error on the last store burst therefore always aborts the pass with a bus error, and its record has valid clear.
+     - ``test_cmd_proc.test_store_error_after_render_done``, ``test_rast_feat.test_feat_last_store_error``
 
 The review also confirmed that the chained CRC detects the repeated error that per-tile CRCs combined by XOR cancel, and that the data term of the update can be formed per pixel and shared by all regions.

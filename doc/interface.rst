@@ -185,9 +185,10 @@ A pass with at least one signature region enabled is called a signature pass bel
 
 Concurrent accesses resolve as follows.
 
-* A write to ``IRQ_STATUS`` in the same cycle as a new event of the same bit leaves the bit set: the event wins over the clear. This holds for the signature-mismatch bit as for the others.
-* A read of ``SIG_STATUS`` in the cycle in which a signature pass ends returns the status of the pass before it and latches that earlier pass's number and signatures, so the read and the reads behind it see the earlier pass. A pass end never changes the latch.
-* A write to ``SIG_MISMATCH`` in the cycle in which a signature pass sets some of its bits leaves those bits set, as in ``IRQ_STATUS``. ``SIG_FIRST`` then takes the new pass number when the pass sets a bit and no bit of ``SIG_MISMATCH`` survives the write.
+* A write to ``IRQ_STATUS`` in the same cycle as a new event of the same bit leaves the bit set: the event wins over the clear.
+* A pass end reaches the registers in two steps. Let the pass end at the command processor in cycle b, which for a signature pass is the cycle in which its record's write response arrives there (see the timing in Pass sequence). ``STATUS.PASS_ACTIVE`` reads 0 from cycle b + 1. ``PASS_COUNT``, bits 5 and 6 of ``IRQ_STATUS`` and the signature registers change together at the clock edge that ends cycle b + 1, called the pass-end edge in the next two items.
+* A read of ``SIG_STATUS`` whose AR handshake takes place at the pass-end edge returns the status of the pass before and latches that pass's number and signatures, so the read and the reads behind it see the earlier pass. A pass end never changes the latch.
+* A write-one-to-clear of ``SIG_MISMATCH``, or of bit 6 of ``IRQ_STATUS``, whose AW and W handshakes have both taken place by the pass-end edge leaves the bits that the pass sets still set. ``SIG_FIRST`` takes the new pass number when the pass sets a bit and no bit of ``SIG_MISMATCH`` survives the write.
 * ``RING_WPTR`` may be written at any time. The command processor compares it with its read pointer each cycle and fetches while they differ. A write of a value equal to the read pointer stops fetching after the current command.
 * ``RING_RPTR`` is read by the host as the command processor's own pointer. A write while the ring is being processed is ignored with an OKAY response.
 * ``POOL_EXT_ARM`` written in the same cycle as ``CTRL.ABORT`` is ignored: the abort wins. Writes to ``POOL_EXT_ARM`` while the binner is not stalled are ignored.
@@ -240,7 +241,7 @@ The ring is a circular buffer of 16-byte beats in memory at ``RING_BASE``. A com
 
 Topologies: 0 point list, 1 line list, 2 line strip, 3 triangle list, 4 triangle strip, 5 triangle fan.
 
-A command with an unknown opcode, a length that does not match its opcode, ``SET_STATE`` or ``DRAW`` outside a pass, or ``BEGIN_PASS`` or ``SIGNATURE`` inside a pass is a command error. Inside a pass means after ``BEGIN_PASS`` and before that pass's ``END_PASS``. A ``DRAW`` whose draw state differs from the last snapshot of the pass when the table already holds 256 snapshots is a command error too, and so is a ``SIGNATURE`` whose record base has any of bits 5:0 set or whose slot count is not a power of two from 1 to 256 (0 included). Like every command error these abort the pass if one is active and set ``RING_HALT``, and a ``SIGNATURE`` with an error leaves the configuration as it was. While the command processor skips the rest of an aborted pass, it checks a ``SIGNATURE`` only for its length, as it does a ``DRAW`` or ``SET_STATE``. ``FENCE`` and ``NOP`` are legal inside and outside a pass. A fence inside a pass waits for the pass to end.
+A command with an unknown opcode, a length that does not match its opcode, ``SET_STATE`` or ``DRAW`` outside a pass, or ``BEGIN_PASS`` or ``SIGNATURE`` inside a pass is a command error. Inside a pass means after ``BEGIN_PASS`` and before that pass's ``END_PASS``. A ``DRAW`` whose draw state differs from the last snapshot of the pass when the table already holds 256 snapshots is a command error too, and so is a ``SIGNATURE`` whose record base has any of bits 5:0 set or whose slot count is not a power of two from 1 to 256 (0 included). Like every command error these abort the pass if one is active and set ``RING_HALT``. Every one of these errors but the full draw-state table is found at the command's header beat, which holds words 0 to 3, and a command refused there changes nothing: a refused ``SET_STATE`` leaves the draw state as it was, and a refused ``SIGNATURE`` leaves the signature configuration and its record count n (below) as they were. While the command processor skips the rest of an aborted pass, it checks a ``SIGNATURE`` only for its length, as it does a ``DRAW`` or ``SET_STATE``. ``FENCE`` and ``NOP`` are legal inside and outside a pass. A fence inside a pass waits for the pass to end.
 
 Every command behind ``END_PASS`` waits until that pass has ended, and a signature pass ends only after its record is written. A ``SIGNATURE`` behind the ``END_PASS`` of a pass that is still rendering therefore runs after that pass has ended and written its record with the configuration it began with, and an error in any command behind ``END_PASS`` cannot abort the pass before it.
 
@@ -391,11 +392,11 @@ A display monitor checks parts of a frame through region signatures. A region is
    * - 1
      - record base, 64-byte aligned
    * - 2
-     - bits 8:0 slot count N, a power of two from 1 to 256, bits 23:16 region enable mask, bits 31:24 compare enable mask
+     - bits 8:0 slot count N, a power of two from 1 to 256, bits 23:16 region enable mask, bits 31:24 compare enable mask, bits 15:9 ignored
    * - 3 + 2r
-     - region ``r``: bits 12:0 x0, bits 28:16 y0 (inclusive)
+     - region ``r``: bits 12:0 x0, bits 28:16 y0 (inclusive), bits 15:13 and 31:29 ignored
    * - 4 + 2r
-     - region ``r``: bits 12:0 x1, bits 28:16 y1 (exclusive)
+     - region ``r``: bits 12:0 x1, bits 28:16 y1 (exclusive), bits 15:13 and 31:29 ignored
    * - 19 + r
      - expected signature of region ``r``
    * - 27
@@ -403,7 +404,9 @@ A display monitor checks parts of a frame through region signatures. A region is
 
 The configuration applies to every pass that begins after it, until the next ``SIGNATURE``. ``BEGIN_PASS`` copies all of it, together with the pass's record slot, so nothing changes a pass once it has begun. A compare bit takes effect only where its region is enabled. Regions are clipped to the target of each pass.
 
-The records of a configuration go to slots in turn. Record n, counted from 0 at the ``SIGNATURE``, is written to ``base + 64 * (n mod N)``. Every signature pass takes the next slot, whatever its status and whether or not its record write gets an error response. A pass with no region enabled takes no slot.
+The records of a configuration go to slots in turn. Record n, counted from 0 at the ``SIGNATURE``, is written to ``base + 64 * (n mod N)``. Every record written counts, so every signature pass takes the next slot, whatever its status and whether or not its record write gets an error response. A pass with no region enabled takes no slot.
+
+A ``SIGNATURE`` that is cut off before its last beat, by a ring read error or by a restart of the ring through ``RING_RPTR``, leaves no region enabled and n at 0. The rest of its configuration may be partly rewritten, and no pass uses it until a complete ``SIGNATURE`` has been taken.
 
 Vertex format
 ~~~~~~~~~~~~~
@@ -476,9 +479,9 @@ When the records and blocks would meet, the pool is exhausted: the binner stalls
 Pass sequence
 -------------
 
-``BEGIN_PASS`` takes the layout, the time limit and the signature configuration, and starts the geometry phase. Each ``DRAW`` is assembled, set up and binned. ``END_PASS`` ends the geometry phase once every binner write has its response. The render phase then renders every tile of the target in row-major order: clear (or load), the tile's primitives in order, then store unless store is off. The render phase ends when every store has its write response, or with store off when the last tile has rendered. A pass with no region enabled ends there.
+``BEGIN_PASS`` takes the layout, the time limit and the signature configuration, and starts the geometry phase. Each ``DRAW`` is assembled, set up and binned. ``END_PASS`` ends the geometry phase once every binner write has its response. The render phase then renders every tile of the target in row-major order: clear (or load), the tile's primitives in order, then store unless store is off. The render phase ends when every store has its write response, or with store off when the last tile has rendered. A pass with no region enabled ends there, once no write error response is pending (Abort).
 
-A signature pass then writes its record and ends when the record's write response arrives, at most 60 cycles after its render phase with the nominal memory (``spec.rst``, Render phase). Until then ``STATUS`` keeps ``PASS_ACTIVE`` and the phase of the pass. In the cycle in which any pass ends, ``PASS_COUNT`` increments, ``PASS_ACTIVE`` clears and the pass-end interrupt is set. In the same cycle a signature pass also updates the signature registers:
+A signature pass then writes its record and ends when the record's write response reaches the command processor, at most 60 cycles after its render phase with the nominal memory (``spec.rst``, Render phase). Until then ``STATUS`` keeps ``PASS_ACTIVE`` and the phase of the pass. When any pass ends, ``PASS_ACTIVE`` clears, and one cycle later ``PASS_COUNT`` increments and the pass-end interrupt is set. A signature pass updates the signature registers at the same edge as ``PASS_COUNT``:
 
 * ``SIG_STATUS`` takes the record's status word, with bit 30 set if the record's write got an error response.
 * The pass number and signatures become those that the next read of ``SIG_STATUS`` latches.
@@ -486,16 +489,66 @@ A signature pass then writes its record and ends when the record's write respons
 
 A pass with no region enabled writes no record and leaves the signature registers as they were. A ``FENCE`` behind a pass or inside it writes its record only after the pass has ended, and then sets the fence interrupt.
 
-An error response (SLVERR or DECERR) to the record write sets the bus-error interrupt, and ``ERR_ADDR`` and ``ERR_INFO`` take the record's address, status 2, write and client 1 under their first-error rule. It does not abort the pass, and the record is not written again. The pass keeps its status, which a fence behind it reports, and bit 30 of ``SIG_STATUS`` is set at its end.
+With the nominal memory and no abort, a pass ends as below. Cycles are counted from the B handshake of the pass's last tile-store response on ``m_axi`` (cycle 0). A handshake or a register change is counted in the cycle that ends with its clock edge, and a level from the first cycle in which it holds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - signature pass
+     - other pass
+   * - the end of the render phase (render done) reaches the command processor, and a signature pass fixes its status
+     - 6
+     - 6
+   * - AW handshake of the record
+     - 10
+     -
+   * - B handshake of the record
+     - 55
+     -
+   * - the pass ends at the command processor, for a signature pass at its record's response
+     - 57
+     - 7
+   * - ``STATUS.PASS_ACTIVE`` reads 0
+     - 58
+     - 8
+   * - ``PASS_COUNT``, bits 5 and 6 of ``IRQ_STATUS`` and the signature registers change (the pass-end edge)
+     - 58
+     - 8
+   * - ``irq_o`` is high, with bit 5 enabled
+     - 60
+     - 10
+   * - after an error response to the record, bit 2 of ``IRQ_STATUS``, ``ERR_ADDR`` and ``ERR_INFO`` change
+     - 60
+     -
+
+An error response (SLVERR or DECERR) to the record write sets the bus-error interrupt, and ``ERR_ADDR`` and ``ERR_INFO`` take the record's address and 0x1A (status 2, write, client 1) under their first-error rule. They come through the memory arbiter's report of bus errors and change two cycles after the pass-end edge (table above), while bit 30 of ``SIG_STATUS`` is set at the pass-end edge itself. The error does not abort the pass, and the record is not written again. The pass keeps its status, which a fence behind it reports.
 
 Abort
 -----
 
 A pass is aborted by a host write of ``CTRL.ABORT``, a bus error response, a command error, a ring read error, or the render-time limit (counted in cycles from ``BEGIN_PASS``). On abort no new memory reads, records or tiles are started, every burst in flight completes, and every quad already sent on ``sh_out`` is still taken back on ``sh_ret``. Tiles not yet stored are not stored, except that a store already started completes. A tile that the scheduler began before the abort reached it still passes through the render units, so its window can open after the abort's register write, and it ends without a store. The tile-state table is swept. After a host abort, bus error or time limit the command processor skips ring commands up to and including the aborted pass's ``END_PASS`` and continues with the next command. After a command error or a ring read error it stops parsing, sets ``RING_HALT`` with ``RING_RPTR`` at the failing command, and resumes only when the host writes ``RING_RPTR``. In both cases the next ``FENCE`` reports the abort status. An abort outside a pass is ignored. ``CNT_CULL`` and ``CNT_REJECT`` count only the primitives that setup took before the abort, so after an abort in the geometry phase each lies between its value before the pass and the value the whole pass would give.
 
+The command after a skipped ``END_PASS`` waits at its header until the aborted pass has ended, which for a signature pass is after its record has been written. It and the commands after it are then taken as commands outside a pass:
+
+* ``BEGIN_PASS`` starts the next pass.
+* ``FENCE`` writes its record after the pass end and reports the abort status.
+* ``NOP`` retires.
+* ``SET_STATE`` and ``DRAW`` are command errors.
+* ``SIGNATURE`` takes effect for the passes after it.
+
+A pass completes only when render done has reached the command processor and no write error response is pending in the memory arbiter. The arbiter can hold a write error back behind read errors that it reports in consecutive cycles, so the error response to the last store burst of a pass can come after render done. It still aborts the pass with a bus error: the fence reports status 2, and a signature pass writes its record with valid clear. The record's own write error cannot abort its pass, because the status is fixed before the record is written.
+
 An aborted signature pass writes its record once the units are idle, with valid clear and its abort status, and then ends as in the pass sequence. This holds for an abort in the geometry phase as well.
 
-The status of a signature pass is fixed in the cycle in which its render phase ends, unless an abort has fixed it before. From that cycle on, a host abort, the time limit or a bus error no longer affects the pass: its status stays, nothing is skipped, the record carries that status, and an ignored time limit sets neither its interrupt bit nor ``ERR_ADDR`` and ``ERR_INFO``. The record's own error response is handled as in the pass sequence, and a ring read error is reported only when the command processor reaches its command, after the pass has ended. An abort that arrives while the record is written is therefore ignored, and for one that arrives close to the last store response the cycle decides. A write of ``CTRL.ABORT`` aborts a signature pass with store on only when the later of its AW and W handshakes on ``s_axil`` comes at most OFFSET-TO-FILL cycles after the B handshake of the pass's last tile-store response on ``m_axi``.
+The status of a signature pass is fixed when render done reaches the command processor with no write error pending, unless an abort has fixed it before (see the timing in Pass sequence). The record carries that status, and from then on:
+
+* a host abort has no effect,
+* the time limit no longer fires, so it sets neither interrupt bit 4 nor ``ERR_ADDR`` and ``ERR_INFO``,
+* a bus error (of the record write) sets interrupt bit 2 and ``ERR_ADDR`` and ``ERR_INFO`` under their first-error rule, and changes neither the status nor what the command processor skips,
+* a ring read error is reported only when the command processor reaches its command, after the pass has ended.
+
+A write of ``CTRL.ABORT`` therefore aborts a signature pass with store on, and no write error pending, only when the later of its AW and W handshakes on ``s_axil`` comes at most 3 cycles after the B handshake of the pass's last tile-store response on ``m_axi``. A write whose later handshake comes 4 or more cycles after it is ignored.
 
 Reset
 -----

@@ -198,7 +198,7 @@ In a color-load pass a tile whose bin list is empty is still loaded, rendered an
     enable[r] and x0 < 32*tx + 32 and x1c > 32*tx and x0 < x1c
               and y0 < 32*ty + 32 and y1c > 32*ty and y0 < y1c
 
-Such a tile is rendered like any other tile without primitives. It is loaded instead of cleared, has a window and is stored.
+Such a tile is rendered like any other tile without primitives. It is loaded instead of cleared, has a window and is stored. The rule does not depend on the store flag, so with store off these tiles are still loaded and rendered.
 
 Signature unit
 ~~~~~~~~~~~~~~
@@ -306,7 +306,7 @@ The render phase takes at most ``E_(N-1)`` cycles, plus the memory stall cycles 
 
 The tiles that a color-load pass loads and stores only because they meet a signature region are tiles of the pass like any other stored tile, with ``p_i = 0`` and ``q_i = 0``. So ``A_i = 64``, ``G_i = T_hand``, ``S_i`` is their beats, which are loaded as well as stored, and ``R_i = 0`` in the read-port chain below.
 
-A pass with a signature region enabled writes its record after the render phase, and ends when the record has its write response. This is at most ``T_issue + B_sig + L = 60`` cycles after the last store response (after the last window close with store off), plus the memory stall cycles in between. The frame time adds these cycles for each such pass.
+A pass with a signature region enabled writes its record after the render phase, and ends when the record has its write response. This is at most ``T_issue + B_sig + L = 60`` cycles after the last store response (after the last window close with store off), plus the memory stall cycles in between. The frame time adds these cycles for each such pass. With the nominal memory ``irq_o`` rises at the pass end exactly 60 cycles after the B handshake of the last store response, so the bound holds with no margin (``interface.rst``, Pass sequence).
 
 In a color-load pass a half is free only once the new tile's load has its last read beat. A load is issued once the load before it has its last beat and the tile two before has begun its store, and it shares the 16-byte read port with the bin-block and record reads, which go first. The read port is therefore a chain of its own. Tile i has ``R_i = B_block*ceil(p_i/15) + b*p_i`` list beats, with b the longest record of the pass (at most ``B_rec``). While a load runs, the port can also carry the lists of the tile that renders and of the tile being loaded, and the first bin block and first record of each of up to three tiles after it, ``K = 3*(B_block + b)`` beats. The scheduler reads no further ahead. The first tile's load ends before its window opens, so with ``D_0 = 0``::
 

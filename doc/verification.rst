@@ -25,7 +25,7 @@ The worst-case time of a frame follows from its bin counts and quad counts. For 
 Signature checks
 ----------------
 
-Every signature record that a test produces is read from memory and checked. For each enabled region the testbench computes zlib's crc32 of the block's own memory image as the pass left it, with the walk order and zero bytes of the specification, and the record must hold that value. Where the content is bit-exact, the model's signature must agree as well. Where the specification allows a tolerance (anti-aliased coverage, perspective attributes), the model cannot give the bytes, so the expected values come from a reference run of the same content on the block, and a later run with those values compared must report no mismatch. The model writes each record into its own memory image, which every test compares with the block's bit for bit, so every word of every record is checked. For a region whose content has a tolerance, the test gives the model the signatures it has checked against the memory image.
+Every signature record that a test produces is read from memory and checked. For each enabled region the testbench computes zlib's crc32 of the block's own memory image as the pass left it, with the walk order and zero bytes of the specification, and the record must hold that value. Where the content is bit-exact, the model's signature must agree as well. Where the specification allows a tolerance (anti-aliased coverage, perspective attributes), the model cannot give the bytes, so the expected values come from a reference run of the same content on the block, and a later run with those values compared must report no mismatch. The model writes each record into its own memory image, which every test compares with the block's bit for bit, so every word of every record is checked. A region counts as tolerance content when the test says so, or when the model marks any of its pixels as drawn with a tolerance (by an anti-aliased line, in this pass or an earlier one on the same target). For such a region the model takes the crc32 of the block's image as the signature and recomputes the mismatch bits from it, and the final memory compare checks the record's bytes against that value.
 
 The fault tests change the contents of the tile buffer's SRAM models from the testbench, and the RTL has no switch for them. One flips a bit of a tile-buffer word during a pass, and the record must agree with the memory image, differ from a reference run and raise the mismatch interrupt. The other holds a bit of a color channel, bit 2 or higher, against the data in one half for a whole pass, on two tiles of that half in one region (tiles i and i + 2 of a row, or a vertical pair), where per-tile CRCs combined by XOR would cancel, and the record must differ from a reference run. Both first check that the stored image changed, since the resolve can hide a fault of one sample.
 
@@ -174,7 +174,11 @@ Coverage exclusions
 Other checks
 ------------
 
-- ``make formal`` proves fragment order through the color unit, bin-chain integrity, the FIFO wrapper, the AXI burst rules and the order of the rasterizer's tokens through the empty-tile bypass with SymbiYosys (``formal/README.rst``). Its proof ``sig`` shows that the signature unit takes every stored beat of a pass exactly once and in order.
+- ``make formal`` proves fragment order through the color unit, bin-chain integrity, the FIFO wrapper, the AXI burst rules and the order of the rasterizer's tokens through the empty-tile bypass with SymbiYosys (``formal/README.rst``). Three proofs cover the signature unit:
+
+  - ``sig`` proves without bound (``abc pdr``) that every stored beat steps the region states exactly once and in order, three cycles after the tap. It checks the expected next state in every cycle instead of tracking one beat, because the tracked-beat form stayed undecided.
+  - ``sig_crc`` proves without bound that the harness's CRC matrices equal a bit-serial CRC-32 of the beat's 16 bytes with the bytes outside the pixel mask set to zero.
+  - ``sig_cover`` reaches a beat with part of one region and all of another, a beat entering the states with two more behind it, and a beat of a second pass.
 - ``make mutants`` runs the one-line faults of ``dv/mutants/table.tsv`` against their unit tests. A survivor is either proved equivalent, with its kept proof result in ``dv/mutants/equiv``, or waived by argument, and at most two may be waived by argument (``dv/mutants/README.rst``).
 - ``make coverage`` runs the top-level tests on Verilator for line and branch coverage and the cover points above.
 - ``make gate`` runs the full-size netlist of ``make synth`` with the kit's cell and SRAM models in four states (``dv/gate``). Every register starts unknown. The testbench checks that every valid and ready output and ``irq_o`` is low during reset and known for 64 cycles after it, then runs one frame of two triangles through its own AXI memory model, and ``dv/gate/gate_case.py`` compares the final memory image with the model's, as the top-level scoreboard does. The gate-level run does not check the render-time bound or the ``sh_out`` quads, because the frame has no external shading.
