@@ -33,6 +33,10 @@ module mdr_color_pend #(
   logic [AheadW-1:0] ahead_count;
   logic              ahead_ready;
   logic [1:0][Width-1:0] bank_rdata;
+  logic              clash;
+  logic              held_q;       // a push waits a cycle behind a read of its bank
+  logic [PtrW-1:0]   held_ptr_q;
+  data_t             held_data_q;
 
   assign in_ready_o = count_q != CountW'(Depth);
   assign push       = in_valid_i && in_ready_o;
@@ -40,13 +44,15 @@ module mdr_color_pend #(
   assign count_o    = count_q;
 
   // READ AHEAD
-  // A read loses to a write of the same bank. The next read then falls on
-  // the other bank, so the two stay out of step afterwards.
+  // A read never gives way to a push. A lost read would cost the read-ahead
+  // an entry that it cannot win back while the head leaves every cycle. A
+  // push that meets a read of its bank is held for one cycle and written
+  // then, when the read and the next push have both moved to the other bank.
   logic [CountW-1:0] in_banks;
 
-  assign in_banks = count_q - CountW'(ahead_count) - CountW'(read_q);
-  assign read     = (in_banks != '0) && ((32'(ahead_count) + 32'(read_q)) < Ahead) &&
-                    !(push && (wr_ptr_q[0] == rd_ptr_q[0]));
+  assign in_banks = count_q - CountW'(ahead_count) - CountW'(read_q) - CountW'(held_q);
+  assign read     = (in_banks != '0) && ((32'(ahead_count) + 32'(read_q)) < Ahead);
+  assign clash    = push && read && (wr_ptr_q[0] == rd_ptr_q[0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -55,6 +61,8 @@ module mdr_color_pend #(
       count_q     <= '0;
       read_q      <= 1'b0;
       read_bank_q <= 1'b0;
+      held_q      <= 1'b0;
+      held_ptr_q  <= '0;
     end else begin
       if (push) begin
         wr_ptr_q <= wr_ptr_q + 1'b1;
@@ -64,6 +72,8 @@ module mdr_color_pend #(
       end
       read_q      <= read;
       read_bank_q <= rd_ptr_q[0];
+      held_q      <= clash;
+      held_ptr_q  <= wr_ptr_q;
       if (push && !pop) begin
         count_q <= count_q + 1'b1;
       end else if (pop && !push) begin
@@ -72,16 +82,27 @@ module mdr_color_pend #(
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    held_data_q <= in_data_i;
+  end
+
   // BANKS
   for (genvar b = 0; b < 2; b++) begin : g_bank
+    logic                 bank_held;
+    logic                 bank_push;
     logic                 bank_write;
     logic                 bank_read;
     logic [BankAddrW-1:0] bank_addr;
+    data_t                bank_wdata;
 
-    assign bank_write = push && (wr_ptr_q[0] == 1'(b));
-    assign bank_read  = read && (rd_ptr_q[0] == 1'(b));
-    assign bank_addr  = bank_write ? BankAddrW'(wr_ptr_q[PtrW-1:1]) :
-                                     BankAddrW'(rd_ptr_q[PtrW-1:1]);
+    assign bank_held  = held_q && (held_ptr_q[0] == b[0]);
+    assign bank_push  = push && !clash && (wr_ptr_q[0] == b[0]);
+    assign bank_write = bank_held || bank_push;
+    assign bank_read  = read && (rd_ptr_q[0] == b[0]);
+    assign bank_addr  = bank_held ? BankAddrW'(held_ptr_q[PtrW-1:1]) :
+                        bank_push ? BankAddrW'(wr_ptr_q[PtrW-1:1]) :
+                                    BankAddrW'(rd_ptr_q[PtrW-1:1]);
+    assign bank_wdata = bank_held ? held_data_q : in_data_i;
 
     mdr_ram_sp #(
       .Words(BankWords),
@@ -91,7 +112,7 @@ module mdr_color_pend #(
       .req_i  (bank_write || bank_read),
       .we_i   (bank_write),
       .addr_i (bank_addr),
-      .wdata_i(in_data_i),
+      .wdata_i(bank_wdata),
       .wmask_i('1),
       .rdata_o(bank_rdata[b])
     );
@@ -125,6 +146,9 @@ module mdr_color_pend #(
   end
   a_ahead_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
     read_q |-> ahead_ready);
+  a_held_free : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    held_q |-> !(read && (rd_ptr_q[0] == held_ptr_q[0])) &&
+               !(push && (wr_ptr_q[0] == held_ptr_q[0])));
   a_count : assert property (@(posedge clk_i) disable iff (!rst_ni)
     count_q <= CountW'(Depth));
   a_out_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)

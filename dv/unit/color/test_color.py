@@ -497,6 +497,50 @@ async def test_rate(dut):
 
 
 @cocotb.test()
+async def test_queue_drain_gaps(dut):
+    """Bypass quads with a primitive between every eight queue up behind a shaded quad that comes
+    back late. From its return on, the in-order queue offers an item every clock until it runs
+    low, also while it takes new items."""
+    rnd = random.Random(24)
+    fixed = dict(msaa4=1, late_z=0, depth_en=0, stencil_en=0, blend_en=0, logic_en=0,
+                 color_mask=0xF)
+    shaded = draw_set(rnd, 1, shade_ext=1, **fixed)[0]
+    bypass = draw_set(rnd, 1, shade_ext=0, **fixed)[0]
+    tile = pack_tile(1, 1, 0)
+    first = dict(rec_kind=0, front=1, draw_idx=0, seq=0)
+    stream = [Tok(TOK_TILE_BEGIN, tile), Tok(TOK_DRAW, shaded),
+              Tok(TOK_PRIM, PRIM_INFO.pack(**first)),
+              Quad(tile, shaded, first, 0, 0, 0xFFFF, [5] * 16, [0x80402010] * 4, [255] * 4),
+              Tok(TOK_DRAW, bypass)]
+    for p in range(28):
+        prim = dict(rec_kind=0, front=1, draw_idx=1, seq=p + 1)
+        stream.append(Tok(TOK_PRIM, PRIM_INFO.pack(**prim)))
+        for k in range(8):
+            q = 8 * p + k + 1
+            stream.append(Quad(tile, bypass, prim, q % 16, q // 16 % 16, 0xFFFF, [5] * 16,
+                               [rnd.getrandbits(32)] * 4, [255] * 4))
+    stream.append(Tok(TOK_TILE_END, tile))
+    env = Env(dut, 24, shade_lat=(48, 48), kill_rate=0.0)
+    plan = Plan(stream, env.initial["z"], env.initial["c"], env.kill_rate)
+    await env.start()
+    gaps = []
+
+    async def watch():
+        while True:
+            await ReadOnly()
+            if env.sh_outstanding == 0 and int(dut.u_color.u_dispatch.count.value) > 4 \
+                    and not dut.u_color.queue_valid.value:
+                gaps.append(env.cycle)
+            await FallingEdge(dut.clk_i)
+
+    cocotb.start_soon(watch())
+    await env.run(stream, plan)
+    check(env, plan)
+    dut._log.info(f"{len(stream)} items, the in-order queue held back its head in {len(gaps)} cycles")
+    assert not gaps, f"the in-order queue held back its head in cycles {gaps[:8]}"
+
+
+@cocotb.test()
 async def test_same_quad(dut):
     """Back-to-back blends of one quad merge the writes before them and stay exact."""
     rnd = random.Random(18)
