@@ -27,8 +27,12 @@ module mdr_depth_late #(
   localparam int unsigned AheadCntW  = $clog2(AheadDepth + 1);
 
   // Entry n is in RAM n mod 2, so pushes and reads each alternate between
-  // the two RAMs. A read gives way to a push in its RAM and takes the next
-  // cycle, and the read-ahead entries cover that cycle.
+  // the two RAMs. A read never gives way to a push, because a lost read
+  // would cost the read-ahead an entry that it cannot win back while the
+  // lane pops every cycle. A push that meets a read in its RAM is held for
+  // one cycle and written then, when the read and the next push have both
+  // moved to the other RAM. The read decision takes no pop, so the RAM
+  // controls come from registers and the push alone.
   logic [PtrW-1:0]      wr_ptr_q;
   logic [PtrW-1:0]      rd_ptr_q;
   logic [CountW-1:0]    count_q;
@@ -40,19 +44,26 @@ module mdr_depth_late #(
   logic [AheadCntW-1:0] ahead_count;
   logic                 ahead_ready;
   entry_t [1:0]         ram_rdata;
+  logic                 clash;
+  logic                 held_q;      // a push waits a cycle behind a read of its RAM
+  logic [PtrW-1:0]      held_ptr_q;
+  entry_t               held_data_q;
 
-  assign ahead_room = (32'(ahead_count) + 32'(rd_busy_q)) < (AheadDepth + 32'(pop_i));
-  assign read       = (stored_q != '0) && ahead_room && !(push_i && (wr_ptr_q[0] == rd_ptr_q[0]));
+  assign ahead_room = (32'(ahead_count) + 32'(rd_busy_q)) < AheadDepth;
+  assign read       = (stored_q != '0) && ahead_room;
+  assign clash      = push_i && read && (wr_ptr_q[0] == rd_ptr_q[0]);
 
   // POINTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_ptr_q  <= '0;
-      rd_ptr_q  <= '0;
-      count_q   <= '0;
-      stored_q  <= '0;
-      rd_busy_q <= 1'b0;
-      rd_ram_q  <= 1'b0;
+      wr_ptr_q   <= '0;
+      rd_ptr_q   <= '0;
+      count_q    <= '0;
+      stored_q   <= '0;
+      rd_busy_q  <= 1'b0;
+      rd_ram_q   <= 1'b0;
+      held_q     <= 1'b0;
+      held_ptr_q <= '0;
     end else begin
       if (push_i) begin
         wr_ptr_q <= wr_ptr_q + 1'b1;
@@ -65,35 +76,42 @@ module mdr_depth_late #(
       end else if (pop_i && !push_i) begin
         count_q <= count_q - 1'b1;
       end
-      if (push_i && !read) begin
-        stored_q <= stored_q + 1'b1;
-      end else if (read && !push_i) begin
-        stored_q <= stored_q - 1'b1;
-      end
-      rd_busy_q <= read;
-      rd_ram_q  <= rd_ptr_q[0];
+      stored_q   <= stored_q + CountW'(held_q) + CountW'(push_i && !clash) - CountW'(read);
+      rd_busy_q  <= read;
+      rd_ram_q   <= rd_ptr_q[0];
+      held_q     <= clash;
+      held_ptr_q <= wr_ptr_q;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    held_data_q <= push_data_i;
   end
 
   // RAMS
   for (genvar r = 0; r < 2; r++) begin : g_ram
-    logic             write;
+    logic             from_held;
+    logic             from_push;
     logic             fetch;
     logic [WordW-1:0] word;
+    entry_t           wdata;
 
-    assign write = push_i && (wr_ptr_q[0] == r[0]);
-    assign fetch = read && (rd_ptr_q[0] == r[0]);
-    assign word  = write ? wr_ptr_q[PtrW-1:1] : rd_ptr_q[PtrW-1:1];
+    assign from_held = held_q && (held_ptr_q[0] == r[0]);
+    assign from_push = push_i && !clash && (wr_ptr_q[0] == r[0]);
+    assign fetch     = read && (rd_ptr_q[0] == r[0]);
+    assign word      = from_held ? held_ptr_q[PtrW-1:1] :
+                       from_push ? wr_ptr_q[PtrW-1:1] : rd_ptr_q[PtrW-1:1];
+    assign wdata     = from_held ? held_data_q : push_data_i;
 
     mdr_ram_sp #(
       .Words(Words),
       .Width($bits(entry_t))
     ) u_ram (
       .clk_i  (clk_i),
-      .req_i  (write || fetch),
-      .we_i   (write),
+      .req_i  (from_held || from_push || fetch),
+      .we_i   (from_held || from_push),
       .addr_i (word),
-      .wdata_i(push_data_i),
+      .wdata_i(wdata),
       .wmask_i('1),
       .rdata_o(ram_rdata[r])
     );
@@ -130,7 +148,10 @@ module mdr_depth_late #(
   a_ahead_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_busy_q |-> ahead_ready);
   a_count_split : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(count_q) == 32'(stored_q) + 32'(rd_busy_q) + 32'(ahead_count));
+    32'(count_q) == 32'(stored_q) + 32'(held_q) + 32'(rd_busy_q) + 32'(ahead_count));
+  a_held_free : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    held_q |-> !(read && (rd_ptr_q[0] == held_ptr_q[0])) &&
+               !(push_i && (wr_ptr_q[0] == held_ptr_q[0])));
   a_push_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$isunknown({push_i, pop_i}));
 `endif

@@ -375,6 +375,43 @@ async def test_late_queue_full(dut):
 
 
 @cocotb.test()
+async def test_late_drain_gaps(dut):
+    """Late requests held while late quads come on with a primitive between every eight: once
+    released, a request is taken every clock while the queue pushes and reads in one cycle."""
+    rnd = random.Random(24)
+    draw = pack_draw(late_z=1, depth_en=0, stencil_en=0)
+    tile = pack_tile(1, 2, 0)
+    stream = [(TOK_TILE_BEGIN, tile), (TOK_DRAW, draw)]
+    order = block_order()
+    for p in range(32):
+        stream.append((TOK_PRIM, pack_prim(p)))
+        for qx, qy in order[8 * p:8 * p + 8]:
+            stream.append((TOK_QUAD, random_quad(rnd, draw, qx, qy, cov=0xFFFF)))
+    stream.append((TOK_TILE_END, tile))
+    bench = Bench(dut, 24, kill_rate=0.0)
+    await bench.start()
+    plane = random_plane(24)
+    await bench.load_plane(plane)
+    want_plane = {a: list(v) for a, v in plane.items()}
+    want_tokens, want_responses = expected(want_plane, stream, bench.kill_of)
+    bench.hold_requests = True
+    await bench.run(stream, stop=lambda b: b.accepted >= 72)
+    bench.hold_requests = False
+    waits = []
+
+    def watch(b):
+        if b.req is not None:
+            waits.append(b.cycle)
+        return False
+
+    await bench.run([], stop=watch)
+    dut._log.info(f"{bench.late_sent} late quads, requests waited in {len(waits)} cycles")
+    assert not waits, f"late requests waited in cycles {waits[:8]}"
+    check_tokens(bench, want_tokens, want_responses)
+    check_plane(dut, await bench.read_plane(), want_plane)
+
+
+@cocotb.test()
 async def test_count_saturates(dut):
     """More late quads on one position than its count holds: the head waits, then goes on."""
     rnd = random.Random(20)
