@@ -1,6 +1,7 @@
 import math
 import os
 import random
+import struct
 import sys
 
 import cocotb
@@ -10,7 +11,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
 from axi_mem import sig_int  # noqa: E402
-from monitors import BINNER_ID, LOAD_ID, STORE_ID  # noqa: E402
+from monitors import BINNER_ID, LOAD_ID, STORE_ID, TILE, rendered_tiles  # noqa: E402
 from env import RastTest  # noqa: E402
 from regs import (REG_CNT_CULL, REG_CNT_REJECT, REG_CTRL, REG_ERR_ADDR, REG_ERR_INFO, REG_IRQ_ENABLE,  # noqa: E402
                   REG_IRQ_STATUS, REG_PASS_COUNT, REG_RING_RPTR, REG_STATUS, REG_TIME_LIMIT)
@@ -1360,3 +1361,504 @@ class test_feat_perspective_range(RastTest):
                               attrs=tuple(rng.uniform(-4, 4) for _ in range(4))) for _ in range(3)]
             sc.draw(TOPO_TRIS, verts)
         return close(sc)
+
+
+# 16. A PASS BEHIND A HOST ABORT THAT DRAINS
+
+RECORD_BASE = 0x8000
+BEHIND_REGIONS = [(0, 0, 96, 64), (10, 5, 50, 40), (31, 31, 33, 33), (60, 20, 200, 100)]
+BEHIND_BINS = dict(bin_base=0x108000, pool_base=0x280000, pool_end=0x2C0000)   # bin table and pool of pass B
+
+
+def shaded_triangles(rng, count, width, height, size):
+    verts = []
+    for _ in range(count):
+        cx, cy = rng.uniform(0, width), rng.uniform(0, height)
+        verts += [ext_vertex(rng, cx + rng.uniform(-size, size), cy + rng.uniform(-size, size), 2,
+                             z=rng.randrange(1 << 24)) for _ in range(3)]
+    return verts
+
+
+def dense_pass(sc, rng, layout, layers=3, state_last=False):
+    """Layers of shaded 4x triangles over the whole target, blended, so that every tile holds many quads."""
+    width, height = layout.width, layout.height
+    sc.begin_pass(layout)
+    for k in range(layers):
+        sc.set_state(DrawState(shade_ext=1, attr_count=2, msaa4=1, sample_pos=SAMPLE_SETS[k % 5], **SRC_ALPHA_OVER))
+        cover = [ext_vertex(rng, x, y, 2) for x, y in ((-1, -1), (2 * width + 2, -1), (-1, 2 * height + 2))]
+        sc.draw(TOPO_TRIS, cover + shaded_triangles(rng, 4, width, height, 16))
+    if state_last:
+        sc.set_state(DrawState(msaa4=1, sample_pos=CORNERS, logic_en=1, logic_op=6))
+    sc.end_pass()
+
+
+def long_geometry_pass(sc, rng, layout, draws=12):
+    """Many draws of small triangles, more than primitive assembly takes at once, so that the command
+    processor still waits at a DRAW long into the geometry phase."""
+    sc.begin_pass(layout)
+    sc.set_state(DrawState(msaa4=1, sample_pos=POS4, depth_en=1, depth_func=1, depth_write=1))
+    for _ in range(draws):
+        sc.draw(TOPO_TRIS, inside_triangles(rng, 12, layout.width, layout.height, 6.0))
+    sc.end_pass()
+
+
+def light_pass(sc, rng, layout):
+    width, height = layout.width, layout.height
+    sc.begin_pass(layout)
+    sc.set_state(DrawState(msaa4=1, sample_pos=POS4, depth_en=1, depth_func=1, depth_write=1))
+    sc.draw(TOPO_TRIS, inside_triangles(rng, 12, width, height))
+    sc.set_state(DrawState(shade_ext=1, attr_count=2, msaa4=1, sample_pos=POS4, depth_en=1, depth_func=1))
+    sc.draw(TOPO_TRIS, shaded_triangles(rng, 4, width, height, 8))
+    sc.end_pass()
+
+
+class BehindWatch:
+    """Memory traffic of a frame that holds an aborted pass A and a pass B behind it.
+
+    B has a bin table and pool of its own, so that its binner writes are told from A's. The quads that A
+    never sent are dropped from the scoreboard at B's first binner write, which comes before any quad of B.
+    """
+
+    def __init__(self, env, fence_addr, layout_b):
+        self.env, self.fence_addr = env, fence_addr
+        tiles = -(-layout_b.width // TILE) * -(-layout_b.height // TILE)
+        self.ranges_b = ((layout_b.bin_base, layout_b.bin_base + 64 * tiles), (layout_b.pool_base, layout_b.pool_end))
+        self.fence = None          # cycle of A's fence write
+        self.first_b = None        # cycle of B's first binner write
+        self.beats_a = 0           # binner write beats of A
+        self.bursts_a = 0          # binner bursts of A
+        self.responses = 0         # binner write responses
+        self.open_at_b = None      # bursts of A without their response at B's first binner write
+        env.memory.write_hooks.append(self._on_write)
+        env.memory.event_hooks.append(self._on_event)
+
+    def _of_b(self, addr):
+        return any(lo <= addr < hi for lo, hi in self.ranges_b)
+
+    def _on_event(self, channel, aid, addr):
+        if aid == BINNER_ID and channel == "aw" and not self._of_b(addr):
+            self.bursts_a += 1
+        elif aid == BINNER_ID and channel == "b":
+            self.responses += 1
+
+    def _on_write(self, wid, addr, raw, strb):
+        if wid == 1 and addr == self.fence_addr and self.fence is None:
+            self.fence = self.env.memory.cycle
+        elif wid == BINNER_ID and not self._of_b(addr):
+            self.beats_a += 1
+        elif wid == BINNER_ID and self.first_b is None:
+            self.first_b = self.env.memory.cycle
+            self.open_at_b = self.bursts_a - self.responses
+            self.env.quads.drop_partial()
+
+    def check_order(self, tag, fenced, after=None, what=""):
+        """Fails unless B's first binner write follows A's fence, every binner response of A and after."""
+        env = self.env
+        if self.first_b is None:
+            env._fail(f"{tag}: no binner write of the pass behind")
+            return
+        if self.open_at_b:
+            env._fail(f"{tag}: the pass behind began with {self.open_at_b} binner writes of the aborted pass still "
+                      f"without a response")
+        if fenced and (self.fence is None or self.fence > self.first_b):
+            env._fail(f"{tag}: fence of the aborted pass at cycle {self.fence}, the pass behind began at "
+                      f"{self.first_b}")
+        if after is not None and self.first_b <= after:
+            env._fail(f"{tag}: the pass behind began {after - self.first_b} cycles before {what}")
+
+    def close(self):
+        self.env.memory.write_hooks.remove(self._on_write)
+        self.env.memory.event_hooks.remove(self._on_event)
+
+
+async def wait_behind(env, behind, tag, max_reads=4000):
+    """Reads RING_RPTR, then STATUS, while the aborted pass drains, and fails where the command behind
+    its END_PASS runs or halts the ring in the drain."""
+    seen = []
+    for _ in range(max_reads):
+        rptr = await env.rd(REG_RING_RPTR)
+        status = await env.rd(REG_STATUS)
+        if not status & ST_PASS_ACTIVE or status >> 4 & 7 != 3:
+            env.log.info(f"{tag}: RING_RPTR {[hex(v) for v in sorted(set(seen))]} in {len(seen)} reads while the "
+                         f"pass drained")
+            return
+        seen.append(rptr)
+        if rptr > behind or status & ST_RING_HALT:
+            env._fail(f"{tag}: RING_RPTR {rptr:#x} and STATUS {status:#x} while the aborted pass drained, the "
+                      f"command behind its END_PASS is at {behind:#x}")
+            return
+    env._fail(f"{tag}: the aborted pass still drains after {max_reads} reads of STATUS")
+
+
+async def quads_back(env):
+    """Cycle at which every quad sent on sh_out has come back."""
+    while env.shader.returned < env.shader.accepted or env.shader.queue:
+        await RisingEdge(env.clk)
+    return env.memory.cycle
+
+
+async def check_behind(env, info, fences, last_tile, since, status, cause, tag, render=True, partial=True):
+    """Checks aborted pass A and pass B behind it in one frame, then settles the model on A's outcome.
+
+    fences holds A's fence, or None where B stands right behind A's END_PASS, and B's fence.
+    """
+    fence_a, fence_b = fences
+    await env.wait_quiet()
+    stored = env.stored_tiles(info, since)
+    walk = rendered_tiles(info)
+    last = max(stored) if stored else last_tile
+    binned = info["binned"]
+    if fence_a is not None:
+        words = list(env.fence_record(fence_a[0]))
+        if not render:
+            binned = min(words[3], binned)
+        want = [fence_a[1], status, last, binned]
+        if words != want:
+            env._fail(f"{tag}: fence of the aborted pass {[hex(w) for w in words]}, expected "
+                      f"{[hex(w) for w in want]}" + ("" if render else f" with at most {info['binned']} binned"))
+    if not render and stored:
+        env._fail(f"{tag}: tiles {sorted(stored)} stored by a pass aborted in its geometry phase")
+    if stored != set(walk[:len(stored)]):
+        env._fail(f"{tag}: stored tiles {sorted(stored)} are not a prefix of the tile walk")
+    if render and partial and len(stored) == len(walk):
+        env._fail(f"{tag}: every tile stored, the abort came too late")
+    words = env.fence_record(fence_b[0])
+    if words[0] != fence_b[1] or words[1] != 0:
+        env._fail(f"{tag}: fence of the pass behind {[hex(w) for w in words]}, expected value {fence_b[1]:#x} "
+                  f"status 0")
+
+    # The model keeps B's LAST_TILE and fence count. After an abort in the geometry phase A's counts lie
+    # between those before and after it, and B's follow.
+    model = env.model
+    kept = model.last_tile, model.last_binned
+    model.settle_abort(info, sorted(stored), last, binned)
+    model.last_tile, model.last_binned = kept
+    if fence_a is not None:
+        model.patch_fence(fence_a[0], last, binned)
+    if not render:
+        for k, (reg, name, attr) in enumerate(((REG_CNT_CULL, "CNT_CULL", "cnt_cull"),
+                                                (REG_CNT_REJECT, "CNT_REJECT", "cnt_reject"))):
+            final = getattr(model, attr)
+            low = info["counts_before"][k] + final - info["counts_after"][k]
+            got = await env.rd(reg)
+            if not low <= got <= final:
+                env._fail(f"{tag}: {name} {got}, expected {low} to {final}")
+            setattr(model, attr, got)
+    await env.check_image()
+
+    reg = await env.rd(REG_STATUS)
+    if reg & 0x7F != ST_IDLE:
+        env._fail(f"{tag}: STATUS {reg:#x} after the frame, expected idle with RING_HALT clear")
+    rptr = await env.rd(REG_RING_RPTR)
+    if rptr != env.wptr:
+        env._fail(f"{tag}: RING_RPTR {rptr:#x}, the ring was written to {env.wptr:#x}")
+    await env.check_irq(IRQ_FENCE | IRQ_PASS | cause)
+    env.bound.resync()
+
+
+@pyuvm.test()
+class test_feat_begin_behind_abort(SysTest):
+    # A host abort lands while a dense pass of shaded 4x quads with slow returns still drains, and the next
+    # pass already stands in the ring behind its END_PASS: behind the pass's fence, behind NOPs and the
+    # fence, with regions enabled, and right behind the END_PASS. The abort comes with a given share of
+    # the pass's quads sent, or in the geometry phase with a slow memory once the command processor
+    # waits at the last DRAW, so that the skip runs over the END_PASS while the units still drain. The
+    # command behind waits until the pass has drained, and the next pass runs with no command error and
+    # renders in full. A SIGNATURE behind the skipped END_PASS applies to the next pass, and a SET_STATE
+    # there is a command error once the pass has ended, after which the host resumes the ring behind it.
+    kill_rate = 16
+    seed = 2126
+    cases = (("fence", "render", 8), ("nop", "render", 8), ("regions", "render", 8), ("begin", "render", 8),
+             ("fence", "render", 1), ("begin", "render", 19), ("fence", "geometry", None), ("begin", "geometry", None),
+             ("signature", "geometry", None), ("set_state", "geometry", None))
+
+    def make_scene(self):
+        self.rng = random.Random(2126)
+        sc = Scene()
+        for k in range(len(self.cases)):
+            fill_background(sc.mem, self.layout_a(k), 2126 + k)
+        return sc
+
+    def configure(self, env):
+        env.host.driver.irq_enable = 0x7F
+        env.shader.min_latency, env.shader.max_latency = 120, 240
+
+    @staticmethod
+    def layout_a(k):
+        return PassLayout(width=96, height=64, target_base=TARGET_BASE + 0x10000 * k, clear_color=0xFF102030)
+
+    @staticmethod
+    def layout_b(k):
+        return PassLayout(width=64, height=64, target_base=TARGET_BASE + 0x10000 * k + 0x8000,
+                          clear_color=0xFF000000 | 0x30201 * (k + 1), **BEHIND_BINS)
+
+    async def scenario(self, env):
+        for k, (case, phase, share) in enumerate(self.cases):
+            if not await self.aborted_frame(env, k, case, phase == "render", share):
+                return
+
+    async def aborted_frame(self, env, k, case, render, share):
+        sc, rng = self.scene, self.rng
+        tag = f"abort at {share}/20 of the render phase" if render else "abort at the last DRAW"
+        tag += f" with {case} behind"
+
+        # A of the nop case ends in a SET_STATE that is skipped, and B sets its own state first.
+        if case == "regions":
+            sc.signature(RECORD_BASE, 2, 0x0F, rects=BEHIND_REGIONS)
+        env.model.abort_plan[env.model.begin_count] = PASS_HOST_ABORT
+        if render:
+            dense_pass(sc, rng, self.layout_a(k), state_last=case == "nop")
+        else:
+            long_geometry_pass(sc, rng, self.layout_a(k))
+        end_pass = command_offset(sc, len(sc.cmds) - 1)
+        last_draw = end_pass - 48
+        fence_a = None
+        if case == "nop":
+            sc.nop()
+            sc.nop()
+        elif case == "signature":
+            sc.signature(RECORD_BASE + 0x400, 1, 0x03, rects=[(0, 0, 64, 64), (8, 8, 40, 24)])
+        elif case == "set_state":
+            sc.set_state(DrawState(msaa4=1, sample_pos=CORNERS))
+        resume = command_offset(sc, len(sc.cmds))
+        if case != "begin":
+            fence_a = (sc.fence_ptr, 0x4800 + k)
+            sc.fence(fence_a[1])
+        if case == "nop":
+            sc.nop()
+        light_pass(sc, rng, self.layout_b(k))
+        fence_b = (sc.fence_ptr, 0x4880 + k)
+        sc.fence(fence_b[1])
+
+        # Memory is slow until the abort in the geometry phase, so that reads are in flight at the abort.
+        watch = BehindWatch(env, fence_a[0] if fence_a else None, self.layout_b(k))
+        last_tile = env.model.last_tile
+        latency = env.memory.latency
+        if not render:
+            env.memory.latency = 6 * latency
+        passes = await env.start_frame(sc)
+        since, info = env.doorbell, passes[0]
+
+        # a share of A's quads sent, or RING_RPTR at A's last DRAW
+        rptr = 0
+        if render:
+            goal = env.shader.accepted + len(info["quads"]) * share // 20
+            while env.shader.accepted < goal and env.memory.cycle - since < 100_000:
+                await RisingEdge(env.clk)
+            reached = env.shader.accepted >= goal
+            rptr = await env.rd(REG_RING_RPTR)
+        else:
+            while rptr < last_draw and env.memory.cycle - since < 100_000:
+                rptr = await env.rd(REG_RING_RPTR)
+            reached = rptr >= last_draw
+        if not reached:
+            env._fail(f"{tag}: the point of the abort was never reached")
+            watch.close()
+            env.memory.latency = latency
+            return False
+        in_flight = env.shader.accepted - env.shader.returned
+        stored = len(env.stored_tiles(info, since))
+        aborted = env.memory.cycle
+        await env.wr(REG_CTRL, 3)
+        status = await env.rd(REG_STATUS)
+        env.memory.latency = latency
+        returned = cocotb.start_soon(quads_back(env))
+        begun = watch.first_b is not None or watch.fence is not None
+        env.log.info(f"{tag}: abort {aborted - since} cycles after the doorbell with {in_flight} quads in flight, "
+                     f"{watch.beats_a} binner beats, {stored} of {len(info['tile_pq'])} tiles stored and RING_RPTR "
+                     f"{rptr:#x} (END_PASS at {end_pass:#x}), STATUS {status:#x} right after")
+        if render and in_flight < 16:
+            env._fail(f"{tag}: only {in_flight} quads in flight at the abort")
+        if not render and rptr > end_pass:
+            env._fail(f"{tag}: RING_RPTR {rptr:#x} right before the abort is past the END_PASS at {end_pass:#x}, so "
+                      f"nothing was skipped")
+        if begun or not status & ST_PASS_ACTIVE or status >> 4 & 7 != 3:
+            env._fail(f"{tag}: STATUS {status:#x} right after the abort write, expected PASS_ACTIVE and phase 3"
+                      + (" (the pass behind had already begun)" if begun else ""))
+
+        # the command behind END_PASS waits while the pass drains
+        await wait_behind(env, end_pass + 16, tag)
+        if case == "set_state" and not await self.halt_behind(env, sc, end_pass + 16, resume, tag):
+            watch.close()
+            return False
+
+        done = await env.wait_fence_or_fail(*fence_b, 60_000, f"{tag}: pass behind the abort")
+        watch.close()
+        if not done:
+            return False
+        back = await returned
+        env.log.info(f"{tag}: every quad back {back - aborted} cycles after the abort, fence of the aborted pass "
+                     f"{watch.fence - aborted if watch.fence else None}, first binner write behind "
+                     f"{watch.first_b - aborted if watch.first_b else None}")
+        watch.check_order(tag, fence_a is not None, back, "the last quad of the aborted pass came back")
+        await check_behind(env, info, (fence_a, fence_b), last_tile, since, PASS_HOST_ABORT, 0, tag, render=render)
+        return True
+
+    async def halt_behind(self, env, sc, failing, resume, tag):
+        """The command error of a SET_STATE behind the skipped END_PASS, then the host's restart behind it."""
+        count = env.model.pass_count
+        status = await env.wait_status(ST_RING_HALT, ST_RING_HALT, 20_000)
+        if status is None:
+            env._fail(f"{tag}: RING_HALT never set by the SET_STATE behind the END_PASS")
+            return False
+        rptr, passes = await env.rd(REG_RING_RPTR), await env.rd(REG_PASS_COUNT)
+        err_addr, err_info = await env.rd(REG_ERR_ADDR), await env.rd(REG_ERR_INFO)
+        irq = await env.rd(REG_IRQ_STATUS)
+        env.log.info(f"{tag}: halt with STATUS {status:#x} RING_RPTR {rptr:#x} ERR_ADDR {err_addr:#x} ERR_INFO "
+                     f"{err_info:#x} IRQ_STATUS {irq:#x}")
+        if status & ST_PASS_ACTIVE or passes != count or rptr != failing:
+            env._fail(f"{tag}: STATUS {status:#x} PASS_COUNT {passes} RING_RPTR {rptr:#x} at the halt, expected the "
+                      f"pass ended, {count} passes and the SET_STATE at {failing:#x}")
+        if err_addr != failing or err_info & 7 != PASS_CMD_ERROR or not irq & IRQ_CMD:
+            env._fail(f"{tag}: ERR_ADDR {err_addr:#x} ERR_INFO {err_info:#x} IRQ_STATUS {irq:#x} at the halt, "
+                      f"expected {failing:#x}, status {PASS_CMD_ERROR} and the command error bit")
+        await env.wr(REG_IRQ_STATUS, IRQ_CMD)
+        await env.resume(sc, resume)
+        return True
+
+
+# 17. ERROR RESPONSE ON THE LAST TILE STORE
+
+STORE_REGIONS = [(0, 0, 96, 64), (70, 40, 96, 64), (64, 32, 65, 33), (5, 50, 300, 300)]
+
+
+class WriteErrors:
+    """Answers chosen write bursts of the memory model with SLVERR, once each."""
+
+    def __init__(self, memory):
+        self.faults = []       # dict(id, addr, left)
+        self.hits = []         # (cycle, id, burst address)
+        take_beat, step = memory._w_beat, memory.step
+
+        def beat(now):
+            burst = memory.writes[0] if memory.writes else None
+            queued = len(memory.bq)
+            take_beat(now)
+            if burst is None or len(memory.bq) == queued:
+                return
+            for fault in self.faults:
+                if fault["left"] and fault["id"] == burst["id"] and fault["addr"] == burst["addr"]:
+                    fault["left"] -= 1
+                    memory.bq[-1]["slverr"] = True
+                    self.hits.append((now, burst["id"], burst["addr"]))
+
+        # the response is driven after the model's own OKAY, so that the last value wins
+        def step_with_errors():
+            step()
+            if memory.b_cur is not None and memory.b_cur.get("slverr"):
+                memory._drive("bresp", 2)
+
+        memory._w_beat = beat
+        memory.step = step_with_errors
+
+
+def store_pass(sc, rng, layout):
+    width, height = layout.width, layout.height
+    sc.begin_pass(layout)
+    sc.set_state(DrawState(msaa4=1, sample_pos=POS4, depth_en=1, depth_func=1, depth_write=1))
+    sc.draw(TOPO_TRIS, inside_triangles(rng, 16, width, height, 14.0))
+    sc.set_state(DrawState(shade_ext=1, attr_count=2, sample_pos=CORNERS))
+    sc.draw(TOPO_TRIS, shaded_triangles(rng, 3, width, height, 10))
+    sc.end_pass()
+
+
+@pyuvm.test()
+class test_feat_last_store_error(SysTest):
+    # SLVERR on the last store burst of a pass, on the burst before it, and on the last burst of a signature
+    # pass, with the pass's fence and the next pass already in the ring, and once with the next pass right
+    # behind the END_PASS. The error ends the pass with a bus error even where it comes with the last
+    # store response, the pass behind renders in full, and a frame written after the last case runs clean.
+    kill_rate = 16
+    seed = 2127
+    cases = ((0, False, True), (1, False, True), (0, True, True), (0, False, False))   # bursts after, regions, fence
+
+    def make_scene(self):
+        self.rng = random.Random(2127)
+        sc = Scene()
+        for k in range(len(self.cases)):
+            fill_background(sc.mem, self.layout(k), 2127 + k)
+        return sc
+
+    def configure(self, env):
+        env.host.driver.irq_enable = 0x7F
+        self.errors = WriteErrors(env.memory)
+
+    @staticmethod
+    def layout(k):
+        return PassLayout(width=96, height=64, target_base=TARGET_BASE + 0x20000 * k,
+                          clear_color=0xFF000000 | 0x203040 + k)
+
+    @staticmethod
+    def next_layout(k):
+        return PassLayout(width=96, height=64, target_base=TARGET_BASE + 0x20000 * k + 0x10000,
+                          clear_color=0xFF000000 | 0x405060 + k, **BEHIND_BINS)
+
+    async def scenario(self, env):
+        for k, (after, regions, fenced) in enumerate(self.cases):
+            if not await self.faulted(env, k, after, regions, fenced):
+                return
+        store_pass(self.scene, self.rng, self.next_layout(len(self.cases)))
+        self.scene.fence(0x49FF)
+        await env.run_frame(self.scene)
+
+    async def faulted(self, env, k, after, regions, fenced):
+        sc = self.scene
+        layout = self.layout(k)
+        where = ("last", "second-last")[after]
+        tag = f"error on the {where} store burst{' with regions' if regions else ''}{'' if fenced else ', no fence'}"
+        if regions:
+            sc.signature(RECORD_BASE, 2, 0x0F, rects=STORE_REGIONS)
+
+        # Rows of 128 bytes at a stride of 384 never cross a 4 KB page, so each is one burst of 8 beats.
+        tiles_x = -(-layout.width // TILE)
+        burst = layout.target_base + (layout.height - 1 - after) * layout.stride + 4 * TILE * (tiles_x - 1)
+        fault = dict(id=STORE_ID, addr=burst, left=1)
+        self.errors.faults.append(fault)
+        hits = len(self.errors.hits)
+        env.model.abort_plan[env.model.begin_count] = PASS_BUS_ERROR
+        store_pass(sc, self.rng, layout)
+        fence_a = None
+        if fenced:
+            fence_a = (sc.fence_ptr, 0x4900 + k)
+            sc.fence(fence_a[1])
+        store_pass(sc, self.rng, self.next_layout(k))
+        fence_b = (sc.fence_ptr, 0x4980 + k)
+        sc.fence(fence_b[1])
+
+        watch = BehindWatch(env, fence_a[0] if fenced else None, self.next_layout(k))
+        last_tile = env.model.last_tile
+        passes = await env.start_frame(sc)
+        since = env.doorbell
+        done = await env.wait_fence_or_fail(*fence_b, 100_000, tag)
+        watch.close()
+        self.errors.faults.remove(fault)
+        if not done:
+            return False
+
+        # the faulted burst and its place among the pass's store bursts
+        end = layout.target_base + layout.stride * layout.height
+        bursts = [addr for cycle, aid, addr, _ in env.memory.log["aw"]
+                  if cycle >= since and aid == STORE_ID and layout.target_base <= addr < end]
+        hit = self.errors.hits[hits:]
+        if len(hit) != 1:
+            env._fail(f"{tag}: the burst at {burst:#x} was answered with an error {len(hit)} times, expected once")
+        watch.check_order(tag, fenced, hit[0][0] if hit else None, "the faulted burst was written")
+        if burst not in bursts or len(bursts) - 1 - bursts.index(burst) != after:
+            place = len(bursts) - bursts.index(burst) if burst in bursts else None
+            env._fail(f"{tag}: the burst at {burst:#x} is number {place} from the end of {len(bursts)} store "
+                      f"bursts, expected {after + 1}")
+
+        err_addr, err_info = await env.rd(REG_ERR_ADDR), await env.rd(REG_ERR_INFO)
+        want_info = PASS_BUS_ERROR | 8 | STORE_ID << 4
+        if err_addr != burst or err_info & 0x7F != want_info:
+            env._fail(f"{tag}: ERR_ADDR {err_addr:#x} ERR_INFO {err_info:#x}, expected {burst:#x} and {want_info:#x}")
+        if regions:
+            number = await env.rd(REG_PASS_COUNT) - 1
+            record = struct.unpack_from("<16I", env.memory.mem, RECORD_BASE)
+            word = record[1]
+            if word >> 31 or word >> 24 & 7 != PASS_BUS_ERROR or record[0] != number or record[15] != number:
+                env._fail(f"{tag}: record words 0, 1 and 15 {record[0]}, {word:#x}, {record[15]}, expected pass "
+                          f"{number} with valid clear and status {PASS_BUS_ERROR}")
+        await check_behind(env, passes[0], (fence_a, fence_b), last_tile, since, PASS_BUS_ERROR, IRQ_BUS, tag,
+                           partial=False)
+        return True
