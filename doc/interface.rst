@@ -467,7 +467,7 @@ A record is valid when its pass completed (status 0) with store on. Word ``2 + r
 Fence record
 ~~~~~~~~~~~~
 
-16 bytes at the fence address: word 0 the fence value, word 1 the pass status (0 completed, 1 command error, 2 bus error, 3 host abort, 4 time limit, 5 ring error), word 2 ``LAST_TILE``, word 3 the count of sequence numbers used in the pass, whether or not a record was binned to any tile. In a completed pass every sequence number has its record in memory. In a pass that stopped in its geometry phase, the records still in setup at the stop take sequence numbers but may not be written, so word 3 can exceed the records written. A fence outside any pass writes status 0 and the values of the last pass.
+16 bytes at the fence address: word 0 the fence value, word 1 the pass status (0 completed, 1 command error, 2 bus error, 3 host abort, 4 time limit, 5 ring error), word 2 ``LAST_TILE``, word 3 the count of sequence numbers used in the pass, whether or not a record was binned to any tile. In a completed pass every sequence number has its record in memory. In a pass that stopped in its geometry phase, the records still in setup at the stop take sequence numbers but may not be written, so word 3 can exceed the records written. A fence outside any pass writes the status and values of the last pass (status 0 before the first pass after reset).
 
 Bin lists and records
 ~~~~~~~~~~~~~~~~~~~~~
