@@ -19,14 +19,15 @@ Mandya-RAST (`mdr_rast`) is a tile-based rasterizer for display processors: tria
         |                                 |      v                         ^
         |                           +-----------------------------+        |
         +-------------------------->| tile_buf: 2 halves, resolve, |--------+
-                                    | store and load DMA           |  tile store, load
+                                    | store and load DMA, region   |  tile store, load
+                                    | signatures                   |
                                     +-----------------------------+
 ```
 
 ## Features
 
 - Command ring with draw-state snapshots (256 per pass), passes, fences, interrupts, a render-time limit and clean abort with skip or halt.
-- Point, line and triangle lists, strips and fans, primitive restart, 16- and 32-bit indices, a vertex cache.
+- Point, line and triangle lists, strips and fans, primitive restart, 16- and 32-bit indices, a vertex cache, and index and vertex fetch that run ahead of assembly across restarts and draws.
 - Triangle setup with the top-left rule, culling, zero-area and guard-band rejection, and depth, Gouraud and perspective attribute planes through one reciprocal of the area.
 - Solid, conservative and outline fill with per-edge flags. Aliased, wide and anti-aliased lines, points and line stipple.
 - Binning into chained 64-byte blocks with a cache of open tail blocks, pool exhaustion and extension.
@@ -34,8 +35,9 @@ Mandya-RAST (`mdr_rast`) is a tile-based rasterizer for display processors: tria
 - Perspective-correct binary32 attributes about the vertex with the smallest 1/w, with centroid evaluation and clamping to the vertex range (carried in the record where 1/w spreads widely), external shading with in-order return or Gouraud bypass.
 - Per-sample depth and stencil, early or late. Blending, logic operations and write masks.
 - Double-buffered tile buffer in single-port SRAM macros with fast clear, 4x resolve, and store and load DMA.
+- Region signatures for display monitoring: a chained CRC-32 of the stored bytes of up to eight pixel rectangles per pass, written to a ring of 64-byte records and to registers, compared with expected values from the host, with a sticky mismatch mask and interrupt.
 
-The specification is in [doc/spec.rst](doc/spec.rst), the ports, registers and memory formats in [doc/interface.rst](doc/interface.rst), and the register header for software in [include/mdr_regs.h](include/mdr_regs.h). This is release 1.0 (`VERSION`). Its missed figures and limits are listed in [doc/known_issues.rst](doc/known_issues.rst), and the review of the architecture is in [doc/design_review.rst](doc/design_review.rst).
+The specification is in [doc/spec.rst](doc/spec.rst), the ports, registers and memory formats in [doc/interface.rst](doc/interface.rst), and the register header for software in [include/mdr_regs.h](include/mdr_regs.h). This is release 1.1 (`VERSION`), which adds the region signatures. Its missed figures and limits are listed in [doc/known_issues.rst](doc/known_issues.rst), and the review of the architecture is in [doc/design_review.rst](doc/design_review.rst).
 
 ## Running
 
