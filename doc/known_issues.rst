@@ -13,8 +13,6 @@ Each row is a failing test, a missed target or a feature not yet built, with its
      - Perspective-correct attributes near a second small 1/w miss the specification's tolerance, a limit of the binary32 plane format. Two triangles with two small 1/w (1.8e-5 and 1.2e-6 against 3.8 and 1.2) miss it at pixels on the edge between their two small vertices, where rhw(X, Y) falls to 1.6e-4 and 1.1e-5 of the largest vertex rhw, by up to 6.1 times. Binary32 planes about the reference vertex, rounded once from exact differences and evaluated exactly, miss it by up to 15.8 times on the same pixels, and two equally valid roundings of those planes differ by 2 bounds there. The clamp keeps every value within the vertex range (attribute ranges in the record). Planes relative to the smallest 1/w and the ranges were the second attempt at this target. Carrying wider gradients would take records of eight attributes past the 15 beats that a bin entry can hold.
    * - ``test_interp_persp.test_spread_two_small``
      - The same limit in the interpolator alone: triangles whose vertex 1/w are 1, 1e-5 and 1e-5, in every vertex order, miss the bound by up to 10.49 times on the edge between the two small vertices (attribute 2 at (1304, 1448): -2.9860325, exact -2.9939719). The test's planes, rounded once from double precision and evaluated exactly, give -2.9860256 there, 10.50 times the bound.
-   * - ``test_rast_sys.test_sys_setup_rate_scattered``
-     - 6.26 cycles a record against 4 for indexed strips of three constant-color triangles, each strip on a tile that the 15 strips before it did not touch. The binner keeps 3.96 cycles a record when every record misses its cache (``test_binner.test_rate_scattered_misses``), so the miss lies before it. Index and vertex reads take 3.58 beats a record on the 16-byte read port, and at each strip's restart setup waits for the first triangle's three vertices.
    * - ``test_rast_sys.test_sys_setup_rate_gouraud``
      - 5.27 cycles a record against the customer's 4 for a strip of Gouraud-shaded triangles inside one tile. A triangle with a varying color has a 5-beat record (header, geometry, depth plane and two beats of color planes), and the binner writes records at one beat a cycle on the 128-bit port, beside the bin-list writes. The same holds for every record longer than 4 beats: triangles with external shading (4 to 14 beats), anti-aliased lines and lines or points with attributes. The measured case of 3-beat constant-color records takes 3.99 cycles (``test_rast_sys.test_sys_setup_rate_strip``).
    * - setup rate on scattered triangle lists
@@ -25,11 +23,19 @@ Each row is a failing test, a missed target or a feature not yet built, with its
      - A triangle with five to eight external attributes has an 8- to 10-beat record, and one with two or more attributes and attribute ranges a 7- to 14-beat record. A tile of such small triangles can exceed 6 cycles a primitive, because the 16-byte read port needs a cycle for every beat of the record (``test_rast_flow.test_attr_eight_small`` allows this case by name).
    * - timing at 80 MHz with 1 ns left for layout
      - ``make synth`` holds 1.0 ns of the 12.5 ns clock back for placement and routing (clock uncertainty 1.25 ns in ``syn/mdr_rast.sdc``) and misses that by 0.45 ns, so the clock is met with 0.55 ns left for layout. The worst paths are the line setup's per-line controls into its products (``u_back.ctrl_q`` to ``b1_t_q``), the triangle setup's depth-gradient entry select (``grad_entry_q`` to ``znx_q``) and the interpolator's depth stage behind the rasterizer's slice. The best figure was 0.02 ns short, on the design before the perspective reference and attribute ranges. Those took it to 0.79 ns short, and two rounds of fixes (the triangle setup's numerator and gradient products over two cycles each, the rasterizer's coverage without a shift on the quad path) to 0.45 ns. The figure moves by up to 1 ns between netlists of nearly the same design, because synthesis spends the spare time of every path on area: a bit-exact copy of the triangle setup's reciprocal register per engine moved it to 1.12 ns short, with the worst paths in other units. Every unit laid out on its own meets the clock at both corners (``make pnr``).
-   * - four mutant survivors
-     - Four drawn rows of ``make mutants`` survive. Three are proved equal to the original module by eqy and carry that proof in ``dv/mutants/waivers.tsv``: 14 (``mdr_raster_fine``), 15 (``mdr_bin_cache``) and 31 (``mdr_line_back``). Row 32 is waived by argument (next row). We read the customer's limit of two waived as counting the survivors without a proof, which is one. Read as counting every survivor, the four exceed it. A row leaves the table only if it does not build or its line is gone, so all four stay.
+   * - mutant survivors
+     - Five drawn rows of ``make mutants`` survive their unit tests. Four are proved equal to the original module by eqy and carry that proof in ``dv/mutants/waivers.tsv``: 14 (``mdr_raster_fine``), 15 (``mdr_bin_cache``), 31 (``mdr_line_back``) and 48 (``mdr_sig``). Row 32 is waived by argument (next row). We read the customer's limit of two waived as counting the survivors without a proof, which is one. Read as counting every survivor, the five exceed it. A row leaves the table only if it does not build or its line is gone, so all five stay.
    * - mutant 32 waived by argument
      - Row 32 of ``make mutants`` (``mdr_line_back``, the per-line registers written on ``in_valid_i || in_first_i``) survives every line setup test and is waived by argument. No test can kill it while the primitive is held at the port. The sequential miter ``dv/mutants/equiv/m32.sby`` proves without bound that every per-line register that can still be read agrees between the two versions and that every read of one finds the same value (tasks ``order`` and ``values``). Its tasks ``stage1``, ``stage2`` and ``outputs``, which carry this through the identical multipliers behind the reads to the record store, were not decided within 600 s each, so the row is not counted as proved.
    * - token order through the rasterizer's empty-tile bypass proved to 18 cycles only
      - The proof ``raster`` of ``make formal`` checks the order, uniqueness and source of tokens through the bypass to a depth of 18 cycles, with the front end, coarse, fine and quad-walk stages replaced by models that carry only token kinds. The first bypass behind a tile with a primitive is reached only in cycle 18, so the dropped copies of such a tile are checked by the simulator run of the same harness (``tools/formal_sim.sh``) and by ``test_raster``, not by the proof. ``abc pdr`` gave no result within ten minutes and the order properties are not k-inductive at depth 6. The room of the output queue (``raster_room``) is proved without bound.
+   * - window of an empty tile behind a tile with a shading stall
+     - The monitor credits a window with the quads that a nominal shading stage would already have returned when it opens, but not with the items queued behind them in the color unit's in-order queue. A shading stall early in a dense tile leaves such a backlog, which the tile's own window is credited for, and which then drains inside the window of the empty tile behind it. ``test_rast_sig.test_sig_random`` has such a pair (seed 6304, its tenth pass), whose empty tile takes 60 cycles against 64 since the in-order and late queues lost their bubbles. A longer stall can take such a window past 64 with no bubble left in the RTL. We have not built a test that shows it.
+   * - error on a fence write reported into the next pass
+     - The memory arbiter reports a write error about two cycles after its response reaches the client. A fence written behind the end of a pass that gets an error response can therefore have its report land after a ``BEGIN_PASS`` right behind it has started the next pass, which is then aborted with a bus error. No test covers this.
+   * - store error held back past render done, at the top level
+     - A write error that the arbiter holds back behind read errors reported in consecutive cycles now holds the pass end back (``test_cmd_proc.test_store_error_after_render_done``). ``test_rast_feat.test_feat_last_store_error`` checks an error on the last store burst at the top level, but with no read errors in flight, so the report comes before render done there. A top-level case needs ring fetches answered with errors that return with the last store response. No test does this.
+   * - reference model of skipped commands
+     - The model applies a ``SET_STATE`` from the skipped part of an aborted pass and takes a ``SIGNATURE`` there as a command error, where the block only checks framing while it skips. The tests do not depend on either case. The model also leaves a record whose write got an error response in its memory image.
    * - layout of the top level and of the block as a whole
      - ``make pnr`` lays out all fourteen units at the product configuration. The register slices between the units and at the ports (9,089 registers of two-entry slices with no other logic) and the reset synchronizer belong to the top level and are not laid out, and neither is the block as a whole (1.4 million cells), which is only synthesized.
