@@ -22,7 +22,7 @@ Each row is a failing test, a missed target or a feature not yet built, with its
    * - small triangles with long records
      - A triangle with five to eight external attributes has an 8- to 10-beat record, and one with two or more attributes and attribute ranges a 7- to 14-beat record. A tile of such small triangles can exceed 6 cycles a primitive, because the 16-byte read port needs a cycle for every beat of the record (``test_rast_flow.test_attr_eight_small`` allows this case by name).
    * - timing at 80 MHz with 1 ns left for layout
-     - ``make synth`` holds 1.0 ns of the 12.5 ns clock back for placement and routing (clock uncertainty 1.25 ns in ``syn/mdr_rast.sdc``) and misses that by 0.45 ns, so the clock is met with 0.55 ns left for layout. The worst paths are the line setup's per-line controls into its products (``u_back.ctrl_q`` to ``b1_t_q``), the triangle setup's depth-gradient entry select (``grad_entry_q`` to ``znx_q``) and the interpolator's depth stage behind the rasterizer's slice. The best figure was 0.02 ns short, on the design before the perspective reference and attribute ranges. Those took it to 0.79 ns short, and two rounds of fixes (the triangle setup's numerator and gradient products over two cycles each, the rasterizer's coverage without a shift on the quad path) to 0.45 ns. The figure moves by up to 1 ns between netlists of nearly the same design, because synthesis spends the spare time of every path on area: a bit-exact copy of the triangle setup's reciprocal register per engine moved it to 1.12 ns short, with the worst paths in other units. Every unit laid out on its own meets the clock at both corners (``make pnr``).
+     - ``make synth`` holds 1.0 ns of the 12.5 ns clock back for placement and routing (clock uncertainty 1.25 ns in ``syn/mdr_rast.sdc``) and misses that by 0.08 ns, so the clock is met with 0.92 ns left for layout. The worst paths are the line setup's per-line controls into its products (``s2_q`` to ``u_back.slot_dq_q``) and the rasterizer's anti-aliasing extent (``u_smooth.s3_upper`` to ``s4_extent``), in units this release did not change. An earlier netlist of this release, before the fetch run-ahead and the queue fixes, met the full 1 ns with 0.01 ns to spare, with the interpolator's reciprocal product as its worst path. The figure of release 1.0 was 0.45 ns short. It moves by up to 1 ns between netlists of nearly the same design, because synthesis spends the spare time of every path on area. Every unit laid out on its own meets the clock at both corners (``make pnr``).
    * - mutant survivors
      - Five drawn rows of ``make mutants`` survive their unit tests. Four are proved equal to the original module by eqy and carry that proof in ``dv/mutants/waivers.tsv``: 14 (``mdr_raster_fine``), 15 (``mdr_bin_cache``), 31 (``mdr_line_back``) and 48 (``mdr_sig``). Row 32 is waived by argument (next row). We read the customer's limit of two waived as counting the survivors without a proof, which is one. Read as counting every survivor, the five exceed it. A row leaves the table only if it does not build or its line is gone, so all five stay.
    * - mutant 32 waived by argument
