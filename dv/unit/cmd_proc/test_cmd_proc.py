@@ -1358,3 +1358,78 @@ async def test_refused_command_changes_nothing(dut):
     assert fence_records(bench)[-1] == (FENCE_BASE + 48, [3, DONE, 0, 0])
     assert await read_sig(bench) == sig_view(records[2][1])
     assert await bench.read(PASS_COUNT) == 3
+
+
+# CUT-OFF SIGNATURE
+@cocotb.test()
+async def test_sig_cut_off(dut):
+    """A SIGNATURE cut off after its second or its sixth beat, by a new read pointer or by a ring
+    read error, leaves no region enabled: the pass behind it writes no record and leaves the SIG
+    registers as they were. A complete SIGNATURE then takes effect with its record at slot 0."""
+    bench = await start_sig_bench(dut, seed=54)
+    rng = bench.rng
+    values = random_values(rng)
+    set_values(bench, values)
+
+    # two passes under a complete configuration
+    cfg = SigConfig.random(rng, base=RECORD_BASE + 0x1000, slots=4, enable=0x3C, compare=0x0C)
+    await bench.submit([cfg.command(rng)])
+    fences = 0
+    for n in range(2):
+        fences += 1
+        await bench.submit(sig_pass_cmds(rng, fence_value=fences))
+        await wait_fences(bench, fences)
+    records = [(cfg.address(n), sig_record(cfg, n + 1, DONE, True, values)) for n in range(2)]
+    assert [r[1:] for r in bench.record_writes] == records
+    last = records[-1][1]
+
+    # (how the command is cut off, beats taken before the cut)
+    cases = [("restart", 2), ("error", 2), ("restart", 6), ("error", 6)]
+    for how, taken in cases:
+        text = f"{how} after {taken} beats"
+        await bench.write(IRQ_STATUS, 0x7F)
+        cut = SigConfig.random(rng, base=RECORD_BASE + 0x8000, slots=2, enable=0xFF, compare=0xFF)
+        start = bench.place([cut.command(rng)])[0]
+        resume = bench.wptr
+        if how == "restart":
+            # The write pointer covers the first beats only. The host then stops the ring and
+            # points both pointers past the command, because a read pointer ahead of the write
+            # pointer would mark the rest of the ring as written.
+            await bench.write(RING_WPTR, start + 16 * taken)
+            await ClockCycles(dut.clk_i, 200)
+            assert await bench.read(RING_RPTR) == start, text
+            await bench.write(CTRL, 0)
+            await bench.write(RING_WPTR, resume)
+            await bench.write(RING_RPTR, resume)
+            assert await bench.read(RING_RPTR) == resume, text
+            await bench.write(CTRL, 1)
+        else:
+            bench.ring_err_addrs.add(bench.ring_base + start + 16 * taken)
+            await bench.write(RING_WPTR, resume)
+            await wait_halt(bench)
+            assert await bench.read(RING_RPTR) == start, text
+            assert await bench.read(ERR_INFO) == RING_ERROR, text
+            await bench.write(RING_RPTR, resume)
+        assert val(dut.sig_enable) == 0, f"{text}: a region enabled"
+
+        # the pass behind it has no region
+        fences += 1
+        await bench.submit(sig_pass_cmds(rng, fence_value=fences))
+        await wait_fences(bench, fences)
+        assert fence_records(bench)[-1] == (FENCE_BASE + 16 * fences, [fences, DONE, 0, 0]), text
+        assert len(bench.record_writes) == 2, f"{text}: record written"
+        assert bench.sig_layouts[-1][0] == 0, f"{text}: pass with regions"
+        assert await read_sig(bench) == sig_view(last), text
+        assert await bench.read(PASS_COUNT) == fences, text
+        bench.ring_err_addrs.clear()
+
+    # a complete SIGNATURE starts again at slot 0
+    await bench.write(IRQ_STATUS, 0x7F)
+    final = SigConfig.random(rng, base=RECORD_BASE + 0x4000, slots=8, enable=0x81, compare=0x01)
+    fences += 1
+    await bench.submit([final.command(rng)] + sig_pass_cmds(rng, fence_value=fences))
+    await wait_fences(bench, fences)
+    record = sig_record(final, fences, DONE, True, values)
+    assert bench.record_writes[-1][1:] == (final.address(0), record)
+    assert bench.sig_layouts[-1] == final.layout()
+    assert await read_sig(bench) == sig_view(record)
