@@ -13,6 +13,7 @@ TOPO_POINTS, TOPO_LINES, TOPO_LINE_STRIP, TOPO_TRIS, TOPO_TRI_STRIP, TOPO_FAN = 
 PRIM_POINT, PRIM_LINE, PRIM_TRI = range(3)
 LAT = int(__import__("os").environ.get("LAT", "40"))
 INDEX_REGION = 1 << 24   # index buffers, above every vertex of the tests
+BUFFER_BEATS = 128       # vertex beat buffer
 
 
 class Memory:
@@ -914,3 +915,82 @@ async def test_queue_full_behind_burst(dut):
         expected += reference(draw, bench.mem)
     await bench.wait_idle(limit=100000)
     bench.check(expected)
+
+
+@cocotb.test()
+async def test_one_triangle_strips(dut):
+    # Strips of one triangle split by restarts give four elements a triangle, so assembly must
+    # take an element every cycle to keep the setup's pace. The middle vertex of each strip hits
+    # the oldest cache entry, which the last vertex of the strip then replaces, so the triangle
+    # in the output holds a store slot that the cache no longer names while the first vertex of
+    # the next strip is decoded behind the restart. Each triangle takes two single-beat reads,
+    # which the port's 16 bursts in flight carry at 12 cycles of latency but not at 40.
+    bench = Bench(dut, seed=15, latency=12, ready_pct=100, gap_pct=0, setup_reads=4, shared=True)
+    await bench.start()
+    draw = random_draw(bench.rng, TOPO_TRI_STRIP, 1, 1, attr_count=0, restart=True)
+    draw["stride"] = 16
+    draw["vertex_base"] = 0x40000
+    draw["first"] = 0
+    restart = draw["restart_index"]
+    values = list(range(8)) + [restart]
+    for k in range(60):
+        values += [8 + 2 * k, 2 * k + 1, 9 + 2 * k, restart]
+    write_indices(bench.rng, bench.mem, draw, values)
+    await bench.send(draw)
+    expected = reference(draw, bench.mem)
+    await bench.wait_idle()
+    bench.check(expected)
+
+    cycles = bench.prim_cycles
+    rate = (cycles[-1] - cycles[20]) / (len(cycles) - 21)
+    dut._log.info("one-triangle strips: %.2f cycles per triangle, %d vertex reads",
+                  rate, bench.vtx.ar_count)
+    assert rate <= 4.0, f"{rate:.2f} cycles per triangle"
+
+
+@cocotb.test()
+async def test_beat_buffer_last_beats(dut):
+    # The memory holds every vertex read while assembly is held, so no beat leaves the buffer.
+    # The vertex client takes each beat as it arrives, so a burst reserves its room when it is
+    # requested. The vertices before the one over the page end take 125 of the 128 beats, and
+    # its two bursts of 1 and 2 beats must go out at once. The vertex after it must wait.
+    bench = Bench(dut, seed=16, ready_pct=100, gap_pct=0, prim_ready_pct=0)
+    await bench.start()
+    base, size = 0x200000, 48
+    offsets = [0x100 * n for n in range(39)] + [0x2704, 0x2804, 0x3000 - 16]
+    offsets += [0x3100 + 0x100 * n for n in range(6)]
+    draw = random_draw(bench.rng, TOPO_POINTS, 2, 1, attr_count=8)
+    draw["stride"] = 4
+    draw["vertex_base"] = base
+    draw["first"] = 0
+    write_indices(bench.rng, bench.mem, draw, [offset // 4 for offset in offsets])
+
+    # Bursts of every vertex that fits, from the page and beat spans
+    expected, room = [], BUFFER_BEATS
+    for offset in offsets:
+        first, last = (base + offset) // 16, (base + offset + size - 1) // 16
+        if last - first + 1 > room:
+            break
+        room -= last - first + 1
+        if first // 256 == last // 256:
+            expected.append((16 * first, last - first + 1))
+        else:
+            page = 256 * (last // 256)
+            expected += [(16 * first, page - first), (16 * page, last - page + 1)]
+    assert room == 0 and len(expected) == 43, "the vertices do not fill the buffer"
+
+    bench.vtx.latency = 1 << 30
+    await bench.send(draw)
+    for _ in range(400):
+        await FallingEdge(dut.clk_i)
+    requested = [(addr, beats) for _, addr, beats in bench.vtx.bursts]
+    assert requested == expected, \
+        f"{len(requested)} bursts of {sum(b for _, b in requested)} beats, last {requested[-2:]}"
+
+    # The memory answers and assembly runs
+    now = bench.vtx.cycle
+    bench.vtx.bursts = deque((now + 5, addr, beats) for _, addr, beats in bench.vtx.bursts)
+    bench.vtx.latency = 20
+    bench.prim_ready_pct = 80
+    await bench.wait_idle()
+    bench.check(reference(draw, bench.mem))
