@@ -40,9 +40,10 @@ export CORE_UTILIZATION = 25
 endif
 
 # At 45 % global routing left the depth unit 5 gcell edges short of tracks, and detailed
-# routing still had 20 to 40 violations after 57 iterations.
+# routing still had 20 to 40 violations after 57 iterations. With the late queue's held
+# entry it still had 54 to 264 violations at 40 % after 30 minutes of detailed routing.
 ifeq ($(PNR_TOP),mdr_depth)
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION = 35
 endif
 
 # The setup router carries three primitive and three record buses (9,192 port bits) around
