@@ -63,29 +63,29 @@ Four units have settings of their own in `pnr/config.mk`:
 
 - the tile buffer places its 136 macros in rows (`pnr/mdr_tile_buf_macros.tcl`) on a die at 25 % utilization, because placed freely they left a quarter of the die short of vertical tracks,
 - the line setup places its 23 macros in two columns, each facing a channel of its own (`pnr/mdr_line_setup_macros.tcl`), because the macro placer stacked them against the die edges with the channels between them closed,
-- the depth unit is laid out at 40 % utilization, because at 45 % global routing left it 5 gcell edges short of tracks and detailed routing still had 20 to 40 violations after 57 iterations,
+- the depth unit is laid out at 35 % utilization, because at 45 % global routing left it 5 gcell edges short of tracks, and at 40 % detailed routing of this version still had 54 to 264 violations after 30 minutes,
 - the setup router, 8,000 cells with 10,728 port bits, gets its die from its pins (1 % utilization), because at 45 % the pin placer finds only 1,700 places.
 
 Left out: the register slices between the units and at the block's ports (9,089 registers of two-entry slices, no other logic) and the reset synchronizer, which belong to the top level, and the block as a whole (1.4 million cells), which is only synthesized.
 
 | unit | cells after synthesis | cells after layout | SRAM macros | die (mm2) | setup slack slow / fast (ns) | hold slack slow / fast (ns) | router DRC violations | routed netlist equal to RTL | layout time (min) |
 |---|---|---|---|---|---|---|---|---|---|
-| `mdr_cmd_proc` | 20,647 | 29,825 | 0 | 0.88 | 3.55 / 6.45 | 0.40 / 0.21 | 0 | yes | 2 |
-| `mdr_mem_arb` | 11,158 | 16,258 | 0 | 0.47 | 3.11 / 4.07 | 0.31 / 0.21 | 0 | yes | 2 |
+| `mdr_cmd_proc` | 27,845 | 41,009 | 0 | 1.19 | 3.43 / 6.43 | 0.36 / 0.21 | 0 | yes | 3 |
+| `mdr_mem_arb` | 11,219 | 16,291 | 0 | 0.47 | 3.06 / 4.05 | 0.30 / 0.21 | 0 | yes | 2 |
 | `mdr_draw_table` | 29 | 2,279 | 4 | 0.89 | 2.46 / 6.25 | 0.23 / 0.23 | 0 | yes | 2 |
-| `mdr_prim_asm` | 49,316 | 70,681 | 4 | 2.29 | 1.56 / 3.95 | 0.29 / 0.22 | 0 | yes | 3 |
+| `mdr_prim_asm` | 67,167 | 95,651 | 4 | 3.02 | 1.70 / 3.70 | 0.29 / 0.21 | 0 | yes | 7 |
 | `mdr_setup_route` | 7,995 | 11,985 | 0 | 6.66 | 3.29 / 4.15 | 0.55 / 0.20 | 0 | yes | 3 |
 | `mdr_tri_setup` | 239,127 | 292,952 | 31 | 10.00 | 0.43 / 5.55 | 0.53 / 0.22 | 0 | yes | 18 |
 | `mdr_line_setup` | 130,463 | 161,485 | 23 | 6.09 | 0.04 / 5.23 | 0.49 / 0.22 | 0 | yes | 8 |
 | `mdr_binner` | 98,203 | 146,003 | 8 | 12.53 | 0.32 / 3.04 | 0.50 / 0.22 | 0 | yes | 8 |
-| `mdr_tile_sched` | 16,193 | 28,558 | 8 | 1.60 | 1.47 / 3.46 | 0.48 / 0.21 | 0 | yes | 10 |
+| `mdr_tile_sched` | 19,814 | 33,876 | 8 | 1.74 | 1.92 / 3.57 | 0.34 / 0.21 | 0 | yes | 6 |
 | `mdr_raster` | 187,515 | 216,512 | 0 | 5.09 | 1.29 / 3.96 | 0.53 / 0.21 | 0 | yes | 7 |
 | `mdr_interp` | 360,164 | 424,703 | 32 | 13.22 | 0.20 / 3.98 | 0.86 / 0.22 | 0 | yes | 16 |
-| `mdr_depth` | 56,934 | 91,435 | 16 | 4.52 | 0.24 / 2.88 | 0.55 / 0.21 | 0 | yes | 7 |
-| `mdr_color` | 116,383 | 144,363 | 6 | 4.18 | 0.53 / 3.16 | 0.29 / 0.21 | 0 | yes | 11 |
-| `mdr_tile_buf` | 129,588 | 270,913 | 136 | 35.02 | 0.05 / 2.89 | 0.66 / 0.20 | 0 | yes | 54 |
+| `mdr_depth` | 61,206 | 96,543 | 16 | 5.29 | 0.06 / 3.02 | 0.53 / 0.20 | 0 | yes | 14 |
+| `mdr_color` | 117,477 | 144,068 | 6 | 4.22 | 0.95 / 3.20 | 0.50 / 0.21 | 0 | yes | 10 |
+| `mdr_tile_buf` | 138,952 | 291,763 | 136 | 35.52 | 0.04 / 3.01 | 0.29 / 0.02 | 0 | yes | 41 |
 
-All figures are from `make pnr` on the RTL of this version: each unit was laid out after its last RTL change, the tile buffer, depth and color units three at a time with one core each (`PNR_CORES=1`) and the others two or three at a time with two cores each, and the report check passes on all fourteen units. Cells after layout count the buffers of timing repair, most of them hold buffers. The routed netlist is proved equal to the synthesized netlist, and that one to the RTL, from a reset. The thinnest setup slack is the line setup's, 0.04 ns at the slow corner, then the tile buffer's, 0.05 ns.
+All figures are from `make pnr`, and the report check passes on all fourteen units. The command processor, arbiter, primitive assembly, tile scheduler, depth, color and tile buffer units were laid out again on the RTL of this version, each after its last RTL change, two to four at a time with one to three cores each (`PNR_CORES`). The other seven were laid out on release 1.0, and since then only the package changed around them, in types that they do not use. Cells after layout count the buffers of timing repair, most of them hold buffers. The routed netlist is proved equal to the synthesized netlist, and that one to the RTL, from a reset. The thinnest setup slack is the tile buffer's, 0.039 ns at the slow corner, then the line setup's, 0.04 ns, and the thinnest hold slack is the tile buffer's, 0.016 ns at the fast corner.
 
 `make gate` runs the full-size netlist of `make synth` in the simulator, with the kit's cell and SRAM models, from unknown start values. Every valid and ready output and `irq_o` is low in reset and known for the 64 cycles after it, and one frame of two triangles on a 64x64 target renders to the reference model's memory image.
 
@@ -120,17 +120,17 @@ The top-level test `test_rast_feat` drives every blend factor, equation and logi
 
 | unit | cells | registers | SRAM macros | share of area | where the registers are |
 |---|---|---|---|---|---|
-| `u_tile_buf` | 136,166 | 14,339 | 136 | 24.3 % | the write buffers of the color plane, a write register for each depth-plane bank, and the store's staging and prefetch registers |
-| `u_interp` | 359,699 | 20,538 | 32 | 16.1 % | nine perspective planes for one quad a clock with eight attributes, two record buffers of up to 14 beats, the depth and Gouraud stages and the attribute output queue |
-| `u_binner` | 91,585 | 16,841 | 8 | 15.1 % | the open tail blocks of the bin cache and the tile walk of each record |
-| `u_tri_setup` | 237,781 | 15,235 | 31 | 12.2 % | the difference ring and plane inputs of the perspective engine, its numerator and gradient products over two cycles each, and two record output registers |
-| `u_line_setup` | 132,116 | 6,738 | 23 | 7.4 % | per-line and per-slot files waiting for the reciprocal, and the record output registers |
-| `u_raster` | 182,253 | 9,528 | 0 | 5.9 % | the payload table, the edge and block queues and the anti-aliasing stages |
-| `u_color` | 110,130 | 11,110 | 6 | 4.9 % | the send queue of attributes for `sh_out`, the order queue and the blend and write stages |
-| `u_depth` | 50,270 | 10,315 | 16 | 4.7 % | the per-quad late counts (512 x 4 bits) and two lanes of read-modify-write stages |
-| `u_prim_asm` | 37,582 | 7,836 | 4 | 2.4 % | the vertex slot store |
-| `u_tile_sched` | 14,799 | 3,348 | 8 | 1.9 % | |
-| `u_cmd_proc` | 20,603 | 4,580 | 0 | 1.0 % | |
-| `u_mem_arb` | 13,673 | 2,301 | 0 | 0.6 % | |
-| whole block | 1,446,312 | 131,830 | 268 | 100 % | |
+| `u_tile_buf` | 142,451 | 14,997 | 136 | 24.1 % | the write buffers of the color plane, a write register for each depth-plane bank, the store's staging and prefetch registers, and the three stages and eight CRC states of the region signatures |
+| `u_interp` | 359,905 | 20,538 | 32 | 15.9 % | nine perspective planes for one quad a clock with eight attributes, two record buffers of up to 14 beats, the depth and Gouraud stages and the attribute output queue |
+| `u_binner` | 91,784 | 16,841 | 8 | 14.9 % | the open tail blocks of the bin cache and the tile walk of each record |
+| `u_tri_setup` | 235,963 | 15,233 | 31 | 11.9 % | the difference ring and plane inputs of the perspective engine, its numerator and gradient products over two cycles each, and two record output registers |
+| `u_line_setup` | 134,455 | 6,738 | 23 | 7.4 % | per-line and per-slot files waiting for the reciprocal, and the record output registers |
+| `u_raster` | 182,077 | 9,535 | 0 | 5.8 % | the payload table, the edge and block queues and the anti-aliasing stages |
+| `u_color` | 110,977 | 11,276 | 6 | 4.9 % | the send queue of attributes for `sh_out`, the order queue, the held entry of the in-order queue and the blend and write stages |
+| `u_depth` | 53,527 | 10,774 | 16 | 4.7 % | the per-quad late counts (512 x 4 bits), two lanes of read-modify-write stages and the held entry of the late queue |
+| `u_prim_asm` | 49,709 | 10,683 | 4 | 2.9 % | the vertex slot store, the table of eight draws, the index beat buffer and the order queue of the fetch run-ahead |
+| `u_tile_sched` | 18,129 | 4,037 | 8 | 2.0 % | |
+| `u_cmd_proc` | 27,430 | 6,323 | 0 | 1.4 % | the signature configuration (rectangles and expected values) and the signatures of the last pass |
+| `u_mem_arb` | 13,288 | 2,301 | 0 | 0.6 % | |
+| whole block | 1,480,897 | 138,398 | 268 | 100 % | |
 
