@@ -97,22 +97,25 @@ Targets are the customer's. Each figure names the make target that measured it, 
 |---|---|---|
 | coverage, depth and Gouraud color bit for bit against the model | every memory image of every test matches | `make test` |
 | every tile within 64 + 6 per primitive + 1 per covered quad | met on every tile of every test (worst margin 4 cycles, 167 of 171) | `make test` |
-| a frame time that can be computed: the gap before every window and every render phase within the specification's bound | met on every complete pass (worst margin 63 cycles, 204 of 267) and before every window (worst margin 5 cycles, 19 of 24, the first window of a pass whose first tile is empty) | `make test` (`test_rast_feat.test_feat_empty_first_tile`, `test_feat_empty_first_tile_color_load`, `test_rast_phase`) |
+| a frame time that can be computed: the gap before every window and every render phase within the specification's bound | met on every complete pass (worst margin 60 cycles, 333 of 393) and before every window (worst margin 5 cycles, 19 of 24, the first window of a pass whose first tile is empty) | `make test` (`test_rast_feat.test_feat_empty_first_tile`, `test_feat_empty_first_tile_color_load`, `test_rast_phase`, `test_rast_sig_fault.test_sig_record_time`) |
 | perspective-correct attributes within the specification's tolerance | met on every test but pixels on the edge between two vertices whose 1/w lie far below the third, where binary32 planes themselves miss it: up to 6.1 times the tolerance at the top level and 10.5 times in the interpolator's bench (listed in the known issues); every value stays within the vertex range | `make test` (`test_rast_persp`, `test_rast_feat.test_feat_perspective_range`, `test_interp_persp.test_spread_two_small`) |
 | 0.9 quads per clock, 4x, depth test and blending, from the first window open to the last color write | 0.984 at depth complexity 3 and 0.973 at depth complexity 1 with Gouraud bypass | `make test` (`test_rast_sys.test_sys_quads_per_clock`, `test_sys_quads_per_clock_depth1`) |
-| the same with external shading at 16 cycles | 0.971 at depth complexity 3 and 0.957 at depth complexity 1 | `make test` (`test_rast_sys.test_sys_quads_per_clock_shaded`, `test_sys_quads_per_clock_shaded_depth1`) |
+| the same with external shading at 16 cycles | 0.971 at depth complexity 3 and 0.958 at depth complexity 1 | `make test` (`test_rast_sys.test_sys_quads_per_clock_shaded`, `test_sys_quads_per_clock_shaded_depth1`) |
 | the same on 120 random 4x triangles with external shading, which do not cover their tiles | 0.842 (no target: the triangles leave most quads of a tile empty) | `make test` (`test_rast_flow.test_dense_msaa_blend`) |
 | a tile store that keeps pace with the render | 16 full tiles stored in 4361 cycles against 16 x 256 beats and a stated drain of 288 | `make test` (`test_tile_buf.test_store_keeps_pace`) |
 | a triangle every 4 cycles into the binner | 3.99 cycles on a strip of constant-color triangles inside one tile; missed with longer records, 5.27 cycles on a Gouraud strip, whose 5-beat records the write port carries at one beat a cycle (listed in the known issues) | `make test` (`test_rast_sys.test_sys_setup_rate_strip`, `test_sys_setup_rate_gouraud`) |
-| the same on scattered tiles | 3.96 cycles in the binner's own testbench when every record misses its cache; missed at the top, 6.26 cycles on indexed strips of three triangles on scattered tiles (listed in the known issues) | `make test` (`test_binner.test_rate_scattered_misses`, `test_rast_sys.test_sys_setup_rate_scattered`) |
+| the same on scattered tiles | 3.97 cycles on indexed strips of three triangles on scattered tiles, with index and vertex fetch running ahead across restarts and draws (6.26 in release 1.0), and 3.96 cycles in the binner's own testbench when every record misses its cache | `make test` (`test_rast_sys.test_sys_setup_rate_scattered`, `test_binner.test_rate_scattered_misses`) |
 | anti-aliased line coverage within 1/16 of the exact area | largest error 0.0118 | `make test` (`test_raster.test_smooth_lines`) |
 | 90 % of lines and branches, every cover point of the test plan | 92.9 % of lines, 96.7 % of branches, all 12 cover points hit | `make coverage` |
 | proofs of ordering and bin-chain integrity | 11 of 11 pass: three unbounded proofs, five bounded (depths in `formal/README.rst`, the rasterizer's token order at 18 cycles, listed in the known issues) and three cover checks | `make formal` |
 | 30 mutants caught | 26 of 30 killed; of the 4 survivors, 3 are proved equivalent by eqy and 1 is waived by argument against a limit of two (listed in the known issues) | `make mutants` |
-| 80 MHz at the slow corner, with 1 ns left for layout | the clock is met, with 0.55 ns of the 1 ns held back for layout left (1,446,312 cells, 131,830 registers); the full 1 ns is missed by 0.45 ns (listed in the known issues) | `make synth` |
-| 80 MHz after layout, slow and fast corners, every net routed, no router DRC violation | met by all fourteen units, each laid out at the product configuration (thinnest setup slack 0.04 ns, hold 0.20 ns) | `make pnr` |
+| 80 MHz at the slow corner, with 1 ns left for layout | the clock is met, with 0.92 ns of the 1 ns held back for layout left (1,480,897 cells, 138,398 registers); the full 1 ns is missed by 0.08 ns (listed in the known issues) | `make synth` |
+| 80 MHz after layout, slow and fast corners, every net routed, no router DRC violation | met by all fourteen units, each laid out at the product configuration (thinnest setup slack 0.039 ns, hold 0.016 ns) | `make pnr` |
 | routed netlists equal to their RTL | 14 of 14 proved | `make pnr` |
 | netlist from unknown start values: control outputs known, one frame | every control output known, the frame matches the model (fence at cycle 1708, 0 mismatching words) | `make gate` |
+| region signatures of the stored bytes | every record of every test equals zlib's crc32 of the block's own memory image in walk order, and bit-exact content also the model's record; a bit flipped in a tile-buffer SRAM word and a bit stuck in one half on two tiles of a region change the signature and raise the mismatch interrupt | `make test` (`test_rast_sig`, `test_rast_sig_fault.test_sig_bit_flip`, `test_sig_stuck_bit`) |
+| the record written and the pass ended within the specification's 60 cycles of the last store response | record response at 55 cycles, pass-end interrupt at 60 | `make test` (`test_rast_sig_fault.test_sig_record_time`) |
+| status of a signature pass fixed at the end of its render phase | a host abort whose write completes up to 3 cycles after the last store response still aborts the pass, later ones are ignored, and record, registers, fence and interrupts agree on every cycle of the sweep | `make test` (`test_rast_sig_fault.test_sig_abort_sweep`) |
 
 The top-level test `test_rast_feat` drives every blend factor, equation and logic operation, every depth and stencil function and operation, eight clip rectangles, outline stipple, lines and points at tile, target and guard-band edges, targets from 1x1 to 4096 pixels wide, passes without a store, a ring that wraps, a full draw-state table and read errors on every read client, each against the model.
 
