@@ -108,7 +108,7 @@ Targets are the customer's. Each figure names the make target that measured it, 
 | anti-aliased line coverage within 1/16 of the exact area | largest error 0.0118 | `make test` (`test_raster.test_smooth_lines`) |
 | 90 % of lines and branches, every cover point of the test plan | 93.0 % of lines, 96.8 % of branches, all 16 cover points hit (the signature's region over a tile edge, partial beat at the target edge, mismatch and abort among them) | `make coverage` |
 | proofs of ordering and bin-chain integrity, and of the signature unit's intake | 14 of 14 pass: five unbounded proofs (the signature unit takes every stored beat exactly once and in order, and its CRC matrices equal a bit-serial CRC-32, among them), five bounded (depths in `formal/README.rst`, the rasterizer's token order at 18 cycles, listed in the known issues) and four cover checks | `make formal` |
-| 30 mutants caught | 26 of 30 killed; of the 4 survivors, 3 are proved equivalent by eqy and 1 is waived by argument against a limit of two (listed in the known issues) | `make mutants` |
+| 30 mutants caught | 41 of 46 killed (30 drawn for release 1.0 and 16 over the lines changed since); of the 5 survivors, 4 are proved equivalent by eqy and 1 is waived by argument against a limit of two (listed in the known issues) | `make mutants` |
 | 80 MHz at the slow corner, with 1 ns left for layout | the clock is met, with 0.92 ns of the 1 ns held back for layout left (1,480,897 cells, 138,398 registers); the full 1 ns is missed by 0.08 ns (listed in the known issues) | `make synth` |
 | 80 MHz after layout, slow and fast corners, every net routed, no router DRC violation | met by all fourteen units, each laid out at the product configuration (thinnest setup slack 0.039 ns, hold 0.016 ns) | `make pnr` |
 | routed netlists equal to their RTL | 14 of 14 proved | `make pnr` |
