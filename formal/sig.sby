@@ -6,10 +6,11 @@ timeout 900
 abc pdr
 
 [script]
-read_slang -D FORMAL --top sig_check mdr_pkg.sv mdr_sig.sv sig_check.sv
+read_slang -D FORMAL --top sig_check mdr_pkg.sv mdr_sig.sv sig_crc_pkg.sv sig_check.sv
 prep -top sig_check
 
 [files]
 ../rtl/mdr_pkg.sv
 ../rtl/mdr_sig.sv
+sig_crc_pkg.sv
 sig_check.sv

@@ -1,6 +1,7 @@
 // Intake and CRC update of the signature unit against a reference step of its own state.
 module sig_check
   import mdr_pkg::*;
+  import sig_crc_pkg::*;
 `ifdef FORMAL
 (
   input logic              clk_i,
@@ -14,12 +15,7 @@ module sig_check
 `endif
 ;
 
-  localparam int unsigned CrcW = 32;
-  localparam int unsigned Pixels = DataW / 32;
-  localparam logic [CrcW-1:0] Poly = 32'hEDB88320;
-
   typedef logic [SigRegions-1:0][Pixels-1:0] mask_t;
-  typedef logic [CrcW-1:0][CrcW-1:0] matrix_t;   // row i: the inputs of bit i
 
   logic [1:0] flight_q;   // beats at the tap in the last two cycles
 
@@ -189,53 +185,6 @@ module sig_check
     end
     return mask;
   endfunction
-
-  // Bit-serial CRC-32 of the 16 bytes in address order, pixels outside the
-  // mask as zero bytes. The same function is in sig_crc_check.
-  function automatic logic [CrcW-1:0] crc_beat(input logic [CrcW-1:0] crc,
-                                               input logic [DataW-1:0] data,
-                                               input logic [Pixels-1:0] mask);
-    logic [7:0] byte_value;
-    for (int unsigned n = 0; n < DataW / 8; n++) begin
-      byte_value = mask[n>>2] ? data[8*n+:8] : 8'h00;
-      for (int unsigned i = 0; i < 8; i++) begin
-        crc = (crc >> 1) ^ ((crc[0] ^ byte_value[i]) ? Poly : '0);
-      end
-    end
-    return crc;
-  endfunction
-
-  // CRC MATRICES
-  // Column j is crc_beat of unit vector j: of the old state for the state
-  // matrix, of bit j of pixel k alone from a zero state for pixel matrix k.
-  // sig_crc proves that the matrices give crc_beat for every input.
-  function automatic matrix_t column_matrix(input int pixel);
-    matrix_t          matrix;
-    logic [CrcW-1:0]  column;
-    for (int unsigned j = 0; j < CrcW; j++) begin
-      if (pixel < 0) begin
-        column = crc_beat(CrcW'(1) << j, '0, '1);
-      end else begin
-        column = crc_beat('0, DataW'(1) << (CrcW * pixel + j), Pixels'(1) << pixel);
-      end
-      for (int unsigned i = 0; i < CrcW; i++) begin
-        matrix[i][j] = column[i];
-      end
-    end
-    return matrix;
-  endfunction
-
-  function automatic logic [CrcW-1:0] apply(input matrix_t matrix, input logic [CrcW-1:0] value);
-    logic [CrcW-1:0] result;
-    for (int unsigned i = 0; i < CrcW; i++) begin
-      result[i] = ^(matrix[i] & value);
-    end
-    return result;
-  endfunction
-
-  localparam matrix_t StateMatrix = column_matrix(-1);
-  localparam matrix_t [Pixels-1:0] PixelMatrix = {column_matrix(3), column_matrix(2),
-                                                  column_matrix(1), column_matrix(0)};
 
   // REFERENCE PIPELINE
   // The beat's masks at the tap and the CRC of each pixel a cycle later, as

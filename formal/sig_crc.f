@@ -1,1 +1,2 @@
+sig_crc_pkg.sv
 sig_crc_check.sv

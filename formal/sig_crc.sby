@@ -11,8 +11,9 @@ abc collapse; strash; pdr
 smtbmc yices
 
 [script]
-read_slang -D FORMAL --top sig_crc_check sig_crc_check.sv
+read_slang -D FORMAL --top sig_crc_check sig_crc_pkg.sv sig_crc_check.sv
 prep -top sig_crc_check
 
 [files]
+sig_crc_pkg.sv
 sig_crc_check.sv
