@@ -161,6 +161,81 @@ Each stored sample holds depth in bits 23:0 and stencil in bits 31:24. For each 
 
 With depth disabled the depth test passes and depth is not written. With stencil disabled the stencil test passes and stencil is not written. The test runs before shading (early) unless ``late_z`` is set. In a late draw the shading stage's kill mask removes samples before the test, and killed samples change neither depth nor stencil. In an early draw the kill mask removes only color writes, and depth and stencil are updated as if nothing were killed. The result never depends on the shading latency.
 
+Hierarchical depth
+------------------
+
+With ``hiz`` set in ``BEGIN_PASS``, the rasterizer drops an 8x8 block of a primitive when none of its samples can pass the depth test, so a hidden surface costs one cycle a block instead of one a quad, and none of its quads reaches the interpolator, the shading stage or the depth unit. Every memory image is the same with the flag set and clear. The rules below are exact, so the reference model predicts every dropped block.
+
+Blocks and their ranges
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Block (bx, by) of tile (tx, ty), with bx and by from 0 to 3, holds the pixels ``32*tx + 8*bx`` to ``32*tx + 8*bx + 7`` and the same in y. Its sample square is the closed subpixel square ``[Xb, Xb + 127] x [Yb, Yb + 127]`` with ``Xb = 512*tx + 128*bx`` and ``Yb = 512*ty + 128*by``. Every sample position of the block lies in it, in 1x and 4x draws and for any sample positions.
+
+For the tile being rasterized the rasterizer keeps, for each of its sixteen blocks, a depth range ``[zlo, zhi]`` of 24 bits and a layer (below). The tile-begin token sets every range to ``[clear_depth, clear_depth]`` of the pass and empties every layer. The range holds every stored sample depth of the block once every primitive that the rasterizer has passed before is written, because the depth unit applies them in the same order.
+
+The primitive range of a block comes from the record's depth plane (``Z0``, ``gx``, ``gy``) and the first vertex of its geometry ``(X0, Y0)`` through the per-sample formula of Depth at two corners of the sample square::
+
+    v(X, Y) = Z0 * 2^16 + gx*(X - X0) + gy*(Y - Y0)
+    z(X, Y) = clamp((v(X, Y) + 2^15) >> 16, 0, 2^24 - 1)
+    pmin    = z(gx >= 0 ? Xb : Xb + 127,  gy >= 0 ? Yb : Yb + 127)
+    pmax    = z(gx >= 0 ? Xb + 127 : Xb,  gy >= 0 ? Yb + 127 : Yb)
+
+A point has ``gx = gy = 0``. Every sample depth that the primitive can give in the block lies in ``[pmin, pmax]``.
+
+Test
+~~~~
+
+A block takes part when its fine mask holds at least one covered sample. The fine mask is the block's sample coverage after the box, the edges, the clip rectangles and stipple, as it goes to the depth unit. For an anti-aliased line it is every sample of each pixel that meets its widened band (Anti-aliased lines), a superset of the pixels that get a coverage value. A block without a covered sample costs its cycle as before and is neither tested nor counted.
+
+A block takes the test when the pass has ``hiz`` set, the draw has ``depth_en`` set, and its stencil state leaves a failing sample as it is: ``stencil_en`` clear, or both ``stencil_sfail`` and ``stencil_zfail`` keep. It is then dropped when:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``depth_func``
+     - dropped when
+   * - never
+     - always
+   * - less
+     - ``pmin >= zhi``
+   * - less or equal
+     - ``pmin > zhi``
+   * - greater
+     - ``pmax <= zlo``
+   * - greater or equal
+     - ``pmax < zlo``
+   * - equal
+     - ``pmax < zlo`` or ``pmin > zhi``
+   * - not equal, always
+     - never
+
+Every sample of a dropped block would fail its depth test, so dropping it changes neither a stored value nor a color. This holds in late draws too, whatever the shading stage kills, so late draws are tested as well. A dropped block emits no quad and changes no range or layer, and it counts one in ``HIZ_DROPPED``.
+
+Widening
+~~~~~~~~
+
+A kept block changes its range and layer only when its draw has ``depth_en`` and ``depth_write`` set. Then, before the layer update below:
+
+* a function that can raise a stored depth (greater, greater or equal, not equal, always) sets ``zhi = max(zhi, pmax)`` and empties the layer if its direction is down,
+* a function that can lower a stored depth (less, less or equal, not equal, always) sets ``zlo = min(zlo, pmin)`` and empties the layer if its direction is up.
+
+Not equal and always do both, so they always empty the layer. This holds whether or not the range changed, because a raise under a range that is still at the clear depth leaves no trace in the range. It holds for late draws, for draws with the stencil test on and for anti-aliased lines as well. Equal and never change nothing.
+
+Layers
+~~~~~~
+
+A layer is a mask of the block's 256 samples, a direction (down or up) and a bound of 24 bits. It narrows the range once a set of primitives has covered every sample of the block, so two triangles that share an edge through a block narrow it together.
+
+A kept block of a draw with ``depth_en`` and ``depth_write`` set joins the layer when the draw is early (``late_z`` clear), has ``stencil_en`` clear and is not an anti-aliased line (record kind 2, also as an outline edge), because only then is its fine mask the coverage that the depth unit writes. Its direction is up for greater and greater or equal, and down for less, less or equal, not equal and always, since a covered sample then ends at most ``pmax`` (at least ``pmin`` for up). After the widening step the layer is either empty or of the block's direction. Joining:
+
+* an empty layer takes the block's direction and the bound ``pmax`` (down) or ``pmin`` (up),
+* otherwise the bound becomes ``max(bound, pmax)`` (down) or ``min(bound, pmin)`` (up),
+* the mask takes the OR of the block's fine mask.
+
+When the mask is full, a down layer sets ``zhi = min(zhi, bound)`` and an up layer sets ``zlo = max(zlo, bound)``, and the layer is emptied. The range then still holds every stored depth of the block, so ``zlo <= zhi`` always.
+
+Blocks are tested and updated one a cycle in stream order, so a block sees the updates of every block ahead of it, also of the block just before it. An abort needs nothing, because the next tile begin resets the state. The number of blocks dropped in a pass is reported in ``HIZ_DROPPED`` (``interface.rst``), valid only for a pass that completed, since after an abort the count depends on how far the tile got.
+
 Color
 -----
 
@@ -250,7 +325,9 @@ A primitive is binned to tile T, covering pixels ``[32*tx, 32*tx+31] x [32*ty, 3
 Render-time bound
 -----------------
 
-Each tile's render window opens when the rasterizer starts the tile, which is when it passes the tile-begin token on to the interpolator behind the last quad of the tile before, and closes when its last color write is accepted by the tile buffer (the tile-end handshake). The rasterizer takes the token into its input queue earlier and prepares the tile's first primitives while the tile before drains, so that work is outside the window like the list and record prefetch. With p primitives binned to the tile and q quads with non-zero coverage emitted for it, the window is at most ``64 + 6*p + q`` cycles, measured with memory of 40 cycles latency and no backpressure and a shading stage that accepts a quad every cycle and returns it 16 cycles later.
+Each tile's render window opens when the rasterizer starts the tile, which is when it passes the tile-begin token on to the interpolator behind the last quad of the tile before, and closes when its last color write is accepted by the tile buffer (the tile-end handshake). The rasterizer takes the token into its input queue earlier and prepares the tile's first primitives while the tile before drains, so that work is outside the window like the list and record prefetch. With p primitives binned to the tile and q quads with non-zero coverage that the rasterizer emits for it with hierarchical depth off, the window is at most ``64 + 6*p + q`` cycles, measured with memory of 40 cycles latency and no backpressure and a shading stage that accepts a quad every cycle and returns it 16 cycles later.
+
+With hierarchical depth on, q still counts the quads of dropped blocks. A dropped block takes one cycle of the quad walk where its quads took at least one each, so no window grows with the flag set.
 
 Stall cycles of the memory or shading stage beyond those nominal models are added to the allowance. For the shading stage these are the cycles in which ``sh_out`` is held off and the cycles in which the stage holds a quad past its nominal return time without presenting one. A window is also credited with the quads that a nominal stage would already have returned when the window opens, because the tile must wait for them to drain. These credits count whatever tile the quads belong to. Waits before the window opens and the tile store are outside the window and are bounded below.
 

@@ -343,6 +343,7 @@ package mdr_pkg;
     logic [7:0]        clear_stencil;
     logic              color_load;
     logic              store_en;
+    logic              hiz_en;      // hierarchical depth
     mdr_rect_t [7:0]   clip;
   } mdr_pass_t;
 
@@ -539,6 +540,7 @@ package mdr_pkg;
     mdr_draw_state_t  draw;
     logic [DataW-1:0] hdr;    // mdr_rec_hdr_t
     logic [DataW-1:0] geom;   // mdr_tri_geom_t or mdr_line_geom_t
+    logic [DataW-1:0] zplane; // mdr_z_plane_t, beat 2 of the record
   } mdr_sched_tok_t;
 
   typedef struct packed {
