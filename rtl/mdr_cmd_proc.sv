@@ -29,6 +29,7 @@ module mdr_cmd_proc
   output mdr_draw_state_t     dst_wdata_o,
   output mdr_pass_t           pass_o,
   output logic                pass_start_o,
+  output logic                pass_end_o,
   output mdr_sig_pass_t       sig_pass_o,
   input  mdr_sig_values_t     sig_i,
   input  logic                sig_busy_i,
@@ -50,6 +51,8 @@ module mdr_cmd_proc
   input  logic                tile_stored_i,
   input  logic [TileIdxW-1:0] tile_stored_idx_i,
   input  logic [31:0]         prims_binned_i,
+  input  logic                hiz_drop_i,
+  output logic [31:0]         hiz_dropped_o,
   output logic                irq_o
 );
 
@@ -142,8 +145,12 @@ module mdr_cmd_proc
     .err_set_i        (err_set),
     .err_addr_i       (err_addr),
     .err_info_i       (err_info),
+    .pass_start_i     (pass_start_o),
     .pass_end_i       (pass_end),
+    .pass_status_i    (pass_status),
     .pass_count_o     (pass_count),
+    .hiz_drop_i       (hiz_drop_i),
+    .hiz_dropped_o    (hiz_dropped_o),
     .sig_end_i        (sig_end),
     .sig_status_i     (sig_status),
     .sig_values_i     (sig_values),
@@ -272,6 +279,8 @@ module mdr_cmd_proc
   end
 
   assign idle = seq_idle && fence_idle && ring_drained;
+
+  assign pass_end_o = pass_end;
 
   // POOL EXTENSION
   // An abort raised or requested in the same cycle wins over the arm.

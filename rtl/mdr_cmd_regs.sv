@@ -34,8 +34,12 @@ module mdr_cmd_regs
   input  logic                err_set_i,
   input  logic [31:0]         err_addr_i,
   input  logic [6:0]          err_info_i,
+  input  logic                pass_start_i,
   input  logic                pass_end_i,
+  input  logic [2:0]          pass_status_i,
   output logic [31:0]         pass_count_o,
+  input  logic                hiz_drop_i,     // one block dropped by hierarchical depth
+  output logic [31:0]         hiz_dropped_o,
   input  logic                sig_end_i,      // pass end of a pass with a region enabled
   input  logic [31:0]         sig_status_i,
   input  mdr_sig_values_t     sig_values_i,
@@ -80,7 +84,8 @@ module mdr_cmd_regs
     RegSig4        = 10'h01C,
     RegSig5        = 10'h01D,
     RegSig6        = 10'h01E,
-    RegSig7        = 10'h01F
+    RegSig7        = 10'h01F,
+    RegHizDropped  = 10'h020
   } reg_e;
 
   localparam logic [31:0] IdValue      = 32'h4D44_5231;
@@ -92,9 +97,11 @@ module mdr_cmd_regs
   localparam int unsigned IrqBusErr    = 2;
   localparam int unsigned IrqPool      = 3;
   localparam int unsigned IrqTime      = 4;
+  localparam int unsigned HizCountW    = 31;
+  localparam logic [2:0]  StatusDone   = 3'd0;
 
   function automatic logic reg_mapped(input logic [9:0] word);
-    return word <= 10'(RegSig7);
+    return word <= 10'(RegHizDropped);
   endfunction
 
   function automatic logic [31:0] merge(input logic [31:0] old_value,
@@ -152,6 +159,10 @@ module mdr_cmd_regs
   logic [IrqW-1:0]     irq_clear;
   logic [IrqW-1:0]     irq_events;
   logic [31:0]         read_value;
+
+  logic [HizCountW-1:0] hiz_count_q;
+  logic [HizCountW-1:0] hiz_count_next;
+  logic [31:0]          hiz_dropped_q;
 
   // WRITE CHANNEL
   // aw and w are held separately so they can come in either order.
@@ -233,6 +244,7 @@ module mdr_cmd_regs
       RegSig5:        read_value = sig_read_values_q[5];
       RegSig6:        read_value = sig_read_values_q[6];
       RegSig7:        read_value = sig_read_values_q[7];
+      RegHizDropped:  read_value = hiz_dropped_q;
       default:        read_value = '0;
     endcase
   end
@@ -362,6 +374,27 @@ module mdr_cmd_regs
     end
   end
 
+  // HIERARCHICAL DEPTH
+  // The count saturates, and the register takes it with the pass status at the pass-end edge.
+  always_comb begin
+    hiz_count_next = hiz_count_q;
+    if (hiz_drop_i && (hiz_count_q != '1)) begin
+      hiz_count_next = hiz_count_q + HizCountW'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hiz_count_q   <= '0;
+      hiz_dropped_q <= '0;
+    end else begin
+      hiz_count_q <= pass_start_i ? '0 : hiz_count_next;
+      if (pass_end_i) begin
+        hiz_dropped_q <= {pass_status_i == StatusDone, hiz_count_next};
+      end
+    end
+  end
+
   // REGION SIGNATURES
   // A pass end sets its mismatch bits over a clear of the same bits in the same cycle.
   // A SIG_STATUS read latches the values that it sees, so the reads behind it see one pass.
@@ -406,6 +439,7 @@ module mdr_cmd_regs
   assign pool_ext_end_o  = pool_ext_end_q;
   assign last_tile_o     = last_tile_q;
   assign pass_count_o    = pass_count_q;
+  assign hiz_dropped_o   = hiz_dropped_q;
   assign irq_o           = irq_q;
 
   // ASSERTIONS

@@ -428,6 +428,7 @@ module mdr_cmd_seq
                 5'd9: begin
                   pass_q.color_load <= beat_word[w][0];
                   pass_q.store_en   <= beat_word[w][1];
+                  pass_q.hiz_en     <= beat_word[w][2];
                 end
                 default: begin
                   if ((word_idx[w] >= 5'd10) && (word_idx[w] <= 5'd25)) begin

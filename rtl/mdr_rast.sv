@@ -426,6 +426,12 @@ module mdr_rast
   logic            tile_stored;
   logic [TileIdxW-1:0] tile_stored_idx;
   logic [31:0]     prims_binned;
+  logic            hiz_drop;
+  // verilator lint_off UNUSEDSIGNAL
+  // Pass-end events are read by the testbench only
+  logic            pass_end;
+  logic [31:0]     hiz_dropped_reg;
+  // verilator lint_on UNUSEDSIGNAL
 
   mdr_cmd_proc #(
     .Cfg       (Cfg),
@@ -452,6 +458,7 @@ module mdr_rast
     .dst_wdata_o      (dst_wdata),
     .pass_o           (pass),
     .pass_start_o     (pass_start),
+    .pass_end_o       (pass_end),
     .sig_pass_o       (sig_pass),
     .sig_i            (sig_values),
     .sig_busy_i       (sig_busy),
@@ -473,6 +480,8 @@ module mdr_rast
     .tile_stored_i    (tile_stored),
     .tile_stored_idx_i(tile_stored_idx),
     .prims_binned_i   (prims_binned),
+    .hiz_drop_i       (hiz_drop),
+    .hiz_dropped_o    (hiz_dropped_reg),
     .irq_o            (irq_o)
   );
 
@@ -756,6 +765,7 @@ module mdr_rast
     .out_o           (rtok_s),
     .tile_begin_o    (tile_win_open),
     .tile_begin_idx_o(tile_win_open_idx),
+    .hiz_drop_o      (hiz_drop),
     .idle_o          (rast_idle)
   );
 

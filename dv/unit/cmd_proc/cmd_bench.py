@@ -11,6 +11,7 @@ RING_BASE, RING_SIZE, RING_RPTR, RING_WPTR, TIME_LIMIT = 0x18, 0x1C, 0x20, 0x24,
 ERR_ADDR, ERR_INFO, POOL_EXT_BASE, POOL_EXT_END, POOL_EXT_ARM = 0x2C, 0x30, 0x34, 0x38, 0x3C
 CNT_REJECT, CNT_CULL, LAST_TILE, PASS_COUNT = 0x40, 0x44, 0x48, 0x4C
 SIG_STATUS, SIG_PASS, SIG_MISMATCH, SIG_FIRST, SIG_0 = 0x50, 0x54, 0x58, 0x5C, 0x60
+HIZ_DROPPED = 0x80
 
 IRQ_FENCE, IRQ_CMD, IRQ_BUS, IRQ_POOL, IRQ_TIME, IRQ_PASS, IRQ_SIG = (1 << b for b in range(7))
 DONE, CMD_ERROR, BUS_ERROR, HOST_ABORT, TIME_LIMIT_ST, RING_ERROR = range(6)
@@ -193,7 +194,7 @@ class Bench:
                      "draw_ready", "geom_done", "render_done", "pool_stall", "bus_err",
                      "bus_err_addr", "bus_err_client", "bus_err_pending", "reject_inc",
                      "cull_inc", "tile_stored",
-                     "tile_stored_idx", "sig_values", "sig_busy"):
+                     "tile_stored_idx", "sig_values", "sig_busy", "hiz_drop"):
             getattr(dut, name).value = 0
         dut.s_axil_wstrb.value = 0xF
         dut.units_idle.value = 1

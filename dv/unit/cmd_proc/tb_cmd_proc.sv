@@ -74,8 +74,10 @@ module tb_cmd_proc
   output logic [7:0]            pass_clear_stencil,
   output logic                  pass_color_load,
   output logic                  pass_store_en,
+  output logic                  pass_hiz_en,
   output logic [8*52-1:0]       pass_clip,
   output logic                  pass_start,
+  output logic                  pass_end,
   output logic [7:0]            sig_enable,
   output logic [8*52-1:0]       sig_rect,
   input  logic [8*32-1:0]       sig_values,
@@ -97,6 +99,8 @@ module tb_cmd_proc
   input  logic [1:0]            cull_inc,
   input  logic                  tile_stored,
   input  logic [TileIdxW-1:0]   tile_stored_idx,
+  input  logic                  hiz_drop,
+  output logic [31:0]           hiz_dropped,
   output logic                  irq
 );
 
@@ -176,6 +180,7 @@ module tb_cmd_proc
   assign pass_clear_stencil = pass.clear_stencil;
   assign pass_color_load    = pass.color_load;
   assign pass_store_en      = pass.store_en;
+  assign pass_hiz_en        = pass.hiz_en;
   assign pass_clip          = pass.clip;
   assign sig_enable         = sig_pass.enable;
   assign sig_rect           = sig_pass.rect;
@@ -199,6 +204,7 @@ module tb_cmd_proc
     .dst_wdata_o      (dst_state),
     .pass_o           (pass),
     .pass_start_o     (pass_start),
+    .pass_end_o       (pass_end),
     .sig_pass_o       (sig_pass),
     .sig_i            (sig_values),
     .sig_busy_i       (sig_busy),
@@ -220,6 +226,8 @@ module tb_cmd_proc
     .tile_stored_i    (tile_stored),
     .tile_stored_idx_i(tile_stored_idx),
     .prims_binned_i   (32'd0),
+    .hiz_drop_i       (hiz_drop),
+    .hiz_dropped_o    (hiz_dropped),
     .irq_o            (irq)
   );
 

@@ -7,7 +7,7 @@ from cmd_bench import (
     CNT_CULL, CNT_REJECT, CTRL, ERR_ADDR, ERR_INFO, ID, IRQ_BUS, IRQ_CMD, IRQ_ENABLE, IRQ_FENCE,
     IRQ_PASS, IRQ_POOL, IRQ_STATUS, IRQ_TIME, LAST_TILE, PASS_COUNT, POOL_EXT_ARM, POOL_EXT_BASE,
     POOL_EXT_END, RING_BASE, RING_RPTR, RING_SIZE, RING_WPTR, STATUS, TIME_LIMIT, VERSION,
-    SIG_0, SIG_FIRST, SIG_MISMATCH, SIG_PASS, SIG_STATUS,
+    SIG_0, SIG_FIRST, SIG_MISMATCH, SIG_PASS, SIG_STATUS, HIZ_DROPPED,
     BUS_ERROR, CMD_ERROR, DONE, HOST_ABORT, RING_ERROR, TIME_LIMIT_ST, DRAW_STATES,
     IRQ_SIG, OP_SIGNATURE, Bench, Reference, SigConfig, begin_pass, command, draw, end_pass,
     expected_layout, fence, layout_with, nop, random_layout, random_state, set_state,
@@ -58,7 +58,7 @@ async def test_registers(dut):
     for addr in (CTRL, IRQ_STATUS, IRQ_ENABLE, RING_BASE, RING_SIZE, RING_RPTR, RING_WPTR,
                  TIME_LIMIT, ERR_ADDR, ERR_INFO, POOL_EXT_BASE, POOL_EXT_END, POOL_EXT_ARM,
                  CNT_REJECT, CNT_CULL, LAST_TILE, PASS_COUNT, SIG_STATUS, SIG_PASS, SIG_MISMATCH,
-                 SIG_FIRST) + tuple(SIG_0 + 4 * r for r in range(8)):
+                 SIG_FIRST, HIZ_DROPPED) + tuple(SIG_0 + 4 * r for r in range(8)):
         assert await bench.read(addr) == 0, f"register {addr:#x} not zero after reset"
     assert await bench.read(STATUS) == 1
 
@@ -83,7 +83,8 @@ async def test_registers(dut):
 
     # read-only registers ignore writes
     for addr in (ID, VERSION, STATUS, ERR_ADDR, ERR_INFO, LAST_TILE, PASS_COUNT, SIG_STATUS,
-                 SIG_PASS, SIG_MISMATCH, SIG_FIRST) + tuple(SIG_0 + 4 * r for r in range(8)):
+                 SIG_PASS, SIG_MISMATCH, SIG_FIRST,
+                 HIZ_DROPPED) + tuple(SIG_0 + 4 * r for r in range(8)):
         before = await bench.read(addr)
         assert await bench.write(addr, 0x5A5A5A5A) == 0
         assert await bench.read(addr) == before, f"register {addr:#x} changed"
@@ -100,7 +101,7 @@ async def test_registers(dut):
     await bench.write(CTRL, 0)
 
     # unmapped addresses
-    for addr in (0x080, 0x100, 0xFFC):
+    for addr in (0x084, 0x100, 0xFFC):
         assert (await bench.read_resp(addr))[1] == 2
         assert await bench.write(addr, 1) == 2
 
