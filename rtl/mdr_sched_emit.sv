@@ -1,9 +1,9 @@
-// Token emit: builds the per-tile token stream from the commands and the record pairs.
+// Token emit: builds the per-tile token stream from the commands and the records' lead beats.
 module mdr_sched_emit
   import mdr_pkg::*;
 #(
-  parameter int unsigned  PairDepth  = 32,
-  localparam int unsigned PairCountW = $clog2(PairDepth + 1),
+  parameter int unsigned  LeadDepth  = 32,
+  localparam int unsigned LeadCountW = $clog2(LeadDepth + 1),
   localparam int unsigned CmdW       = 7
 ) (
   input  logic                  clk_i,
@@ -24,11 +24,11 @@ module mdr_sched_emit
   output logic                  cmd_ready_o,
   input  logic [CmdW-1:0]       cmd_i,
 
-  // Header and geometry of each record, with a flag for a draw slot change
-  input  logic                  pair_valid_i,
-  input  logic [2*DataW-1:0]    pair_i,
-  input  logic                  pair_new_draw_i,
-  output logic [PairCountW-1:0] pair_count_o,
+  // Header, geometry and depth plane of each record, with a flag for a draw slot change
+  input  logic                  lead_valid_i,
+  input  logic [3*DataW-1:0]    lead_i,
+  input  logic                  lead_new_draw_i,
+  output logic [LeadCountW-1:0] lead_count_o,
 
   output logic                  dt_re_o,
   output logic [DrawIdxW-1:0]   dt_raddr_o,
@@ -47,7 +47,7 @@ module mdr_sched_emit
   localparam logic [1:0] CmdBegin = 2'd0;
   localparam logic [1:0] CmdRec   = 2'd1;
   localparam logic [1:0] CmdEnd   = 2'd2;
-  localparam int unsigned PtrW    = $clog2(PairDepth);
+  localparam int unsigned PtrW    = $clog2(LeadDepth);
 
   typedef enum logic [2:0] {
     EmitIdle,
@@ -57,31 +57,31 @@ module mdr_sched_emit
     EmitAbortEnd
   } emit_state_e;
 
-  // PAIR RAM
-  // Pairs are read ahead into two registers, one for the shown primitive and
+  // LEAD RAM
+  // Lead beats are read ahead into two registers, one for the shown primitive and
   // one for the next, so that the RAM's read data never drives the token
   // port. A read lands in its register the cycle after it.
   logic [PtrW:0]           wr_ptr_q;
-  logic [PtrW:0]           rd_ptr_q;       // next pair to read from the RAM
-  logic [PtrW:0]           head_ptr_q;     // next pair to emit
+  logic [PtrW:0]           rd_ptr_q;       // next record to read from the RAM
+  logic [PtrW:0]           head_ptr_q;     // next record to emit
   logic                    read_q;         // the RAM's read data lands in a register
   logic                    fill_sel_q;     // register of the next read
-  logic                    head_sel_q;     // register of the head pair
-  logic                    shown_sel_q;    // register of the shown primitive's pair
-  logic [1:0]              ahead_q;        // pairs read and not yet emitted
-  logic                    draw_done_q;    // draw token of the head pair is out
-  logic [PairDepth-1:0]    new_draw_q;
-  logic [2*DataW-1:0]      pair_rdata;
-  logic [1:0][2*DataW-1:0] pair_q;
-  logic [2*DataW-1:0]      shown_pair;
-  logic                    pair_held;
-  logic                    pair_read;
-  logic                    pair_ready;
+  logic                    head_sel_q;     // register of the head record
+  logic                    shown_sel_q;    // register of the shown primitive
+  logic [1:0]              ahead_q;        // records read and not yet emitted
+  logic                    draw_done_q;    // draw token of the head record is out
+  logic [LeadDepth-1:0]    new_draw_q;
+  logic [3*DataW-1:0]      lead_rdata;
+  logic [1:0][3*DataW-1:0] lead_q;
+  logic [3*DataW-1:0]      shown_lead;
+  logic                    lead_held;
+  logic                    lead_read;
+  logic                    lead_ready;
   logic                    head_loaded;
   logic                    head_new_draw;
   logic                    shown_prim;
   logic                    shown_free;
-  logic [2:0]              pair_regs;      // registers taken once the output moves
+  logic [2:0]              lead_regs;      // registers taken once the output moves
 
   emit_state_e            state_q;
   logic                   tok_valid_q;
@@ -101,46 +101,46 @@ module mdr_sched_emit
   logic                   tile_ok;
 
   assign {cmd_kind, cmd_has_rec, cmd_len} = cmd_i;
-  assign shown_pair    = pair_q[shown_sel_q];
-  assign hdr           = mdr_rec_hdr_t'(pair_q[head_sel_q][DataW-1:0]);
-  assign shown_hdr     = mdr_rec_hdr_t'(shown_pair[DataW-1:0]);
+  assign shown_lead    = lead_q[shown_sel_q];
+  assign hdr           = mdr_rec_hdr_t'(lead_q[head_sel_q][DataW-1:0]);
+  assign shown_hdr     = mdr_rec_hdr_t'(shown_lead[DataW-1:0]);
   assign slot_free     = !tok_valid_q || tok_ready_i;
-  assign pair_held     = (wr_ptr_q != head_ptr_q);
+  assign lead_held     = (wr_ptr_q != head_ptr_q);
   assign head_new_draw = new_draw_q[head_ptr_q[PtrW-1:0]] && !draw_done_q;
 
-  // A pair in flight is the youngest, so the head sits in its register
-  // unless it is the only pair ahead and still in flight.
+  // A read in flight is the youngest, so the head sits in its register
+  // unless it is the only record ahead and still in flight.
   assign head_loaded   = (ahead_q > 2'(read_q));
-  assign pair_ready    = (ahead_q != '0);
+  assign lead_ready    = (ahead_q != '0);
 
   // The shown primitive keeps its register until it is taken, and emitting
   // the head moves it from one count to the other.
   assign shown_prim    = tok_valid_q && (kind_q == TokPrim);
   assign shown_free    = shown_prim && tok_ready_i;
-  assign pair_regs     = 3'(ahead_q) + 3'(shown_prim) - 3'(shown_free);
-  assign pair_read     = (wr_ptr_q != rd_ptr_q) && !pair_valid_i && !flush_i && (pair_regs < 3'd2);
-  assign pair_count_o  = wr_ptr_q - head_ptr_q;
+  assign lead_regs     = 3'(ahead_q) + 3'(shown_prim) - 3'(shown_free);
+  assign lead_read     = (wr_ptr_q != rd_ptr_q) && !lead_valid_i && !flush_i && (lead_regs < 3'd2);
+  assign lead_count_o  = wr_ptr_q - head_ptr_q;
 
   mdr_ram_sp #(
-    .Words(PairDepth),
-    .Width(2 * DataW)
-  ) u_pair_ram (
+    .Words(LeadDepth),
+    .Width(3 * DataW)
+  ) u_lead_ram (
     .clk_i  (clk_i),
-    .req_i  (pair_valid_i || pair_read),
-    .we_i   (pair_valid_i),
-    .addr_i (pair_valid_i ? wr_ptr_q[PtrW-1:0] : rd_ptr_q[PtrW-1:0]),
-    .wdata_i(pair_i),
+    .req_i  (lead_valid_i || lead_read),
+    .we_i   (lead_valid_i),
+    .addr_i (lead_valid_i ? wr_ptr_q[PtrW-1:0] : rd_ptr_q[PtrW-1:0]),
+    .wdata_i(lead_i),
     .wmask_i('1),
-    .rdata_o(pair_rdata)
+    .rdata_o(lead_rdata)
   );
 
   always_ff @(posedge clk_i) begin
-    if (pair_valid_i) begin
-      new_draw_q[wr_ptr_q[PtrW-1:0]] <= pair_new_draw_i;
+    if (lead_valid_i) begin
+      new_draw_q[wr_ptr_q[PtrW-1:0]] <= lead_new_draw_i;
     end
     for (int i = 0; i < 2; i++) begin
       if (read_q && (fill_sel_q == i[0])) begin
-        pair_q[i] <= pair_rdata;
+        lead_q[i] <= lead_rdata;
       end
     end
   end
@@ -149,7 +149,7 @@ module mdr_sched_emit
   // Its begin waits for an empty output, so the tile register never depends
   // on the output ready.
   assign tile_ok = tile_valid_i && half_ready_i[tile_i.half] && cmd_valid_i &&
-                   (cmd_kind == CmdBegin) && (!cmd_has_rec || pair_held);
+                   (cmd_kind == CmdBegin) && (!cmd_has_rec || lead_held);
 
   logic emit_begin;
   logic emit_draw;
@@ -187,11 +187,11 @@ module mdr_sched_emit
         end else if (cmd_valid_i && (cmd_kind == CmdEnd)) begin
           emit_end    = slot_free;
           cmd_ready_o = slot_free;
-        end else if (cmd_valid_i && (cmd_kind == CmdRec) && pair_held) begin
+        end else if (cmd_valid_i && (cmd_kind == CmdRec) && lead_held) begin
           if (head_new_draw) begin
             // The draw register is reloaded only once no shown token reads it
             read_draw = head_loaded && !(tok_valid_q && ((kind_q == TokPrim) || (kind_q == TokDraw)));
-          end else if (slot_free && pair_ready) begin
+          end else if (slot_free && lead_ready) begin
             emit_prim   = 1'b1;
             cmd_ready_o = 1'b1;
           end
@@ -278,7 +278,7 @@ module mdr_sched_emit
         default: state_q <= EmitIdle;
       endcase
 
-      read_q <= pair_read;
+      read_q <= lead_read;
       if (flush_i) begin
         wr_ptr_q    <= '0;
         rd_ptr_q    <= '0;
@@ -289,10 +289,10 @@ module mdr_sched_emit
         ahead_q     <= '0;
         draw_done_q <= 1'b0;
       end else begin
-        wr_ptr_q   <= wr_ptr_q + (PtrW + 1)'(pair_valid_i);
-        rd_ptr_q   <= rd_ptr_q + (PtrW + 1)'(pair_read);
+        wr_ptr_q   <= wr_ptr_q + (PtrW + 1)'(lead_valid_i);
+        rd_ptr_q   <= rd_ptr_q + (PtrW + 1)'(lead_read);
         head_ptr_q <= head_ptr_q + (PtrW + 1)'(emit_prim);
-        ahead_q    <= ahead_q + 2'(pair_read) - 2'(emit_prim);
+        ahead_q    <= ahead_q + 2'(lead_read) - 2'(emit_prim);
         if (read_q) begin
           fill_sel_q <= !fill_sel_q;
         end
@@ -319,7 +319,7 @@ module mdr_sched_emit
 
   // OUTPUT
   // Fields a token kind does not carry are zero, so that the token stays
-  // unchanged while it waits even when the pair registers or the draw state
+  // unchanged while it waits even when the lead registers or the draw state
   // move.
   always_comb begin
     tok_o      = '0;
@@ -329,8 +329,9 @@ module mdr_sched_emit
       tok_o.draw = draw_q;
     end
     if (kind_q == TokPrim) begin
-      tok_o.hdr  = shown_pair[DataW-1:0];
-      tok_o.geom = shown_pair[2*DataW-1:DataW];
+      tok_o.hdr    = shown_lead[DataW-1:0];
+      tok_o.geom   = shown_lead[2*DataW-1:DataW];
+      tok_o.zplane = shown_lead[3*DataW-1:2*DataW];
     end
   end
 
@@ -351,9 +352,9 @@ module mdr_sched_emit
     (!abort_i && (state_q == EmitIdle) && cmd_valid_i) |-> (cmd_kind == CmdBegin));
   a_prim_length : assert property (@(posedge clk_i) disable iff (!rst_ni)
     emit_prim |=> (shown_hdr.len == $past(cmd_len)));
-  a_pair_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pair_valid_i |-> (pair_count_o < PairCountW'(PairDepth)));
-  a_pair_regs : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_lead_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lead_valid_i |-> (lead_count_o < LeadCountW'(LeadDepth)));
+  a_lead_regs : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (3'(ahead_q) + 3'(shown_prim)) <= 3'd2);
   a_read_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
     ((rd_ptr_q - head_ptr_q) == (PtrW + 1)'(ahead_q)) && ((wr_ptr_q - rd_ptr_q) <= (wr_ptr_q - head_ptr_q)));

@@ -28,9 +28,9 @@ module mdr_sched_rec
   input  rd_rsp_t                rd_rsp_i,
   // verilator lint_on UNUSEDSIGNAL
 
-  // Header and geometry pairs, flagged where the draw slot changes
+  // Header, geometry and depth plane, flagged where the draw slot changes
   output logic                   tok_valid_o,
-  output logic [2*DataW-1:0]     tok_o,
+  output logic [3*DataW-1:0]     tok_o,
   output logic                   tok_new_draw_o,
   input  logic [TokCountW-1:0]   tok_count_i,
 
@@ -289,9 +289,10 @@ module mdr_sched_rec
   );
 
   // RETURNED BEATS
-  // Beat 0 and 1 of a record form the token pair, the rest are plane beats.
+  // Beats 0 to 2 of a record form its token. Beat 2 also starts the plane beats.
   logic [RecLenW-1:0]  rbeat_q;
   logic [DataW-1:0]    hdr_q;
+  logic [DataW-1:0]    geom_q;
   logic [DrawIdxW-1:0] last_draw_q;   // draw slot of the record before
   logic                rec_last_beat;
   // verilator lint_off UNUSEDSIGNAL
@@ -326,14 +327,17 @@ module mdr_sched_rec
     if (rd_rsp_i.r_valid && (rbeat_q == '0)) begin
       hdr_q <= rd_rsp_i.r_data;
     end
+    if (rd_rsp_i.r_valid && (rbeat_q == RecLenW'(1))) begin
+      geom_q <= rd_rsp_i.r_data;
+    end
     if (tok_valid_o) begin
       last_draw_q <= hdr.draw_idx;
     end
   end
 
   // The first record of a tile always gets its draw token
-  assign tok_valid_o    = rd_rsp_i.r_valid && (rbeat_q == RecLenW'(1));
-  assign tok_o          = {rd_rsp_i.r_data, hdr_q};
+  assign tok_valid_o    = rd_rsp_i.r_valid && (rbeat_q == RecLenW'(2));
+  assign tok_o          = {rd_rsp_i.r_data, geom_q, hdr_q};
   assign tok_new_draw_o = len_out_first || (hdr.draw_idx != last_draw_q);
   assign plane_valid_o  = rd_rsp_i.r_valid && (rbeat_q > RecLenW'(1));
   assign plane_o        = rd_rsp_i.r_data;
@@ -352,7 +356,7 @@ module mdr_sched_rec
   a_r_expected : assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_rsp_i.r_valid |-> len_out_valid);
   a_record_length : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    len_out_valid |-> (len_out >= RecLenW'(2)));
+    len_out_valid |-> (len_out >= RecLenW'(3)));
   a_issue_with_slot : assert property (@(posedge clk_i) disable iff (!rst_ni)
     issue |-> ar_free);
 `endif

@@ -54,8 +54,8 @@ module mdr_tile_sched
   localparam int unsigned ListDepth = 8;
   localparam int unsigned ListCountW = $clog2(ListDepth + 1);
   localparam int unsigned ItemW = DataW + 6;
-  localparam int unsigned PairDepth = 32;
-  localparam int unsigned PairCountW = $clog2(PairDepth + 1);
+  localparam int unsigned LeadDepth = 32;
+  localparam int unsigned LeadCountW = $clog2(LeadDepth + 1);
   localparam int unsigned PlaneDepth = 128;
   localparam int unsigned PlaneCountW = $clog2(PlaneDepth + 1);
   localparam int unsigned CmdW = 7;
@@ -237,10 +237,10 @@ module mdr_tile_sched
   );
 
   // RECORDS
-  logic                   pair_valid;
-  logic [2*DataW-1:0]     pair;
-  logic                   pair_new_draw;
-  logic [PairCountW-1:0]  pair_count;
+  logic                   lead_valid;
+  logic [3*DataW-1:0]     lead;
+  logic                   lead_new_draw;
+  logic [LeadCountW-1:0]  lead_count;
   logic                   plane_in_valid;
   logic [DataW-1:0]       plane_in;
   logic                   plane_in_last;
@@ -257,7 +257,7 @@ module mdr_tile_sched
     .rd_req_t  (rd_req_t),
     .rd_rsp_t  (rd_rsp_t),
     .ItemW     (ItemW),
-    .TokDepth  (PairDepth),
+    .TokDepth  (LeadDepth),
     .PlaneDepth(PlaneDepth)
   ) u_rec (
     .clk_i         (clk_i),
@@ -269,10 +269,10 @@ module mdr_tile_sched
     .item_i        (item),
     .rd_req_o      (rec_rd_req_o),
     .rd_rsp_i      (rec_rd_rsp_i),
-    .tok_valid_o   (pair_valid),
-    .tok_o         (pair),
-    .tok_new_draw_o(pair_new_draw),
-    .tok_count_i   (pair_count),
+    .tok_valid_o   (lead_valid),
+    .tok_o         (lead),
+    .tok_new_draw_o(lead_new_draw),
+    .tok_count_i   (lead_count),
     .plane_valid_o (plane_in_valid),
     .plane_o       (plane_in),
     .plane_last_o  (plane_in_last),
@@ -308,7 +308,7 @@ module mdr_tile_sched
   logic               emit_idle;
 
   mdr_sched_emit #(
-    .PairDepth(PairDepth)
+    .LeadDepth(LeadDepth)
   ) u_emit (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -321,10 +321,10 @@ module mdr_tile_sched
     .cmd_valid_i    (cmd_valid),
     .cmd_ready_o    (cmd_ready),
     .cmd_i          (cmd),
-    .pair_valid_i   (pair_valid),
-    .pair_i         (pair),
-    .pair_new_draw_i(pair_new_draw),
-    .pair_count_o   (pair_count),
+    .lead_valid_i   (lead_valid),
+    .lead_i         (lead),
+    .lead_new_draw_i(lead_new_draw),
+    .lead_count_o   (lead_count),
     .dt_re_o        (dt_re_o),
     .dt_raddr_o     (dt_raddr_o),
     .dt_rdata_i     (dt_rdata_i),
@@ -380,7 +380,7 @@ module mdr_tile_sched
   end
 
   assign idle_o = walk_idle && list_idle && rec_idle && emit_idle && !tb_valid_q &&
-                  (ring_count == '0) && (list_count == '0) && (pair_count == '0) &&
+                  (ring_count == '0) && (list_count == '0) && (lead_count == '0) &&
                   (plane_count == '0) && (credit_q == '0) && !done_wait_q && !render_done_o;
 
   logic unused;

@@ -67,6 +67,7 @@ module tb_tile_sched
   output logic [DrawW-1:0]      tok_draw_o,
   output logic [DataW-1:0]      tok_hdr_o,
   output logic [DataW-1:0]      tok_geom_o,
+  output logic [DataW-1:0]      tok_zplane_o,
 
   output logic                  plane_valid_o,
   input  logic                  plane_ready_i,
@@ -130,6 +131,7 @@ module tb_tile_sched
   assign tok_draw_o       = tok.draw;
   assign tok_hdr_o        = tok.hdr;
   assign tok_geom_o       = tok.geom;
+  assign tok_zplane_o     = tok.zplane;
   assign plane_data_o     = plane.data;
   assign plane_last_o     = plane.last;
 

@@ -32,6 +32,7 @@ class Scene:
 
     def __init__(self, rng, width, height, nrec, lens=(3, 5), gap_prob=0.1, slot_runs=6,
                  span=3, empty_prob=0.2):
+        assert min(lens) >= 3, "a record holds at least its header, geometry and depth plane"
         self.rng = rng
         self.width = width
         self.height = height
@@ -116,17 +117,17 @@ class Scene:
         tiles = self.tiles(color_load, regions)
         for n, (t, tx, ty) in enumerate(tiles):
             info = (t, tx, ty, n & 1, int(n == len(tiles) - 1))
-            toks.append((TOK_BEGIN, info, None, None, None))
+            toks.append((TOK_BEGIN, info, None, None, None, None))
             slot = None
             for r in self.lists[t]:
                 _, length, rslot, beats = self.records[r]
                 if rslot != slot:
-                    toks.append((TOK_DRAW, info, self.draw[rslot], None, None))
+                    toks.append((TOK_DRAW, info, self.draw[rslot], None, None, None))
                     slot = rslot
-                toks.append((TOK_PRIM, info, self.draw[slot], beats[0], beats[1]))
+                toks.append((TOK_PRIM, info, self.draw[slot], beats[0], beats[1], beats[2]))
                 for i in range(2, length):
                     planes.append((beats[i], int(i == length - 1)))
-            toks.append((TOK_END, info, None, None, None))
+            toks.append((TOK_END, info, None, None, None, None))
         return toks, planes
 
 
@@ -304,13 +305,14 @@ class Bench:
                     val(dut.tok_last_o))
             if kind == TOK_BEGIN:
                 assert half_ready[info[3]], "tile begin before its half is ready"
-                tok = (kind, info, None, None, None)
+                tok = (kind, info, None, None, None, None)
             elif kind == TOK_DRAW:
-                tok = (kind, info, val(dut.tok_draw_o), None, None)
+                tok = (kind, info, val(dut.tok_draw_o), None, None, None)
             elif kind == TOK_PRIM:
-                tok = (kind, info, val(dut.tok_draw_o), val(dut.tok_hdr_o), val(dut.tok_geom_o))
+                tok = (kind, info, val(dut.tok_draw_o), val(dut.tok_hdr_o), val(dut.tok_geom_o),
+                       val(dut.tok_zplane_o))
             else:
-                tok = (kind, info, None, None, None)
+                tok = (kind, info, None, None, None, None)
                 half = info[3]
                 assert self.half[half] == "ready"
                 self.half[half] = "ended"
@@ -350,7 +352,8 @@ def compare(bench, scene, color_load, regions=()):
     for i, (want, have) in enumerate(zip(toks, got)):
         assert want == have, (f"token {i}: want kind {want[0]} tile {want[1]}, "
                               f"got kind {have[0]} tile {have[1]}"
-                              + ("" if want[0] != have[0] else " (payload differs)"))
+                              + ("" if want[0] != have[0] else
+                                 " (depth plane differs)" if want[5] != have[5] else " (payload differs)"))
     assert len(got) == len(toks), f"{len(got)} tokens, expected {len(toks)}"
     assert bench.planes == planes, f"plane beats differ ({len(bench.planes)} vs {len(planes)})"
     nonempty = sorted(t for t, entries in enumerate(scene.lists) if entries)
@@ -374,7 +377,7 @@ async def setup(dut, seed, **args):
 async def test_single_tile(dut):
     """One tile with a few records: token order, draw reads and plane beats."""
     bench = await setup(dut, 1)
-    scene = Scene(bench.rng, 32, 32, 6, lens=(2, 3, 5, 9), empty_prob=0.0)
+    scene = Scene(bench.rng, 32, 32, 6, lens=(3, 4, 5, 9), empty_prob=0.0)
     await bench.run_pass(scene)
     compare(bench, scene, 0)
 
@@ -383,7 +386,7 @@ async def test_single_tile(dut):
 async def test_random_pass(dut):
     """An 80x72 target with list chains over several blocks, gaps and random backpressure."""
     bench = await setup(dut, 2, ready_prob=0.7, tok_prob=0.6, plane_prob=0.7, begin_prob=0.5)
-    scene = Scene(bench.rng, 80, 72, 120, lens=(2, 3, 4, 5, 7, 9, 10, 12, 14), gap_prob=0.2, span=3)
+    scene = Scene(bench.rng, 80, 72, 120, lens=(3, 4, 5, 7, 9, 10, 12, 14), gap_prob=0.2, span=3)
     assert max(len(entries) for entries in scene.lists) > 2 * ENTRIES
     await bench.run_pass(scene)
     compare(bench, scene, 0)
@@ -497,7 +500,7 @@ async def test_abort_mid_tile(dut):
 async def test_token_burst(dut):
     """Records already on chip leave as one primitive token and one plane beat a cycle."""
     bench = await setup(dut, 7, begin_prob=0.0)
-    scene = Scene(bench.rng, 32, 32, 40, lens=(2, 6), gap_prob=0.0, slot_runs=1000, empty_prob=0.0)
+    scene = Scene(bench.rng, 32, 32, 40, lens=(3, 6), gap_prob=0.0, slot_runs=1000, empty_prob=0.0)
     bench.load_scene(scene, 0)
     await bench.step()
     bench.start_pulse = 1
