@@ -1,3 +1,4 @@
+import math
 import struct
 from dataclasses import dataclass, field
 from fractions import Fraction
@@ -13,6 +14,13 @@ from sig import REGIONS, clipped, record_words, region_signatures, status_word, 
 GUARD = 16384 * 256
 TILE = 32
 Z_MAX = (1 << 24) - 1
+BLOCK = 8                 # pixels on a side of a hierarchical-depth block
+BLOCKS = TILE // BLOCK
+
+# DEPTH FUNCTIONS
+NEVER, LESS, EQUAL, LESS_EQUAL, GREATER, NOT_EQUAL, GREATER_EQUAL, ALWAYS = range(8)
+RAISING = (GREATER, GREATER_EQUAL, NOT_EQUAL, ALWAYS)
+LOWERING = (LESS, LESS_EQUAL, NOT_EQUAL, ALWAYS)
 
 # ARITHMETIC
 
@@ -151,6 +159,8 @@ class Model:
         self.in_pass, self.pass_info = False, None
         self.begin_count = 0
         self.abort_plan = {}      # BEGIN_PASS ordinal since reset -> pass status of a planned abort
+        self.skip_plan = {}       # BEGIN_PASS ordinal -> ring offset of the first command the abort skips
+        self.pass_ends = []       # one entry per pass end, in order
         self.ring_faults = set()  # ring offsets whose fetch gets a read error
         self.sig = SigConfig()
         self.sig_count = 0        # records written under the current SIGNATURE
@@ -172,13 +182,36 @@ class Model:
         self.rptr = rptr
         in_pass, pass_info = self.in_pass, self.pass_info
         while self.rptr != wptr and not self.ring_halt:
+            if in_pass and pass_info["abort"] and pass_info["skip_from"] == self.rptr:
+                pass_info["skipping"] = True
+            skipping = in_pass and pass_info["skipping"]
             if self.rptr in self.ring_faults:
-                self._halt(in_pass, 5, pass_info)
+                if skipping:
+                    self._end_aborted(pass_info)
+                    self.ring_halt = True
+                else:
+                    self._halt(in_pass, 5, pass_info)
                 in_pass = False
                 break
             w0 = self.rd32(ring_base + self.rptr)
             op, beats = w0 & 0xFF, w0 >> 8 & 0xFF
             words = [self.rd32(ring_base + (self.rptr + 4 * k) % ring_size) for k in range(4 * max(beats, 1))]
+
+            # the rest of an aborted pass is checked only for framing, up to its END_PASS
+            if skipping:
+                if op not in CMD_BEATS or beats != CMD_BEATS[op] or op == OP_BEGIN_PASS:
+                    self.cmd_errors.append(self.rptr)
+                    self._end_aborted(pass_info)
+                    self.ring_halt = True
+                    in_pass = False
+                    break
+                self.sig_seen = self.sig_seen or op == OP_SIGNATURE
+                if op == OP_END_PASS:
+                    self._end_aborted(pass_info)
+                    in_pass = False
+                self.rptr = (self.rptr + 16 * beats) % ring_size
+                continue
+
             bad = op not in CMD_BEATS or beats != CMD_BEATS[op]
             bad = bad or (op in (OP_SET_STATE, OP_DRAW) and not in_pass) \
                 or (op in (OP_BEGIN_PASS, OP_SIGNATURE) and in_pass) \
@@ -203,30 +236,21 @@ class Model:
                 in_pass = True
                 pass_info = self._begin(PassLayout.from_words(words[1:26]))
                 pass_info["abort"] = self.abort_plan.get(self.begin_count)
+                pass_info["skip_from"] = self.skip_plan.get(self.begin_count)
+                pass_info["skipping"] = False
                 pass_info["counts_before"] = (self.cnt_cull, self.cnt_reject)
                 self.begin_count += 1
             elif op == OP_DRAW:
                 self._draw(pass_info, words)
             elif op == OP_END_PASS and in_pass and pass_info["abort"]:
-                # an aborted pass renders into a copy, and settle_abort() later keeps the tiles the block stored
                 in_pass = False
-                pass_info["counts_after"] = (self.cnt_cull, self.cnt_reject)
-                kept = (bytearray(self.mem), self.last_tile, self.last_binned)
-                self._render(pass_info)
-                pass_info["full_mem"] = self.mem
-                self.mem, self.last_tile, pass_info["binned"] = kept[0], kept[1], self.last_binned
-                self.last_binned = kept[2]
-                self.passes.append(pass_info)
-                self.pass_count += 1
-                self.last_status = pass_info["abort"]
-                self._sig_record(pass_info, pass_info["abort"])
+                self._end_aborted(pass_info)
             elif op == OP_END_PASS and in_pass:
                 in_pass = False
                 self._render(pass_info)
                 self.passes.append(pass_info)
-                self.pass_count += 1
                 self.last_status = 0
-                self._sig_record(pass_info, 0)
+                self._end_pass(pass_info, 0)
                 for fence in pass_info["fences"]:
                     self._fence(*fence)
             elif op == OP_FENCE:
@@ -246,8 +270,25 @@ class Model:
         if in_pass:
             self.last_status = status
             self.last_binned = len(info["records"])
-            self.pass_count += 1
-            self._sig_record(info, status)
+            self._end_pass(info, status)
+
+    def _end_aborted(self, info):
+        # an aborted pass renders into a copy, and settle_abort() later keeps the tiles the block stored
+        info["counts_after"] = (self.cnt_cull, self.cnt_reject)
+        kept = (bytearray(self.mem), self.last_tile, self.last_binned)
+        self._render(info)
+        info["full_mem"] = self.mem
+        self.mem, self.last_tile, info["binned"] = kept[0], kept[1], self.last_binned
+        self.last_binned = kept[2]
+        self.passes.append(info)
+        self.last_status = info["abort"]
+        self._end_pass(info, info["abort"])
+
+    def _end_pass(self, info, status):
+        self.pass_count += 1
+        record = self._sig_record(info, status)
+        self.pass_ends.append(dict(number=self.pass_count, status=status, record=record, info=info,
+                                   hiz_dropped=info.get("hiz_dropped", 0)))
 
     def resume(self, ring_base, ring_size, rptr, wptr):
         """Host write of RING_RPTR after a halt."""
@@ -292,7 +333,7 @@ class Model:
     def _sig_record(self, info, status):
         sig = info.get("sig")
         if sig is None:
-            return
+            return None
         layout = info["layout"]
         valid = status == 0 and bool(layout.store)
         regions = [rect if sig["enable"] >> r & 1 else None for r, rect in enumerate(sig["rects"])]
@@ -304,6 +345,7 @@ class Model:
         self.sig_records.append(entry)
         self.sig_events.append(("record", entry))
         self.sig_count += 1
+        return entry
 
     def _sig_settle(self, entry):
         expected, compare = entry["expected"], entry["compare"]
@@ -391,7 +433,7 @@ class Model:
         self.scratch.append((layout.pool_base, layout.pool_end))
         return dict(layout=layout, tiles_x=tiles_x, tiles_y=tiles_y, records=[], slots=[],
                     bins=[[] for _ in range(tiles_x * tiles_y)], quads=[], tile_pq=None, fences=[],
-                    sig=self._sig_pass(), rendered=[])
+                    sig=self._sig_pass(), rendered=[], hiz=bool(layout.hiz), hiz_dropped=0, hiz_tiles={})
 
     def _slot(self, info):
         words = self.state.words()
@@ -739,7 +781,7 @@ class Model:
                                                    + 4 * (TILE * tx + x))
             depth = np.full((TILE, TILE, 4), layout.clear_depth, dtype=np.int64)
             stencil = np.full((TILE, TILE, 4), layout.clear_stencil, dtype=np.int64)
-            buf = dict(color=color, depth=depth, stencil=stencil)
+            buf = dict(color=color, depth=depth, stencil=stencil, hiz=hiz_tile(layout.clear_depth))
             for rec in bins:
                 info["tile_pq"][t][1] += self._prim_tile(info, rec, t, tx, ty, buf)
             if layout.store:
@@ -807,8 +849,15 @@ class Model:
                         tol[key] = tuple(max(a, b) for a, b in zip(tol.get(key, (0, 0, 0, 0)), (17, 17, 17, alpha)))
             smooth_val = np.rint(smooth * 255).astype(np.int64)
 
+        # q counts the quads of dropped blocks too, as the render-time bound does
         quad_any = cov.reshape(ny // 2, 2, nx // 2, 2, 4).any(axis=(1, 3, 4))
         q = int(quad_any.sum())
+        if info["hiz"]:
+            fine = cov
+            if smooth is not None:
+                fine = self._band_mask(rec, px, py) & (inbox & self._clip_mask(st, layout, px, py))[:, :, None]
+            dropped = self._hiz_blocks(info, rec, t, tx, ty, px, py, fine, buf["hiz"])
+            cov &= ~dropped[:, :, None]
         if q == 0:
             return 0
 
@@ -998,11 +1047,145 @@ class Model:
             out.append(np.clip(q / w, lo[i], hi[i]))
         return out
 
+    # HIERARCHICAL DEPTH
+
+    @staticmethod
+    def block_range(rec, xb, yb):
+        """pmin and pmax of the primitive's depth plane over the block sample square at (xb, yb)."""
+        z0, gx, gy = rec.z_plane
+        v0 = rec.verts[0]
+
+        def z(x, y):
+            return clamp((z0 * 65536 + gx * (x - v0.X) + gy * (y - v0.Y) + 32768) >> 16, 0, Z_MAX)
+
+        lo_x, hi_x = (xb, xb + 127) if gx >= 0 else (xb + 127, xb)
+        lo_y, hi_y = (yb, yb + 127) if gy >= 0 else (yb + 127, yb)
+        return z(lo_x, lo_y), z(hi_x, hi_y)
+
+    def _band_mask(self, rec, px, py):
+        """Samples of an anti-aliased line's pixels whose closed square meets its widened band."""
+        a, b = rec.verts
+        h = rec.half + 16
+        pxa = np.asarray(px, dtype=np.int64)[None, :]
+        pya = np.asarray(py, dtype=np.int64)[:, None]
+        band = np.ones((len(py), len(px)), dtype=bool)
+        for ea, eb, ec in self._edges(rec):
+            xc = 16 * pxa + (16 if ea > 0 else 0)
+            yc = 16 * pya + (16 if eb > 0 else 0)
+            band = band & (ea * xc + eb * yc + ec >= 0)
+
+        # the extent along the minor axis, which the edge tests alone miss next to the moved caps
+        if rec.x_major:
+            major, minor, d_major, d_minor, cells = a.X, a.Y, b.X - a.X, b.Y - a.Y, pya
+        else:
+            major, minor, d_major, d_minor, cells = a.Y, a.X, b.Y - a.Y, b.X - a.X, pxa
+        sign = 1 if d_major > 0 else -1
+        caps = (-8 * sign, d_major + 8 * sign)
+        centre = [minor + Fraction(d_minor * c, d_major) for c in caps]
+        low, high = math.ceil(min(centre) - h), math.floor(max(centre) + h)
+        band = band & (16 * cells + 16 >= low) & (16 * cells <= high)
+        band = band & self._stipple(rec, pxa[:, :, None], pya[:, :, None])[:, :, 0]
+        return np.broadcast_to(band[:, :, None], band.shape + (4,)).copy()
+
+    def _hiz_blocks(self, info, rec, t, tx, ty, px, py, fine, state):
+        """Tests and updates the blocks of one primitive in one tile. Returns the pixels of dropped blocks."""
+        st = rec.state
+        tested = st.depth_en and (not st.stencil_en or (st.stencil_sfail == 0 and st.stencil_zfail == 0))
+        writes = st.depth_en and st.depth_write
+        joins = writes and not st.late_z and not st.stencil_en and rec.kind != "smooth" \
+            and st.depth_func not in (NEVER, EQUAL)
+        direction = "up" if st.depth_func in (GREATER, GREATER_EQUAL) else "down"
+        dropped = np.zeros(fine.shape[:2], dtype=bool)
+        x0, y0 = int(px[0]), int(py[0])
+        for by in range(BLOCKS):
+            for bx in range(BLOCKS):
+                left, top = TILE * tx + BLOCK * bx, TILE * ty + BLOCK * by
+                i0, i1 = max(left - x0, 0), min(left + BLOCK - x0, len(px))
+                j0, j1 = max(top - y0, 0), min(top + BLOCK - y0, len(py))
+                if i0 >= i1 or j0 >= j1 or not fine[j0:j1, i0:i1].any():
+                    continue
+                block = state[by * BLOCKS + bx]
+                pmin, pmax = self.block_range(rec, 16 * left, 16 * top)
+                if tested and hiz_drops(st.depth_func, pmin, pmax, block["zlo"], block["zhi"]):
+                    dropped[j0:j1, i0:i1] = True
+                    info["hiz_dropped"] += 1
+                    info["hiz_tiles"][t] = info["hiz_tiles"].get(t, 0) + 1
+                    continue
+                if not writes:
+                    continue
+
+                # widening
+                if st.depth_func in RAISING:
+                    block["zhi"] = max(block["zhi"], pmax)
+                    if block["dir"] == "down":
+                        block["dir"] = None
+                if st.depth_func in LOWERING:
+                    block["zlo"] = min(block["zlo"], pmin)
+                    if block["dir"] == "up":
+                        block["dir"] = None
+                if not joins:
+                    continue
+
+                # layer
+                if block["dir"] is None:
+                    block["dir"], block["bound"] = direction, pmax if direction == "down" else pmin
+                    block["mask"][...] = False
+                elif direction == "down":
+                    block["bound"] = max(block["bound"], pmax)
+                else:
+                    block["bound"] = min(block["bound"], pmin)
+                oy, ox = y0 + j0 - top, x0 + i0 - left
+                block["mask"][oy:oy + j1 - j0, ox:ox + i1 - i0] |= fine[j0:j1, i0:i1]
+                if block["mask"].all():
+                    if direction == "down":
+                        block["zhi"] = min(block["zhi"], block["bound"])
+                    else:
+                        block["zlo"] = max(block["zlo"], block["bound"])
+                    block["dir"] = None
+        return dropped
+
     # RESULTS
 
     def compare_regions(self):
         """Byte ranges excluded from the memory compare."""
-        return [(a, b) for a, b in self.scratch if b > a]
+        out = [(a, b) for a, b in self.scratch if b > a]
+
+        # the spec leaves open what a slot holds after its record's write got an error response
+        latest = {}
+        for entry in self.sig_records:
+            latest[entry["address"]] = entry
+        out += [(a, a + 64) for a, entry in latest.items() if entry["failed"]]
+        return out
+
+    def pass_result(self, number):
+        """The pass end of pass number (from 1 since the model began), as completed and blocks dropped."""
+        end = self.pass_ends[number - 1]
+        record = end["record"]
+        status = record["status"] if record is not None else end["status"]
+        return status == 0, end["hiz_dropped"]
+
+
+def hiz_tile(clear_depth):
+    """Ranges and empty layers of a tile's blocks at its tile begin."""
+    return [dict(zlo=clear_depth, zhi=clear_depth, dir=None, bound=0, mask=np.zeros((BLOCK, BLOCK, 4), dtype=bool))
+            for _ in range(BLOCKS * BLOCKS)]
+
+
+def hiz_drops(func, pmin, pmax, zlo, zhi):
+    """Whether a block whose primitive range is [pmin, pmax] fails the depth test against [zlo, zhi]."""
+    if func == NEVER:
+        return True
+    if func == LESS:
+        return pmin >= zhi
+    if func == LESS_EQUAL:
+        return pmin > zhi
+    if func == GREATER:
+        return pmax <= zlo
+    if func == GREATER_EQUAL:
+        return pmax < zlo
+    if func == EQUAL:
+        return pmax < zlo or pmin > zhi
+    return False
 
 
 def clip_box(poly, x0, y0, x1, y1):

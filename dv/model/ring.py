@@ -1,4 +1,6 @@
+import random
 import struct
+import zlib
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -22,6 +24,9 @@ BIN_BASE = 0x100000
 POOL_BASE = 0x110000
 POOL_END = 0x280000
 TARGET_BASE = 0x300000
+
+# BEGIN_PASS WORD 9
+PASS_COLOR_LOAD, PASS_STORE, PASS_HIZ = 0x1, 0x2, 0x4
 
 
 def f32_bits(value):
@@ -130,15 +135,16 @@ class PassLayout:
     color_load: int = 0
     store: int = 1
     clip: list = field(default_factory=lambda: [(0, 0, 0, 0)] * 8)
+    hiz: object = None        # hierarchical depth, None to let the scene draw it
 
     def __post_init__(self):
         if not self.stride:
             self.stride = (self.width * 4 + 63) // 64 * 64
 
     def words(self):
+        flags = self.color_load | self.store << 1 | (PASS_HIZ if self.hiz else 0)
         w = [self.target_base, self.stride & 0xFFFF, self.width | self.height << 16, self.bin_base,
-             self.pool_base, self.pool_end, self.clear_color, self.clear_depth | self.clear_stencil << 24,
-             self.color_load | self.store << 1]
+             self.pool_base, self.pool_end, self.clear_color, self.clear_depth | self.clear_stencil << 24, flags]
         for x0, y0, x1, y1 in self.clip:
             w += [x0 | y0 << 16, x1 | y1 << 16]
         return [x & 0xFFFFFFFF for x in w]
@@ -150,7 +156,7 @@ class PassLayout:
         p.width, p.height = w[2] & 0x1FFF, w[2] >> 16 & 0x1FFF
         p.bin_base, p.pool_base, p.pool_end = w[3], w[4], w[5]
         p.clear_color, p.clear_depth, p.clear_stencil = w[6], w[7] & 0xFFFFFF, w[7] >> 24
-        p.color_load, p.store = w[8] & 1, w[8] >> 1 & 1
+        p.color_load, p.store, p.hiz = w[8] & 1, w[8] >> 1 & 1, w[8] >> 2 & 1
         p.clip = [(w[9 + 2 * r] & 0x1FFF, w[9 + 2 * r] >> 16 & 0x1FFF,
                    w[10 + 2 * r] & 0x1FFF, w[10 + 2 * r] >> 16 & 0x1FFF) for r in range(8)]
         return p
@@ -209,10 +215,18 @@ class Vtx:
 
 
 class Scene:
-    """Builds a command ring and the memory it refers to."""
+    """Builds a command ring and the memory it refers to.
 
-    def __init__(self, mem_size=MEM_SIZE, ring_base=RING_BASE, ring_size=RING_SIZE):
+    A pass whose hierarchical-depth flag is left open (None in begin_pass, in its layout and in the scene)
+    gets it drawn when the ring is formed, from a generator of its own seeded with a CRC of the commands and
+    memory, so the scene's other random streams do not move and every run draws the same flags.
+    """
+
+    def __init__(self, mem_size=MEM_SIZE, ring_base=RING_BASE, ring_size=RING_SIZE, hiz=None):
         self.mem = bytearray(mem_size)
+        self.hiz = hiz
+        self.pass_hiz = []         # flag of each begin_pass, None until drawn
+        self.hiz_open = []         # (index in pass_hiz, command words) still to draw
         self.ring_base, self.ring_size = ring_base, ring_size
         self.cmds = []
         self.vertex_ptr = VERTEX_BASE
@@ -239,9 +253,31 @@ class Scene:
         self.state = state
         self._cmd(OP_SET_STATE, state.words())
 
-    def begin_pass(self, layout):
+    def begin_pass(self, layout, hiz=None):
+        """Adds BEGIN_PASS. hiz forces the flag, else the layout's or the scene's, else it is drawn."""
         self.passes.append(layout)
-        self._cmd(OP_BEGIN_PASS, layout.words())
+        words = layout.words()
+        flag = next((f for f in (hiz, layout.hiz, self.hiz) if f is not None), None)
+        if flag is not None:
+            words[8] = words[8] & ~PASS_HIZ | (PASS_HIZ if flag else 0)
+        else:
+            words[8] &= ~PASS_HIZ
+        self._cmd(OP_BEGIN_PASS, words)
+        self.pass_hiz.append(None if flag is None else bool(flag))
+        if flag is None:
+            self.hiz_open.append((len(self.pass_hiz) - 1, self.cmds[-1]))
+
+    def draw_hiz(self):
+        """Draws the flags still open, seeded from the scene's content."""
+        if not self.hiz_open:
+            return
+        ring = b"".join(struct.pack("<%dI" % len(w), *w) for w in self.cmds)
+        rng = random.Random(zlib.crc32(ring) << 32 | zlib.crc32(self.mem))
+        for index, words in self.hiz_open:
+            flag = rng.random() < 0.5
+            words[9] = words[9] & ~PASS_HIZ | (PASS_HIZ if flag else 0)
+            self.pass_hiz[index] = flag
+        self.hiz_open = []
 
     def end_pass(self):
         self._cmd(OP_END_PASS, [])
@@ -296,6 +332,7 @@ class Scene:
         self._cmd(OP_DRAW, [topology | itype << 4 | rst_en << 8, vbase, vstride, ibase, first, count, rst_idx])
 
     def ring_bytes(self):
+        self.draw_hiz()
         out = bytearray()
         for w in self.cmds:
             out += struct.pack("<%dI" % len(w), *w)

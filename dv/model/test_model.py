@@ -521,3 +521,204 @@ def test_sig_behind_end_pass_keeps_the_first_configuration():
     assert first["address"] == RECORDS and first["mismatch"] == 1 and first["enable"] == 1
     assert second["address"] == RECORDS + 0x100 and second["enable"] == 2 and second["mismatch"] == 0
     assert first["values"][0] == second["values"][1]
+
+
+# HIERARCHICAL DEPTH
+
+NEVER, LESS, EQUAL, LESS_EQUAL, GREATER, NOT_EQUAL, GREATER_EQUAL, ALWAYS = range(8)
+HALF_UP = [(0, 0), (8, 0), (8, 8)]      # pixels of block (0, 0) above its diagonal, in pixel units
+HALF_DOWN = [(0, 0), (8, 8), (0, 8)]
+
+
+def depth_state(func, write=True, **kw):
+    return DrawState(depth_en=1, depth_func=func, depth_write=int(write), **kw)
+
+
+def hiz_run(draws, hiz, clear_depth=0xFFFFFF, size=64):
+    """Renders triangles (state, pixel points, z) with distinct colors in one pass."""
+    sc = Scene()
+    layout = PassLayout(width=size, height=size, clear_depth=clear_depth)
+    sc.begin_pass(layout, hiz=hiz)
+    for k, (state, pts, z) in enumerate(draws):
+        sc.set_state(state)
+        rgb = ((37 * k + 20) % 256 / 255, (91 * k + 60) % 256 / 255, (53 * k + 5) % 256 / 255, 1.0)
+        sc.draw(TOPO_TRIS, [Vtx(x, y, z=z, attrs=rgb) for x, y in pts])
+    sc.end_pass()
+    sc.fence(1)
+    m = run(sc)
+    return m.passes[0], target_image(m.mem, layout)
+
+
+def dropped(draws, **kw):
+    """Blocks dropped with the flag set, after checking that the flag changes no pixel and no q."""
+    on, image_on = hiz_run(draws, True, **kw)
+    off, image_off = hiz_run(draws, False, **kw)
+    assert (image_on == image_off).all()
+    assert off["hiz_dropped"] == 0 and on["tile_pq"] == off["tile_pq"]
+    return on["hiz_dropped"]
+
+
+def drop_expected(func, z, zlo, zhi):
+    """The drop table of the specification for a flat primitive at z."""
+    return {NEVER: True, LESS: z >= zhi, EQUAL: z < zlo or z > zhi, LESS_EQUAL: z > zhi, GREATER: z <= zlo,
+            NOT_EQUAL: False, GREATER_EQUAL: z < zlo, ALWAYS: False}[func]
+
+
+@pytest.mark.parametrize("func", range(8))
+def test_hiz_functions_at_the_clear_depth(func):
+    for z in (999, 1000, 1001):
+        want = drop_expected(func, z, 1000, 1000)
+        assert dropped([(depth_state(func, write=False), HALF_UP, z)], clear_depth=1000) == want, (func, z)
+
+
+@pytest.mark.parametrize("func", range(8))
+def test_hiz_functions_at_a_widened_range(func):
+    # an always draw with depth write widens [1000, 1000] to [1000, 3000] over half the block
+    for z in (999, 1000, 1001, 2999, 3000, 3001):
+        draws = [(depth_state(ALWAYS), HALF_UP, 3000), (depth_state(func, write=False), HALF_DOWN, z)]
+        want = drop_expected(func, z, 1000, 3000)
+        assert dropped(draws, clear_depth=1000) == want, (func, z)
+
+
+def test_hiz_layer_completed_by_two_triangles():
+    halves = [(depth_state(LESS), HALF_UP, 100), (depth_state(LESS), HALF_DOWN, 200)]
+    probe = depth_state(LESS, write=False)
+    # the two halves narrow zhi to the larger of their bounds, 200
+    assert dropped(halves + [(probe, HALF_UP, 200)]) == 1
+    assert dropped(halves + [(probe, HALF_UP, 199)]) == 0
+    # one half leaves the layer open
+    assert dropped(halves[:1] + [(probe, HALF_UP, 200)]) == 0
+    # greater builds an up layer that raises zlo to the smaller bound
+    ups = [(depth_state(GREATER), HALF_UP, 5000), (depth_state(GREATER_EQUAL), HALF_DOWN, 4000)]
+    assert dropped(ups + [(depth_state(GREATER, write=False), HALF_DOWN, 4000)], clear_depth=0) == 1
+    assert dropped(ups + [(depth_state(GREATER, write=False), HALF_DOWN, 4001)], clear_depth=0) == 0
+
+
+def test_hiz_raising_draw_between_two_halves():
+    # the greater draw raises samples of the first half above 100, so the layer must start again
+    first = (depth_state(LESS), HALF_UP, 100)
+    raising = (depth_state(GREATER), [(1, 0), (7, 0), (7, 6)], 0x800000)
+    second = (depth_state(LESS), HALF_DOWN, 100)
+    probe = (depth_state(LESS, write=False), HALF_UP, 0x700000)
+    assert dropped([first, second, probe]) == 1
+    assert dropped([first, raising, second, probe]) == 0
+    assert dropped([first, raising, second, (probe[0], HALF_UP, 0xFFFFFF)]) == 1
+
+
+def test_hiz_stencil_and_late_draws():
+    # a stencil fail operation other than keep leaves the block untested
+    keep = depth_state(LESS, write=False, stencil_en=1, stencil_func=NEVER)
+    replace = depth_state(LESS, write=False, stencil_en=1, stencil_func=NEVER, stencil_sfail=2)
+    assert dropped([(keep, HALF_UP, 100)], clear_depth=0) == 1
+    assert dropped([(replace, HALF_UP, 100)], clear_depth=0) == 0
+    # late draws are tested, but do not join a layer
+    late = depth_state(LESS, late_z=1)
+    assert dropped([(late, HALF_UP, 100)], clear_depth=0) == 1
+    probe = (depth_state(LESS, write=False), HALF_UP, 100)
+    assert dropped([(late, HALF_UP, 100), (late, HALF_DOWN, 100), probe]) == 0
+    assert dropped([(depth_state(LESS), HALF_UP, 100), (depth_state(LESS), HALF_DOWN, 100), probe]) == 1
+
+
+def test_hiz_smooth_line_widened_band():
+    # The ideal band of this horizontal line covers pixel rows 8 and 9, in block row 1 only, and its widened
+    # band (half width 24) reaches rows 7 to 10, so block (0, 0) takes part as well.
+    sc = Scene()
+    layout = PassLayout(width=64, height=64, clear_depth=0)
+    sc.begin_pass(layout, hiz=True)
+    sc.set_state(DrawState(line_mode=2, line_width=16, depth_en=1, depth_func=LESS))
+    sc.draw(TOPO_LINES, [Vtx(0, 0, z=5, raw_xy=(32 * 16, 144 * 16)), Vtx(0, 0, z=5, raw_xy=(96 * 16, 144 * 16))])
+    sc.end_pass()
+    sc.fence(1)
+    info = run(sc).passes[0]
+    assert info["hiz_dropped"] == 2 and info["tile_pq"][0] == [1, 2]
+
+
+def test_hiz_block_range_corners():
+    # a sloped plane takes its minimum and maximum at opposite corners of the sample square
+    sc = Scene()
+    sc.begin_pass(PassLayout(width=64, height=64), hiz=True)
+    sc.set_state(depth_state(LESS))
+    sc.draw(TOPO_TRIS, [Vtx(0, 0, z=0), Vtx(64, 0, z=64 << 12), Vtx(0, 64, z=128 << 12)])
+    sc.end_pass()
+    sc.fence(1)
+    m = run(sc)
+    rec = m.passes[0]["records"][0]
+    pmin, pmax = Model.block_range(rec, 128, 256)
+    zs = [m._eval_plane(rec.z_plane, rec, np.array(x), np.array(y), (1 << 24) - 1)
+          for x in (128, 255) for y in (256, 383)]
+    assert pmin == min(zs) and pmax == max(zs) and pmin < pmax
+
+
+def random_depth_scene(seed, hiz):
+    rng = random.Random(seed)
+    sc = Scene(hiz=hiz)
+    layout = PassLayout(width=96, height=64, clear_depth=rng.choice([0, 0x800000, 0xFFFFFF]))
+    sc.begin_pass(layout)
+    funcs = [LESS, LESS, LESS_EQUAL, GREATER, GREATER_EQUAL, EQUAL, NOT_EQUAL, ALWAYS, NEVER]
+    for k in range(40):
+        state = DrawState(depth_en=int(rng.random() < 0.9), depth_func=rng.choice(funcs),
+                          depth_write=int(rng.random() < 0.7), late_z=int(rng.random() < 0.2),
+                          msaa4=int(rng.random() < 0.4), shade_ext=int(rng.random() < 0.3), attr_count=1,
+                          sample_pos=tuple((rng.randrange(16), rng.randrange(16)) for _ in range(4)))
+        if rng.random() < 0.15:
+            state.stencil_en, state.stencil_func = 1, rng.randrange(8)
+            state.stencil_sfail, state.stencil_zfail = rng.choice([(0, 0), (0, 1), (3, 0)])
+            state.stencil_zpass = rng.randrange(8)
+        if rng.random() < 0.2:
+            state.line_mode, state.line_width = rng.randrange(3), rng.randrange(8, 48)
+        sc.set_state(state)
+        rgb = (rng.random(), rng.random(), rng.random(), 1.0)
+        zs = [rng.randrange(1 << 24) for _ in range(4)]
+        if rng.random() < 0.5:
+            zs = [zs[0]] * 4
+        if rng.random() < 0.75:
+            # a rectangle of two triangles, often on block edges
+            x0, y0 = rng.randrange(0, 80, rng.choice([1, 8])), rng.randrange(0, 56, rng.choice([1, 8]))
+            x1, y1 = x0 + rng.randrange(4, 48), y0 + rng.randrange(4, 40)
+            pts = [(x0, y0), (x1, y0), (x1, y1), (x0, y1)]
+            verts = [Vtx(x, y, z=z, attrs=rgb) for (x, y), z in zip(pts, zs)]
+            sc.draw(TOPO_TRIS, verts, indices=[0, 1, 2, 0, 2, 3])
+        else:
+            verts = [Vtx(rng.uniform(-4, 100), rng.uniform(-4, 68), z=z, attrs=rgb) for z in zs[:3]]
+            sc.draw(rng.choice([TOPO_TRIS, TOPO_LINE_STRIP]), verts)
+    sc.end_pass()
+    sc.fence(1)
+    m = run(sc)
+    return m, layout
+
+
+@pytest.mark.parametrize("seed", [11, 12, 13, 14])
+def test_hiz_random_scene_same_image(seed):
+    m_on, layout = random_depth_scene(seed, True)
+    m_off, _ = random_depth_scene(seed, False)
+    on, off = m_on.passes[0], m_off.passes[0]
+    assert (target_image(m_on.mem, layout) == target_image(m_off.mem, layout)).all()
+    assert on["tile_pq"] == off["tile_pq"] and off["hiz_dropped"] == 0 and on["hiz_dropped"] > 0
+
+    # the flag only removes sh_out quads, and only of late draws
+    quads_on = {(q["seq"], q["x"], q["y"]): q["cov"] for q in on["quads"]}
+    quads_off = {(q["seq"], q["x"], q["y"]): q["cov"] for q in off["quads"]}
+    assert all(quads_off.get(key) == cov for key, cov in quads_on.items())
+    for seq, _, _ in set(quads_off) - set(quads_on):
+        assert on["records"][seq].state.late_z
+
+
+def test_hiz_flag_draw():
+    def scene(**kw):
+        sc = Scene(**kw)
+        for k in range(12):
+            sc.begin_pass(PassLayout(width=64, height=64, clear_color=k))
+            sc.end_pass()
+        sc.begin_pass(PassLayout(width=64, height=64), hiz=True)
+        sc.end_pass()
+        sc.begin_pass(PassLayout(width=64, height=64, hiz=False))
+        sc.end_pass()
+        sc.finish()
+        return sc
+
+    first, second = scene(), scene()
+    assert first.pass_hiz == second.pass_hiz and first.cmds == second.cmds
+    assert 0 < sum(first.pass_hiz[:12]) < 12 and first.pass_hiz[12:] == [True, False]
+    assert scene(hiz=False).pass_hiz == [False] * 12 + [True, False]
+    m = Model(first.mem).run(first.ring_base, first.ring_size, 0, first.finish())
+    assert [info["hiz"] for info in m.passes] == first.pass_hiz
