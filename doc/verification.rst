@@ -1,21 +1,32 @@
 Verification
 ============
 
-We verify the block against one transaction-level reference model (``dv/model``), written from ``spec.rst`` and ``interface.rst`` without reading the RTL. The model takes a command ring and a memory image in and returns the final memory image, the quads expected on ``sh_out`` and, per tile, the binned primitive count and covered quad count that the render-time bound uses. Expected values come from the model or from a unit testbench's own Python reference, never from the design. Where model and RTL disagreed, the specification decided, and it was settled there where it was open.
+We verify the block against one transaction-level reference model (``dv/model``), written from ``spec.rst`` and ``interface.rst`` without reading the RTL. The model takes a command ring and a memory image in and returns the final memory image, the quads expected on ``sh_out``, per tile the binned primitive count and covered quad count that the render-time bound uses, and per pass end the number of blocks that hierarchical depth drops. Expected values come from the model or from a unit testbench's own Python reference, never from the design. Where model and RTL disagreed, the specification decided, and it was settled there where it was open.
 
 The method follows "Testing Geometric Primitive Shaders" (Dunnett, White, Lister and Grimsdale), section 10.2.4: a model written from the mathematical specification defines the correct pixels, and a catalogue of geometric test classes (section 10.3.5) drives the design, here as random generators on fixed seeds.
 
 Testbench
 ---------
 
-The top-level testbench is cocotb with pyuvm and cocotbext-axi. A ``uvm_env`` holds the host agent (an AXI4-Lite driver and a sequencer of frames), the memory agent (an AXI4 memory with 40 cycles of latency, reordering across IDs, backpressure knobs and a checker of the AXI rules on every transaction), the shading-stage agent (in-order return with variable latency, backpressure and kill masks), the tile-bound monitor and the quad scoreboard. Every test checks the final memory image bit for bit, every ``sh_out`` quad, the bound of every tile, the gap before every window and the render phase of every complete pass. The block starts each top-level test from a random state, and all assertions are on. A cycle watchdog ends a hung test.
+The top-level testbench is cocotb with pyuvm and cocotbext-axi. A ``uvm_env`` holds the host agent (an AXI4-Lite driver and a sequencer of frames), the memory agent (an AXI4 memory with 40 cycles of latency, reordering across IDs, backpressure knobs and a checker of the AXI rules on every transaction), the shading-stage agent (in-order return with variable latency, backpressure and kill masks), the tile-bound monitor, the hierarchical-depth monitor and the quad scoreboard. Every test checks the final memory image bit for bit, every ``sh_out`` quad, the bound of every tile, the gap before every window, the render phase of every complete pass and the blocks dropped in every pass. The block starts each top-level test from a random state, and all assertions are on. A cycle watchdog ends a hung test.
 
 The hardest units have their own testbenches (rasterizer, tile buffer, binner), and every other unit has one as well, under ``dv/unit``.
+
+A test that aborts a pass tells the model before the frame starts: the pass status of the abort (``abort_plan``) and, for an abort in the geometry phase, the ring offset of the first command that the block skips (``skip_plan``). The model renders an aborted pass into a copy and later keeps only the tiles that the block stored. From the skip point up to the pass's ``END_PASS`` it checks each command's length only, as ``interface.rst`` (Abort) requires. A ``SET_STATE`` there leaves the draw state as it was, a ``SIGNATURE`` there is neither taken nor a command error, and no ``DRAW`` there is set up.
+
+Hierarchical depth
+------------------
+
+The model follows the rules of ``spec.rst`` block by block: it keeps the range and layer of each of the sixteen blocks of the tile being rendered, resets them at every tile begin, and takes the blocks of each primitive in bin order. A dropped block loses its coverage before the depth test, so its quads leave the expected ``sh_out`` quads, while q of the render-time bound still counts them. The model's own tests check each depth function at the edges of a range, a layer completed by two triangles, a raising draw between two halves of a layer, stencil and late draws, the widened band of an anti-aliased line, and random scenes of 40 draws whose images, q and ``sh_out`` quads must agree with the flag set and clear (apart from the quads of late draws in dropped blocks).
+
+The ring builder draws the ``hiz`` flag of every pass that the test leaves open, from a generator seeded with a CRC of the scene's commands and memory. A scene therefore keeps its flags from run to run, and no other random stream of a test moves. A test forces the flag with ``begin_pass(layout, hiz=...)``, with ``PassLayout(hiz=...)`` or with ``Scene(hiz=...)``, and ``Scene.pass_hiz`` lists the flags once the ring is formed.
+
+The hierarchical-depth monitor samples three nets of ``mdr_rast`` in the middle of every cycle. It counts the pulses of ``hiz_drop`` since the last pulse of ``pass_end``, and in the cycle after each ``pass_end`` it reads ``hiz_dropped_reg``, the value of ``HIZ_DROPPED``. At the end of the test, when the test has settled the model on every abort it observed, it checks for every pass end that the register's count equals the pulses and that its valid bit is set exactly for a completed pass. For a completed pass the pulses must equal the model's count. A missing net fails the test.
 
 Render-time checks
 ------------------
 
-The tile-bound monitor reads the tile-window events of ``mdr_rast`` and the transfers on ``m_axi``. It checks each window against its allowance, each gap against ``G`` of the specification and each render phase against the recurrence there, using the model's p and q for every tile. A tile's half counts as free at the last write response of the store of the tile two before it, found by the store's burst addresses, and in a color-load pass at the last read beat of the tile's own load. Each of these memory events is stamped with the clock edge at which its handshake takes place, whichever of the memory model and the monitor runs first on that edge. The gap tests check the stamps against a count of edges taken from the ``m_axi`` handshake signals at the falling edge. The memory model and the shading-stage model report each stall to the monitor, which stamps it with the edge it belongs to in the same way, so a window, gap or render phase from edge a to edge b is credited with the stall edges a+1 to b, each edge once. A held-off handshake belongs to its own edge, and a read beat or returned quad later than the nominal model to the edge at which the nominal model would have transferred it. The shading-stage model also runs a nominal stage beside it on the same ``sh_ret_ready``, so that the quads a nominal stage would already have returned when a window opens are known. ``test_rast_flow.test_stall_credit`` counts the stall edges and that backlog from the port signals under memory and shading backpressure and checks them, and every credit of its windows, gaps and render phases, against the monitor's. In a color-load pass the recurrence has a chain of its own for the read port, which ``dv/tb/phase_bound.py`` computes from the same p, q and tile sizes, with b the longest record of the pass or ``B_rec`` where the pass does not fix it. The module ``test_rast_phase`` fills the read port with the loads, bin blocks and records of color-load passes and checks each of them against that chain with the records its draws make, and it checks that no first bin block is read more than three tiles ahead of a load. We do not check the gap before the first window of a pass that wrote no bin list, since no binner response marks the end of its geometry phase, nor the render phase of a pass that was aborted or cut by a reset. The monitor takes a window whose tile index is not above the one before as the start of the next pass. A color-load pass renders only its binned tiles and the tiles that meet an enabled signature region, so when two such passes follow each other the second must render a tile no higher than the last tile of the first, or its windows are counted to the first (``test_feat_target_sizes`` puts a primitive in tile 0 of each for this reason).
+The tile-bound monitor reads the tile-window events of ``mdr_rast`` and the transfers on ``m_axi``. It checks each window against its allowance, each gap against ``G`` of the specification and each render phase against the recurrence there, using the model's p and q for every tile. q counts the covered quads with hierarchical depth off, so the quads of dropped blocks are included. A tile's half counts as free at the last write response of the store of the tile two before it, found by the store's burst addresses, and in a color-load pass at the last read beat of the tile's own load. Each of these memory events is stamped with the clock edge at which its handshake takes place, whichever of the memory model and the monitor runs first on that edge. The gap tests check the stamps against a count of edges taken from the ``m_axi`` handshake signals at the falling edge. The memory model and the shading-stage model report each stall to the monitor, which stamps it with the edge it belongs to in the same way, so a window, gap or render phase from edge a to edge b is credited with the stall edges a+1 to b, each edge once. A held-off handshake belongs to its own edge, and a read beat or returned quad later than the nominal model to the edge at which the nominal model would have transferred it. The shading-stage model also runs a nominal stage beside it on the same ``sh_ret_ready``, so that the quads a nominal stage would already have returned when a window opens are known. ``test_rast_flow.test_stall_credit`` counts the stall edges and that backlog from the port signals under memory and shading backpressure and checks them, and every credit of its windows, gaps and render phases, against the monitor's. In a color-load pass the recurrence has a chain of its own for the read port, which ``dv/tb/phase_bound.py`` computes from the same p, q and tile sizes, with b the longest record of the pass or ``B_rec`` where the pass does not fix it. The module ``test_rast_phase`` fills the read port with the loads, bin blocks and records of color-load passes and checks each of them against that chain with the records its draws make, and it checks that no first bin block is read more than three tiles ahead of a load. We do not check the gap before the first window of a pass that wrote no bin list, since no binner response marks the end of its geometry phase, nor the render phase of a pass that was aborted or cut by a reset. The monitor takes a window whose tile index is not above the one before as the start of the next pass. A color-load pass renders only its binned tiles and the tiles that meet an enabled signature region, so when two such passes follow each other the second must render a tile no higher than the last tile of the first, or its windows are counted to the first (``test_feat_target_sizes`` puts a primitive in tile 0 of each for this reason).
 
 Frame time
 ----------
@@ -25,7 +36,7 @@ The worst-case time of a frame follows from its bin counts and quad counts. For 
 Signature checks
 ----------------
 
-Every signature record that a test produces is read from memory and checked. For each enabled region the testbench computes zlib's crc32 of the block's own memory image as the pass left it, with the walk order and zero bytes of the specification, and the record must hold that value. Where the content is bit-exact, the model's signature must agree as well. Where the specification allows a tolerance (anti-aliased coverage, perspective attributes), the model cannot give the bytes, so the expected values come from a reference run of the same content on the block, and a later run with those values compared must report no mismatch. The model writes each record into its own memory image, which every test compares with the block's bit for bit, so every word of every record is checked. A region counts as tolerance content when the test says so, or when the model marks any of its pixels as drawn with a tolerance (by an anti-aliased line, in this pass or an earlier one on the same target). For such a region the model takes the crc32 of the block's image as the signature and recomputes the mismatch bits from it, and the final memory compare checks the record's bytes against that value.
+Every signature record that a test produces is read from memory and checked. For each enabled region the testbench computes zlib's crc32 of the block's own memory image as the pass left it, with the walk order and zero bytes of the specification, and the record must hold that value. Where the content is bit-exact, the model's signature must agree as well. Where the specification allows a tolerance (anti-aliased coverage, perspective attributes), the model cannot give the bytes, so the expected values come from a reference run of the same content on the block, and a later run with those values compared must report no mismatch. The model writes each record into its own memory image, which every test compares with the block's bit for bit, so every word of every record is checked. The specification does not say what a slot holds after its record's write got an error response, because AXI leaves it open whether such a write took effect. The memory compare therefore skips that slot until a later record is written there. A region counts as tolerance content when the test says so, or when the model marks any of its pixels as drawn with a tolerance (by an anti-aliased line, in this pass or an earlier one on the same target). For such a region the model takes the crc32 of the block's image as the signature and recomputes the mismatch bits from it, and the final memory compare checks the record's bytes against that value.
 
 The fault tests change the contents of the tile buffer's SRAM models from the testbench, and the RTL has no switch for them. One flips a bit of a tile-buffer word during a pass, and the record must agree with the memory image, differ from a reference run and raise the mismatch interrupt. The other holds a bit of a color channel, bit 2 or higher, against the data in one half for a whole pass, on two tiles of that half in one region (tiles i and i + 2 of a row, or a vertical pair), where per-tile CRCs combined by XOR would cancel, and the record must differ from a reference run. Both first check that the stored image changed, since the resolve can hide a fault of one sample.
 
@@ -88,6 +99,8 @@ Test classes
      - ``test_rast_feat.test_feat_centroid_samples``, ``test_feat_outline_stipple``
    * - wide and anti-aliased lines through tile corners and out to the guard band, points at target and tile edges from size 0 to past the target
      - ``test_rast_feat.test_feat_lines_tile_corners``, ``test_feat_guard_band_lines``, ``test_feat_points_edges``
+   * - hierarchical depth in the model: each depth function at the edges of a range, a layer completed by two triangles, a raising draw between the two halves of a layer, stencil and late draws, the widened band of an anti-aliased line, random scenes with the flag set and clear
+     - ``test_model.test_hiz_*`` (``make test-model``)
    * - anti-aliased lines from guard band to guard band at 30 to 45 degrees, x- and y-major, in the four corner tiles of a 4096x4096 target
      - ``test_raster.test_smooth_guard_band_corners`` (``make unit-raster``)
    * - targets 4096 wide and high, 4095 wide, 1x1 and 33x33

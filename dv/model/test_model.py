@@ -722,3 +722,61 @@ def test_hiz_flag_draw():
     assert scene(hiz=False).pass_hiz == [False] * 12 + [True, False]
     m = Model(first.mem).run(first.ring_base, first.ring_size, 0, first.finish())
     assert [info["hiz"] for info in m.passes] == first.pass_hiz
+
+
+# SKIPPED COMMANDS OF AN ABORTED PASS
+
+
+def skipped_scene(tail):
+    """Pass A, aborted by the host from the command after its first DRAW, then pass B without SET_STATE."""
+    sc = Scene()
+    first = DrawState(line_width=40)
+    sc.begin_pass(PassLayout(width=64, height=64))
+    sc.set_state(first)
+    sc.draw(TOPO_TRIS, [Vtx(2, 2), Vtx(30, 2), Vtx(2, 30)])
+    skip = 4 * sum(len(w) for w in sc.cmds)
+    tail(sc)
+    sc.end_pass()
+    sc.begin_pass(PassLayout(width=64, height=64, target_base=TARGET_BASE + 0x10000))
+    sc.draw(TOPO_TRIS, [Vtx(2, 2), Vtx(30, 2), Vtx(2, 30)])
+    sc.end_pass()
+    sc.fence(1)
+    wptr = sc.finish()
+    m = Model(sc.mem)
+    m.abort_plan[0], m.skip_plan[0] = 3, skip
+    return m.run(sc.ring_base, sc.ring_size, 0, wptr), first
+
+
+def test_skip_takes_no_state_signature_or_draw():
+    def tail(sc):
+        sc.set_state(DrawState(msaa4=1, cull=2))
+        sc.signature(RECORDS, 1, 0x01, rects=[(0, 0, 8, 8)])
+        sc.draw(TOPO_TRIS, [Vtx(40, 40), Vtx(60, 40), Vtx(40, 60)])
+
+    m, first = skipped_scene(tail)
+    assert not m.ring_halt and not m.cmd_errors and m.pass_count == 2 and m.last_status == 0
+    assert [e["status"] for e in m.pass_ends] == [3, 0] and not m.sig_records and not m.sig.enable
+    assert len(m.passes[0]["records"]) == 1 and m.passes[1]["records"][0].state == first
+
+
+def test_skip_checks_framing():
+    def tail(sc):
+        sc.raw([1 | 2 << 8] + [0] * 7)      # SET_STATE of two beats
+
+    m, _ = skipped_scene(tail)
+    assert m.ring_halt and len(m.cmd_errors) == 1 and m.pass_count == 1 and m.last_status == 3
+
+
+def test_failed_record_slot_not_compared():
+    sc = Scene()
+    sc.signature(RECORDS, 2, 0x01, rects=[(0, 0, 8, 8)])
+    for k in range(3):
+        sc.begin_pass(PassLayout(width=64, height=64, target_base=TARGET_BASE + 0x10000 * k))
+        sc.end_pass()
+    sc.fence(1)
+    m = run(sc)
+    m.mark_record_failed(1)
+    m.mark_record_failed(2)
+    # the slot of pass 1 holds the record of pass 3, written after it
+    assert (RECORDS + 64, RECORDS + 128) in m.compare_regions()
+    assert not any(lo <= RECORDS < hi for lo, hi in m.compare_regions())

@@ -1,13 +1,13 @@
 import logging
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 from pyuvm import (ConfigDB, uvm_agent, uvm_analysis_port, uvm_driver, uvm_monitor, uvm_sequence, uvm_sequence_item,
                    uvm_sequencer, uvm_subscriber)
 
 from axi_mem import AxiMemory
-from monitors import TileBoundMonitor
+from monitors import HizMonitor, TileBoundMonitor
 from regs import REG_CTRL, REG_IRQ_ENABLE, REG_RING_BASE, REG_RING_RPTR, REG_RING_SIZE, REG_RING_WPTR
 from ring import BIN_BASE, RING_BASE, RING_SIZE, VERTEX_BASE
 from scoreboard import QuadScoreboard
@@ -176,6 +176,24 @@ class BoundMonitor(uvm_monitor):
         while True:
             await RisingEdge(self.clk)
             self.bound.step()
+
+
+# HIERARCHICAL-DEPTH MONITOR
+
+class HizAgent(uvm_monitor):
+    """Dropped blocks and HIZ_DROPPED at every pass end."""
+
+    def build_phase(self):
+        dut = cocotb.top
+        self.clk = dut.clk_i
+        self.hiz = HizMonitor(dut, dut.rst_ni, dut._log)
+
+    async def run_phase(self):
+        if self.hiz.missing:
+            return
+        while True:
+            await FallingEdge(self.clk)
+            self.hiz.step()
 
 
 # QUAD SCOREBOARD

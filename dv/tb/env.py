@@ -10,8 +10,8 @@ from pyuvm import ConfigDB, uvm_env, uvm_test
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
-from agents import (BoundMonitor, EnvConfig, FrameSequence, HostAgent, MemoryAgent, QuadChecker,  # noqa: E402
-                    ShadingAgent, input_spans)
+from agents import (BoundMonitor, EnvConfig, FrameSequence, HizAgent, HostAgent, MemoryAgent,  # noqa: E402
+                    QuadChecker, ShadingAgent, input_spans)
 from axi_mem import sig_int  # noqa: E402
 from figures import figure  # noqa: E402
 from mdr_model import Model  # noqa: E402
@@ -50,6 +50,7 @@ class Env(uvm_env):
         self.memory_agent = MemoryAgent("memory_agent", self)
         self.shading = ShadingAgent("shading", self)
         self.bound_monitor = BoundMonitor("bound_monitor", self)
+        self.hiz_monitor = HizAgent("hiz_monitor", self)
         self.scoreboard = QuadChecker("scoreboard", self)
 
         self.errors = []
@@ -62,6 +63,7 @@ class Env(uvm_env):
     def connect_phase(self):
         self.shading.ap.connect(self.scoreboard.analysis_export)
         self.bound_monitor.connect_models(self.memory, self.shader)
+        self.hiz.model_of = lambda: self.model
         self.host.driver.memory = self.memory
         self.host.driver.predictor = self.predict
         self.memory.write_hooks.append(self._on_write)
@@ -85,6 +87,10 @@ class Env(uvm_env):
     @property
     def bound(self):
         return self.bound_monitor.bound
+
+    @property
+    def hiz(self):
+        return self.hiz_monitor.hiz
 
     @property
     def quads(self):
@@ -281,6 +287,7 @@ class Env(uvm_env):
 
     def check_phase(self):
         self.bound.finish()
+        hiz = self.hiz.finish()
         self.report_figures()
         if os.environ.get("MDR_DUMP"):
             with open(os.environ["MDR_DUMP"], "w") as f:
@@ -298,7 +305,9 @@ class Env(uvm_env):
         errors += [f"AXI: {e}" for e in self.memory.errors[:10]]
         errors += [f"sh_out: {e}" for e in self.quads.errors[:10]]
         errors += [f"bound: {e}" for e in self.bound.errors[:10]]
+        errors += [f"hierarchical depth: {e}" for e in self.hiz.errors[:10]]
         self.log.info(f"sh_out quads checked: {self.quads.checked}; {self.bound.summary()}")
+        self.log.info(f"hierarchical depth: {hiz}")
         for pidx, idx, cycles, allowance, p, q, stall, start in self.bound.results:
             self.log.info(f"tile window: pass {pidx} tile {idx} cycles {start}..{start + cycles} = {cycles}, "
                           f"allowance {allowance} (p {p} q {q} stall {stall})")

@@ -377,3 +377,84 @@ class TileBoundMonitor:
             r = max(self.phases, key=lambda r: r[1] - r[2])
             text += f"; worst render-phase margin {r[2] - r[1]} cycles (pass {r[0][1]}: {r[1]} of {r[2]})"
         return text
+
+
+class HizMonitor:
+    """Blocks dropped by hierarchical depth in each pass, from the pulses of hiz_drop, and HIZ_DROPPED as it
+    stands after each pass end, against the model's pass ends."""
+
+    NETS = ("hiz_drop", "pass_end", "hiz_dropped_reg")
+    SETTLE = 4                 # edges after reset release before the nets are sampled
+
+    def __init__(self, dut, rst, log):
+        self.dut, self.rst, self.log = dut, rst, log
+        self.model_of = lambda: None
+        self.missing = [name for name in self.NETS if not hasattr(dut, name)]
+        self.errors = []
+        self.ends = []             # one observation per pass end
+        self.unknown = False
+        self.reset_state()
+
+    def reset_state(self):
+        self.count = 0
+        self.index = 0             # pass ends since reset
+        self.pending = None        # a pass end whose register value comes in the next cycle
+        self.settle = self.SETTLE
+        model = self.model_of()
+        self.stale = (model, len(model.pass_ends) if model is not None else 0)
+
+    def step(self):
+        """Samples the nets at a falling edge, so in the middle of the cycle."""
+        if not sig_int(self.rst, 1):
+            self.reset_state()
+            return
+        if self.settle:
+            self.settle -= 1
+            return
+        d = self.dut
+        drop, end = sig_int(d.hiz_drop, None), sig_int(d.pass_end, None)
+        if self.pending is not None:
+            self.pending["register"] = sig_int(d.hiz_dropped_reg, None)
+            self.ends.append(self.pending)
+            self.pending = None
+        if (drop is None or end is None) and not self.unknown:
+            self.unknown = True
+            self.errors.append("hiz_drop or pass_end not known out of reset")
+        if drop:
+            self.count += 1
+        if end:
+            # a model made before this reset holds the passes of the earlier run first
+            model = self.model_of()
+            base = self.stale[1] if model is self.stale[0] else 0
+            self.pending = dict(model=model, index=base + self.index, number=self.index + 1, pulses=self.count)
+            self.index += 1
+            self.count = 0
+
+    def finish(self):
+        """Checks every pass end seen against the model as it stands at the end of the test."""
+        for name in self.missing:
+            self.errors.append(f"net {name} not found at the top level")
+        if self.pending is not None:
+            self.errors.append(f"pass end {self.pending['number']}: the test ended before HIZ_DROPPED was read")
+        checked = dropped = 0
+        for obs in self.ends:
+            tag = f"pass end {obs['number']} since reset"
+            model, index, pulses, register = obs["model"], obs["index"], obs["pulses"], obs["register"]
+            if model is None or index >= len(model.pass_ends):
+                self.errors.append(f"{tag}: the model has no such pass end")
+                continue
+            completed, want = model.pass_result(index + 1)
+            if register is None:
+                self.errors.append(f"{tag}: hiz_dropped_reg not known after the pass end")
+                continue
+            valid, value = register >> 31, register & 0x7FFFFFFF
+            if valid != int(completed):
+                self.errors.append(f"{tag}: HIZ_DROPPED valid bit {valid}, expected {int(completed)} for a pass that "
+                                   f"{'completed' if completed else 'was aborted'}")
+            if value != pulses:
+                self.errors.append(f"{tag}: HIZ_DROPPED count {value}, but hiz_drop pulsed {pulses} times in the pass")
+            if completed and pulses != want:
+                self.errors.append(f"{tag}: {pulses} blocks dropped, model {want}")
+            checked += int(completed)
+            dropped += pulses
+        return f"{len(self.ends)} pass ends, {checked} completed passes checked, {dropped} blocks dropped"
