@@ -21,6 +21,7 @@ module mdr_cmd_fence
   output wr_rsp_t             rec_rsp_o,
   output wr_req_t             wr_req_o,
   input  wr_rsp_t             wr_rsp_i,
+  input  logic                report_i,      // the arbiter reports an error of this port
   output logic                done_o,
   output logic                idle_o
 );
@@ -50,6 +51,8 @@ module mdr_cmd_fence
   logic [AddrW-1:0]  addr_q;
   logic [DataW-1:0]  record_q;
   logic              done_q;
+  logic              owed_q;
+  logic              start;
   wr_req_t           fence_req;
   wr_rsp_t           fence_rsp;
 
@@ -76,7 +79,21 @@ module mdr_cmd_fence
 
   assign full_o = !push_ready;
 
+  // ERROR REPORT
+  // An error response to a fence or region record is reported on the arbiter's bus-error port a
+  // few cycles after the response. Until then no fence starts and the unit is not idle, so the
+  // report lands in the gap that issued the write and never in a pass that starts behind it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= 1'b0;
+    end else begin
+      owed_q <= (owed_q && !report_i) || (wr_rsp_i.b_valid && wr_rsp_i.b_err);
+    end
+  end
+
   // RECORD WRITE
+  assign start = (state_q == FenceIdle) && head_valid && go_i && !owed_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q    <= FenceIdle;
@@ -87,7 +104,7 @@ module mdr_cmd_fence
       done_q <= pop;
       unique case (state_q)
         FenceIdle: begin
-          if (head_valid && go_i) begin
+          if (start) begin
             aw_valid_q <= 1'b1;
             w_valid_q  <= 1'b1;
             state_q    <= FenceSend;
@@ -115,7 +132,7 @@ module mdr_cmd_fence
   end
 
   always_ff @(posedge clk_i) begin
-    if ((state_q == FenceIdle) && head_valid && go_i) begin
+    if (start) begin
       addr_q   <= head.addr;
       record_q <= {prims_i, 32'(last_tile_i), 29'd0, status_i, head.value};
     end
@@ -147,13 +164,15 @@ module mdr_cmd_fence
   end
 
   assign done_o = done_q;
-  assign idle_o = (state_q == FenceIdle) && !head_valid;
+  assign idle_o = (state_q == FenceIdle) && !head_valid && !owed_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic unused_signals;
   assign unused_signals = ^count ^ fence_rsp.b_err;
 
+  a_report_owed : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    report_i |-> owed_q);
   a_push_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
     push_i |-> push_ready);
   a_aw_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -97,6 +97,7 @@ module mdr_cmd_proc
   logic                fence_full;
   logic                fence_idle;
   logic                fence_done;
+  logic                fence_report;
   logic [2:0]          pass_status;
   logic                idle;
   logic [31:0]         pass_count;
@@ -250,6 +251,8 @@ module mdr_cmd_proc
   );
 
   // FENCES
+  assign fence_report = bus_err_i && (bus_err_client_i == {1'b1, 3'(WrFence)});
+
   mdr_cmd_fence #(
     .wr_req_t(wr_req_t),
     .wr_rsp_t(wr_rsp_t)
@@ -269,6 +272,7 @@ module mdr_cmd_proc
     .rec_rsp_o   (sig_wr_rsp),
     .wr_req_o    (fence_wr_req_o),
     .wr_rsp_i    (fence_wr_rsp_i),
+    .report_i    (fence_report),
     .done_o      (fence_done),
     .idle_o      (fence_idle)
   );
@@ -332,6 +336,8 @@ module mdr_cmd_proc
     !lite_rsp_o.aw_ready && !lite_rsp_o.w_ready && !lite_rsp_o.b_valid &&
     !lite_rsp_o.ar_ready && !lite_rsp_o.r_valid && !ring_rd_req_o.ar_valid &&
     !fence_wr_req_o.aw_valid && !fence_wr_req_o.w_valid && !draw_valid_o);
+  a_fence_report_between : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fence_report |-> !pass_active);
   a_arm_not_abort : assert property (@(posedge clk_i) disable iff (!rst_ni)
     pool_arm_o |-> !abort_o);
 `endif

@@ -9,7 +9,7 @@ from cmd_bench import (
     POOL_EXT_END, RING_BASE, RING_RPTR, RING_SIZE, RING_WPTR, STATUS, TIME_LIMIT, VERSION,
     SIG_0, SIG_FIRST, SIG_MISMATCH, SIG_PASS, SIG_STATUS, HIZ_DROPPED,
     BUS_ERROR, CMD_ERROR, DONE, HOST_ABORT, RING_ERROR, TIME_LIMIT_ST, DRAW_STATES,
-    IRQ_SIG, OP_SIGNATURE, Bench, Reference, SigConfig, begin_pass, command, draw, end_pass,
+    FENCE_CLIENT, IRQ_SIG, OP_SIGNATURE, Bench, Reference, SigConfig, begin_pass, command, draw, end_pass,
     expected_layout, fence, layout_with, nop, random_layout, random_state, set_state,
     sig_record, sig_values_word, signature_off, val)
 
@@ -1434,3 +1434,67 @@ async def test_sig_cut_off(dut):
     assert bench.record_writes[-1][1:] == (final.address(0), record)
     assert bench.sig_layouts[-1] == final.layout()
     assert await read_sig(bench) == sig_view(record)
+
+
+@cocotb.test()
+async def test_write_error_before_next_pass(dut):
+    """An error response to a fence or a region record, with its delay swept around the
+    BEGIN_PASS behind it, is reported before that pass starts and never aborts it."""
+    bench = await start_sig_bench(dut, seed=53)
+    rng = bench.rng
+    values = random_values(rng)
+    set_values(bench, values)
+    cfg = SigConfig.random(rng, base=RECORD_BASE, slots=1, enable=0x81, compare=0)
+    passes = 0
+    gaps = {}
+
+    # A fence inside the first pass, a fence between the passes, or the first pass's record.
+    # NOPs behind the first END_PASS move the BEGIN_PASS against the response.
+    cases = [("inside", delay, nops) for delay in (1, 6, 16) for nops in range(0, 14)]
+    cases += [(kind, delay, 0) for kind in ("outside", "record") for delay in range(1, 25, 3)]
+    for kind, delay, nops in cases:
+        text = f"{kind}, response after {delay} cycles, {nops} NOPs"
+        bench.b_latency = delay if kind != "record" else 5
+        bench.record_b_latency = delay if kind == "record" else 5
+        err_addr = cfg.address(0) if kind == "record" else FENCE_BASE + 0x4000 + 16 * delay
+        bench.b_err_addrs = {err_addr}
+        ok_value = 0x100 + delay
+        first = sig_pass_cmds(rng)
+        if kind == "inside":
+            first.insert(-1, fence(err_addr, delay))
+        first = [(cfg if kind == "record" else signature_off()).command(rng)] + first
+        first += [nop()] * nops
+        second = sig_pass_cmds(rng) + [fence(FENCE_BASE + 16 * ok_value, ok_value)]
+        await bench.write(IRQ_STATUS, 0x7F)
+        fences = len(bench.fence_writes)
+        if kind == "outside":
+            await bench.submit(first)
+            await bench.wait_idle()
+            first = [fence(err_addr, delay)]
+        start = len(bench.events)
+        await bench.submit(first + second)
+        passes += 2
+        await wait_fences(bench, fences + (1 if kind == "record" else 2))
+        await bench.wait_idle()
+
+        events = bench.events[start:]
+        assert [e for e in events if e[1] == "abort"] == [], text
+        errors = [e for e in events if e[1] == "bus_err"]
+        reports = 2 if kind == "record" else 1
+        assert [e[2] for e in errors] == [8 | FENCE_CLIENT] * reports, f"{text}: {errors}"
+        response = [c for c, addr in bench.b_cycles if addr == err_addr][-reports]
+        last_start = [e[0] for e in events if e[1] == "pass_start"][-1]
+        assert errors[0][0] < last_start, f"{text}: reported in cycle {errors[0][0]}, " \
+            f"next pass started in cycle {last_start}"
+        gaps.setdefault(kind, []).append(last_start - response)
+        assert fence_records(bench)[-1] == (FENCE_BASE + 16 * ok_value,
+                                            [ok_value, DONE, 0, 0]), text
+        assert (await bench.read(IRQ_STATUS)) & IRQ_BUS, text
+        assert await bench.read(ERR_ADDR) == err_addr, text
+        assert await bench.read(ERR_INFO) == BUS_ERROR | 0x8 | (FENCE_CLIENT << 4), text
+        assert await bench.read(PASS_COUNT) == passes, text
+    dut._log.info(f"cycles from the error response to the next pass start: {gaps}")
+
+    # The earliest start is 4 cycles after the response, when the BEGIN_PASS waited for the
+    # report. Later starts show the response ahead of the BEGIN_PASS.
+    assert 4 in gaps["inside"] and max(gaps["inside"]) > 8, gaps
