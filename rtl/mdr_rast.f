@@ -47,8 +47,10 @@ mdr_raster_coarse.sv
 mdr_raster_emit.sv
 mdr_raster_fine.sv
 mdr_raster_front.sv
+mdr_raster_hiz.sv
 mdr_raster_smooth.sv
 mdr_raster_stipple.sv
+mdr_raster_zplane.sv
 mdr_recip.sv
 mdr_reset_sync.sv
 mdr_ring_ptr.sv

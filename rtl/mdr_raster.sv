@@ -22,6 +22,7 @@ module mdr_raster
   output mdr_rtok_t           out_o,
   output logic                tile_begin_o,
   output logic [TileIdxW-1:0] tile_begin_idx_o,
+  output logic                hiz_drop_o,     // one block dropped by hierarchical depth
   output logic                idle_o
 );
 
@@ -38,6 +39,9 @@ module mdr_raster
   localparam int unsigned BlkW       = 2;
   localparam int unsigned PrimDepth  = 4;   // front end: three stages and the queue head
   localparam int unsigned BlockDepth = 4;   // fine stage: one stage and room to run ahead
+  localparam int unsigned HizStages  = 2;
+  localparam int unsigned HizDepth   = 4;   // depth stage: two stages and the queue head
+  localparam int unsigned PlaneW     = 64;
   localparam int unsigned OutDepth   = 8;   // quad walk and smooth stages: five stages
   localparam int unsigned TokDepth   = 8;   // tokens between the input and the output
   localparam int unsigned TokPtrW    = $clog2(TokDepth);
@@ -230,6 +234,31 @@ module mdr_raster
     .idle_o            (front_idle)
   );
 
+  // DEPTH PLANE
+  logic                     plane_valid;
+  logic                     plane_pop;
+  logic signed [PlaneW-1:0] plane_zbase;
+  logic signed [ZGradW-1:0] plane_gx;
+  logic signed [ZGradW-1:0] plane_gy;
+  logic                     plane_idle;
+
+  mdr_raster_zplane #(
+    .PlaneW(PlaneW),
+    .Depth (TokDepth)
+  ) u_zplane (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (admit),
+    .in_kind_i  (admit_kind),
+    .in_i       (tok_i),
+    .out_valid_o(plane_valid),
+    .out_pop_i  (plane_pop),
+    .out_zbase_o(plane_zbase),
+    .out_gx_o   (plane_gx),
+    .out_gy_o   (plane_gy),
+    .idle_o     (plane_idle)
+  );
+
   // COARSE
   logic                                            issue_valid;
   logic                                            issue_block;
@@ -332,6 +361,125 @@ module mdr_raster
     .idle_o      (fine_idle)
   );
 
+  // HIERARCHICAL DEPTH
+  // The stage takes a fine-stage item whenever its queue has room for everything in
+  // its stages. Tokens read their payload in order, as in the smooth stage, and each
+  // primitive token takes the next rebased plane.
+  typedef struct packed {
+    logic                                      block;
+    logic [2:0]                                kind;
+    logic [BlkW-1:0]                           bx;
+    logic [BlkW-1:0]                           by;
+    logic [BlockQuads-1:0]                     quads;
+    logic [BlockQuads-1:0][SamplesPerQuad-1:0] cov;
+    logic                                      drop;
+  } hiz_entry_t;
+
+  localparam int unsigned HizPtrW   = $clog2(HizDepth);
+  localparam int unsigned HizCountW = $clog2(HizDepth + 1);
+
+  logic                     hiz_take;
+  logic                     hiz_token;
+  logic [TokPtrW-1:0]       hiz_tok_ptr_q;
+  logic [HizStages-1:0]     hiz_sent_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // The stage reads the draw state of a draw-state token and the record kind of a primitive
+  logic [RastPayloadW-1:0]  hiz_payload;
+  mdr_rec_hdr_t             hiz_hdr;
+  // verilator lint_on UNUSEDSIGNAL
+  hiz_entry_t               hiz_out;
+  logic                     hiz_out_valid;
+  logic                     hiz_idle;
+  logic                     hiz_drop_q;
+  hiz_entry_t               hiz_q [HizDepth];
+  hiz_entry_t               hiz_head;
+  logic [HizPtrW-1:0]       hiz_wr;
+  logic [HizPtrW-1:0]       hiz_rd;
+  logic [HizCountW-1:0]     hiz_count;
+  logic                     hiz_empty;
+  logic                     hiz_full;
+  logic                     hiz_pop;
+  logic [HizCountW:0]       hiz_reserved;
+
+  assign hiz_reserved = (HizCountW + 1)'(hiz_count) + (HizCountW + 1)'(hiz_sent_q[0]) +
+                        (HizCountW + 1)'(hiz_sent_q[1]);
+  assign hiz_take     = block_valid && (hiz_reserved < (HizCountW + 1)'(HizDepth));
+  assign hiz_token    = hiz_take && !block_is_block;
+  assign block_pop    = hiz_take;
+  assign plane_pop    = hiz_token && (block_kind == TokPrim);
+  assign hiz_payload  = tok_q[hiz_tok_ptr_q];
+  assign hiz_hdr      = mdr_rec_hdr_t'(hiz_payload[$bits(mdr_rec_hdr_t)-1:0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hiz_tok_ptr_q <= '0;
+      hiz_sent_q    <= '0;
+      hiz_drop_q    <= 1'b0;
+    end else begin
+      hiz_sent_q <= {hiz_sent_q[HizStages-2:0], hiz_take};
+      hiz_drop_q <= hiz_out_valid && hiz_out.drop;
+      if (hiz_token) begin
+        hiz_tok_ptr_q <= (hiz_tok_ptr_q == TokPtrW'(TokDepth - 1)) ? '0 : hiz_tok_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  assign hiz_drop_o = hiz_drop_q;
+
+  mdr_raster_hiz #(
+    .PlaneW(PlaneW)
+  ) u_hiz (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .abort_i      (abort_i),
+    .enable_i     (pass_i.hiz_en),
+    .clear_depth_i(pass_i.clear_depth),
+    .in_valid_i   (hiz_take),
+    .in_block_i   (block_is_block),
+    .in_kind_i    (block_kind),
+    .in_bx_i      (block_bx),
+    .in_by_i      (block_by),
+    .in_quads_i   (block_quads),
+    .in_cov_i     (block_cov),
+    .in_draw_i    (mdr_draw_state_t'(hiz_payload[$bits(mdr_draw_state_t)-1:0])),
+    .in_smooth_i  (hiz_hdr.kind == RecSmooth),
+    .in_zbase_i   (plane_zbase),
+    .in_gx_i      (plane_gx),
+    .in_gy_i      (plane_gy),
+    .out_valid_o  (hiz_out_valid),
+    .out_block_o  (hiz_out.block),
+    .out_kind_o   (hiz_out.kind),
+    .out_bx_o     (hiz_out.bx),
+    .out_by_o     (hiz_out.by),
+    .out_quads_o  (hiz_out.quads),
+    .out_cov_o    (hiz_out.cov),
+    .out_drop_o   (hiz_out.drop),
+    .idle_o       (hiz_idle)
+  );
+
+  mdr_ring_ptr #(
+    .Depth(HizDepth)
+  ) u_hiz_ptr (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .flush_i (1'b0),
+    .push_i  (hiz_out_valid),
+    .pop_i   (hiz_pop),
+    .wr_idx_o(hiz_wr),
+    .rd_idx_o(hiz_rd),
+    .count_o (hiz_count),
+    .full_o  (hiz_full),
+    .empty_o (hiz_empty)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (hiz_out_valid) begin
+      hiz_q[hiz_wr] <= hiz_out;
+    end
+  end
+
+  assign hiz_head = hiz_q[hiz_rd];
+
   // QUAD WALK
   logic                      walk_valid;
   logic [2:0]                walk_kind;
@@ -345,14 +493,15 @@ module mdr_raster
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .abort_i    (abort_i),
-    .in_valid_i (block_valid),
-    .in_pop_o   (block_pop),
-    .in_block_i (block_is_block),
-    .in_kind_i  (block_kind),
-    .in_bx_i    (block_bx),
-    .in_by_i    (block_by),
-    .in_quads_i (block_quads),
-    .in_cov_i   (block_cov),
+    .in_valid_i (!hiz_empty),
+    .in_pop_o   (hiz_pop),
+    .in_block_i (hiz_head.block),
+    .in_kind_i  (hiz_head.kind),
+    .in_bx_i    (hiz_head.bx),
+    .in_by_i    (hiz_head.by),
+    .in_quads_i (hiz_head.quads),
+    .in_cov_i   (hiz_head.cov),
+    .in_drop_i  (hiz_head.drop),
     .credit_i   (out_credit),
     .out_valid_o(walk_valid),
     .out_kind_o (walk_kind),
@@ -440,7 +589,8 @@ module mdr_raster
   assign tile_begin_o     = out_valid_o && out_ready_i && (head_kind == TokTileBegin);
   assign tile_begin_idx_o = head_tile.index;
 
-  assign idle_o = front_idle && coarse_idle && fine_idle && emit_idle && smooth_idle && tok_empty;
+  assign idle_o = front_idle && plane_idle && coarse_idle && fine_idle && hiz_idle && hiz_empty &&
+                  emit_idle && smooth_idle && tok_empty;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -470,6 +620,14 @@ module mdr_raster
     live_q <= LiveW'(TokDepth));
   a_live_tokens : assert property (@(posedge clk_i) disable iff (!rst_ni)
     live_q <= LiveW'(tok_count));
+  a_hiz_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hiz_reserved <= (HizCountW + 1)'(HizDepth));
+  a_hiz_no_overflow : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hiz_out_valid |-> !hiz_full || hiz_pop);
+  a_hiz_in_step : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hiz_sent_q[HizStages-1] == hiz_out_valid);
+  a_plane_ready : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    plane_pop |-> plane_valid);
   // The bypassed begin is still in the front end, well ahead of the smooth stages
   a_bypass_begin_inside : assert property (@(posedge clk_i) disable iff (!rst_ni)
     bypass |-> !front_idle);

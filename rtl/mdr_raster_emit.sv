@@ -19,6 +19,7 @@ module mdr_raster_emit
   input  logic [BlkW-1:0]                           in_by_i,
   input  logic [BlockQuads-1:0]                     in_quads_i,
   input  logic [BlockQuads-1:0][SamplesPerQuad-1:0] in_cov_i,
+  input  logic                                      in_drop_i,  // a block dropped by hierarchical depth
   input  logic                                      credit_i,   // room in the output queue
   output logic                                      out_valid_o,
   output logic [2:0]                                out_kind_o,
@@ -36,14 +37,16 @@ module mdr_raster_emit
   logic                  issue_quad;
   logic                  issue_token;
   logic                  drop_block;
+  logic                  skip_block;
   logic                  last_quad;
 
   assign left        = in_quads_i & ~done_q;
   assign pick        = left & (~left + 1'b1);
   assign last_quad   = ((left & ~pick) == '0);
   assign issue_token = alive_q && in_valid_i && !in_block_i && credit_i;
-  assign issue_quad  = alive_q && in_valid_i && in_block_i && !abort_i && credit_i;
-  assign drop_block  = alive_q && in_valid_i && in_block_i && abort_i;
+  assign skip_block  = in_block_i && (abort_i || in_drop_i);
+  assign issue_quad  = alive_q && in_valid_i && in_block_i && !skip_block && credit_i;
+  assign drop_block  = alive_q && in_valid_i && skip_block;
   assign in_pop_o    = issue_token || drop_block || (issue_quad && last_quad);
   assign idle_o      = !in_valid_i && !out_valid_o;
 
@@ -93,6 +96,8 @@ module mdr_raster_emit
     (issue_token || issue_quad) |-> credit_i);
   a_done_subset : assert property (@(posedge clk_i) disable iff (!rst_ni)
     in_valid_i |-> ((done_q & ~in_quads_i) == '0));
+  a_drop_whole : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_valid_i && in_block_i && in_drop_i |-> (done_q == '0) && (in_quads_i == '0));
   a_done_clear : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !in_valid_i |-> (done_q == '0));
 `endif

@@ -343,3 +343,117 @@ def quads(cov):
             if bits:
                 out[(qx, qy)] = bits
     return out
+
+
+# HIERARCHICAL DEPTH
+
+Z_MAX = (1 << 24) - 1
+CMP_NEVER, CMP_LESS, CMP_EQUAL, CMP_LEQUAL, CMP_GREATER, CMP_NOTEQUAL, CMP_GEQUAL, CMP_ALWAYS = range(8)
+ST_KEEP = 0
+
+
+def pack_depth(depth_en=1, func=CMP_LESS, write=1, stencil_en=0, sfail=ST_KEEP, zfail=ST_KEEP,
+               zpass=ST_KEEP):
+    """Word 4 of the draw state, placed at bit 128."""
+    word4 = (depth_en | func << 1 | write << 4 | stencil_en << 5 | sfail << 9 | zfail << 12
+             | zpass << 15)
+    return word4 << 128
+
+
+def pack_zplane(z0, gx, gy):
+    return put(z0, 0, 24) | put(gx, 24, 40) | put(gy, 64, 40)
+
+
+def depth_fields(draw):
+    word0 = field(draw, 0, 32)
+    word4 = field(draw, 128, 32)
+    return {
+        'late_z': (word0 >> 8) & 1,
+        'depth_en': word4 & 1,
+        'func': (word4 >> 1) & 7,
+        'write': (word4 >> 4) & 1,
+        'stencil_en': (word4 >> 5) & 1,
+        'sfail': (word4 >> 9) & 7,
+        'zfail': (word4 >> 12) & 7,
+    }
+
+
+def plane_depth(z0, gx, gy, x0, y0, X, Y):
+    v = z0 * 2 ** 16 + gx * (X - x0) + gy * (Y - y0)
+    return min(max((v + 2 ** 15) >> 16, 0), Z_MAX)
+
+
+def block_range(z0, gx, gy, x0, y0, tx, ty, bx, by):
+    xb = 512 * tx + 128 * bx
+    yb = 512 * ty + 128 * by
+    pmin = plane_depth(z0, gx, gy, x0, y0, xb if gx >= 0 else xb + 127, yb if gy >= 0 else yb + 127)
+    pmax = plane_depth(z0, gx, gy, x0, y0, xb + 127 if gx >= 0 else xb, yb + 127 if gy >= 0 else yb)
+    return pmin, pmax
+
+
+class HizTile:
+    """Ranges and layers of one tile, stepped block by block in stream order."""
+
+    def __init__(self, clear_depth):
+        self.zlo = [clear_depth] * 16
+        self.zhi = [clear_depth] * 16
+        self.layer = [None] * 16    # (up, bound, mask) or None when empty
+
+    def block(self, enable, depth, smooth, pmin, pmax, b, mask):
+        """Steps block b with its fine mask (a set of sample keys). Returns True when dropped."""
+        if not mask or not enable:
+            return False
+        func = depth['func']
+        tested = depth['depth_en'] and (not depth['stencil_en'] or
+                                        (depth['sfail'] == ST_KEEP and depth['zfail'] == ST_KEEP))
+        if tested:
+            zlo, zhi = self.zlo[b], self.zhi[b]
+            fails = {
+                CMP_NEVER: True,
+                CMP_LESS: pmin >= zhi,
+                CMP_LEQUAL: pmin > zhi,
+                CMP_GREATER: pmax <= zlo,
+                CMP_GEQUAL: pmax < zlo,
+                CMP_EQUAL: pmax < zlo or pmin > zhi,
+            }.get(func, False)
+            if fails:
+                return True
+        if not (depth['depth_en'] and depth['write']):
+            return False
+        raise_ = func in (CMP_GREATER, CMP_GEQUAL, CMP_NOTEQUAL, CMP_ALWAYS)
+        lower = func in (CMP_LESS, CMP_LEQUAL, CMP_NOTEQUAL, CMP_ALWAYS)
+        layer = self.layer[b]
+        if raise_:
+            self.zhi[b] = max(self.zhi[b], pmax)
+            if layer is not None and not layer[0]:
+                layer = None
+        if lower:
+            self.zlo[b] = min(self.zlo[b], pmin)
+            if layer is not None and layer[0]:
+                layer = None
+        if (raise_ or lower) and not depth['late_z'] and not depth['stencil_en'] and not smooth:
+            up = func in (CMP_GREATER, CMP_GEQUAL)
+            if layer is None:
+                layer = (up, pmin if up else pmax, set(mask))
+            else:
+                assert layer[0] == up
+                bound = min(layer[1], pmin) if up else max(layer[1], pmax)
+                layer = (up, bound, layer[2] | mask)
+            if len(layer[2]) == 256:
+                if up:
+                    self.zlo[b] = max(self.zlo[b], layer[1])
+                else:
+                    self.zhi[b] = min(self.zhi[b], layer[1])
+                layer = None
+        self.layer[b] = layer
+        assert self.zlo[b] <= self.zhi[b]
+        return False
+
+
+def block_masks(cov):
+    """Fine masks of the sixteen blocks from a [4, 32, 32] coverage, as sets of (s, y, x)."""
+    masks = [set() for _ in range(16)]
+    s_idx, y_idx, x_idx = np.nonzero(cov)
+    for s, y, x in zip(s_idx, y_idx, x_idx):
+        masks[(y // 8) * 4 + x // 8].add((int(s), int(y), int(x)))
+    return masks

@@ -20,6 +20,7 @@ TOK_TILE_END = 4
 TARGET = 4096
 GUARD = 16384 * 16
 HANDSHAKE_LIMIT = 20000  # cycles a token may wait for ready
+TOK_KIND_LSB = 670
 
 
 # TOKEN PACKING
@@ -30,9 +31,9 @@ def pack_tile(tx, ty, index=None):
     return rm.put(index, 16, 14) | rm.put(tx, 9, 7) | rm.put(ty, 2, 7)
 
 
-def pack_tok(kind, tile=0, draw=0, hdr=0, geom=0):
-    return (rm.put(geom, 0, 128) | rm.put(hdr, 128, 128) | rm.put(draw, 256, 256)
-            | rm.put(tile, 512, 30) | rm.put(kind, 542, 3))
+def pack_tok(kind, tile=0, draw=0, hdr=0, geom=0, zplane=0):
+    return (rm.put(zplane, 0, 128) | rm.put(geom, 128, 128) | rm.put(hdr, 256, 128)
+            | rm.put(draw, 384, 256) | rm.put(tile, 640, 30) | rm.put(kind, TOK_KIND_LSB, 3))
 
 
 def unpack_out(value):
@@ -47,12 +48,12 @@ def unpack_out(value):
     }
 
 
-def pack_pass(rects):
+def pack_pass(rects, hiz=0, clear_depth=0):
     clip = 0
     for r, (x0, y0, x1, y1) in enumerate(rects):
         rect = rm.put(y1, 0, 13) | rm.put(x1, 13, 13) | rm.put(y0, 26, 13) | rm.put(x0, 39, 13)
         clip |= rect << (52 * r)
-    return clip
+    return clip | rm.put(hiz, 416, 1) | rm.put(clear_depth, 427, 24)
 
 
 # PRIMITIVES
@@ -130,9 +131,12 @@ def start_clock(dut):
 class Bench:
     """Drives tokens, takes the output stream, and records tile windows."""
 
-    def __init__(self, dut, rects=(), ready_prob=1.0, valid_prob=1.0, seed=1):
+    def __init__(self, dut, rects=(), ready_prob=1.0, valid_prob=1.0, seed=1, hiz=0, clear_depth=0):
         self.dut = dut
         self.rects = list(rects) + [(0, 0, 0, 0)] * (8 - len(rects))
+        self.hiz = hiz
+        self.clear_depth = clear_depth
+        self.drops = 0
         self.ready_prob = ready_prob
         self.valid_prob = valid_prob
         self.rng = random.Random(seed)
@@ -152,7 +156,7 @@ class Bench:
         dut.tok_valid_i.value = 0
         dut.tok_i.value = 0
         dut.out_ready_i.value = 0
-        dut.pass_i.value = pack_pass(self.rects)
+        dut.pass_i.value = pack_pass(self.rects, self.hiz, self.clear_depth)
         await ClockCycles(dut.clk_i, 3)
         await ReadOnly()
         assert int(dut.tok_ready_o.value) == 0
@@ -170,6 +174,7 @@ class Bench:
             ready = 1 if self.rng.random() < self.ready_prob else 0
             dut.out_ready_i.value = ready
             await ReadOnly()
+            self.drops += int(dut.hiz_drop_o.value)
             if int(dut.tile_begin_o.value):
                 self.begin_cycles.append(self.cycle)
                 self.begin_index.append(int(dut.tile_begin_idx_o.value))
@@ -233,7 +238,8 @@ def build_stream(tiles):
                 produces.append(0)
                 expect.append((TOK_DRAW, prim_draw))
                 slot = prim_slot
-            toks.append(pack_tok(TOK_PRIM, tile=tile, draw=prim_draw, hdr=hdr, geom=prim['geom']))
+            toks.append(pack_tok(TOK_PRIM, tile=tile, draw=prim_draw, hdr=hdr, geom=prim['geom'],
+                                 zplane=prim.get('zplane', 0)))
             produces.append(1 + int(expect[-1][0] == TOK_DRAW))
             expect.append((TOK_PRIM, (prim, prim_draw, tx, ty, hdr)))
         toks.append(pack_tok(TOK_TILE_END, tile=tile))
@@ -242,11 +248,14 @@ def build_stream(tiles):
     return toks, expect, produces
 
 
-def check_stream(bench, expect, rects, aborted=False):
-    """Compares the output with the reference. Returns the quads per primitive."""
+def check_stream(bench, expect, rects, aborted=False, drops=None):
+    """Compares the output with the reference. Returns the quads per primitive.
+
+    drops lists, per primitive in stream order, the blocks that hierarchical depth drops."""
     out = bench.out
     pos = 0
     per_prim = []
+    prim_index = 0
     for kind, info in expect:
         assert pos < len(out), f'stream ended early, expected kind {kind}'
         tok = out[pos]
@@ -274,6 +283,9 @@ def check_stream(bench, expect, rects, aborted=False):
             continue
         draw = rm.draw_fields(draw_word)
         ref = rm.quads(rm.coverage(prim, draw, rects, tx, ty))
+        if drops is not None:
+            ref = {k: v for k, v in ref.items() if (k[1] // 4) * 4 + k[0] // 4 not in drops[prim_index]}
+        prim_index += 1
         if got != ref:
             missing = {k: v for k, v in ref.items() if got.get(k) != v}
             extra = {k: v for k, v in got.items() if ref.get(k) != v}
@@ -707,7 +719,7 @@ async def test_idle_tracks_work(dut):
                 assert int(dut.out_valid_o.value) == 0, f"idle_o with out_valid_o, cycle {bench.cycle}"
             if int(dut.tok_valid_i.value) and int(dut.tok_ready_o.value):
                 counts['in'] += produces[counts['taken']]
-                counts['begin'] += int(rm.field(toks[counts['taken']], 542, 3) == TOK_TILE_BEGIN)
+                counts['begin'] += int(rm.field(toks[counts['taken']], TOK_KIND_LSB, 3) == TOK_TILE_BEGIN)
                 counts['taken'] += 1
             if int(dut.out_valid_o.value) and int(dut.out_ready_i.value):
                 kind = unpack_out(int(dut.out_o.value))['kind']
@@ -1012,3 +1024,234 @@ async def test_empty_tile_output_full(dut):
         check_stream(bench, expect + expect_empty, bench.rects)
         counter.cancel()
         bench.stop()
+
+
+# HIERARCHICAL DEPTH
+
+CLEAR_FAR = (1 << 24) - 1
+
+
+def with_plane(prim, z0, gx=0, gy=0, draw=None, slot=None):
+    prim = dict(prim)
+    prim['plane'] = (z0, gx, gy)
+    prim['zplane'] = rm.pack_zplane(z0, gx, gy)
+    if draw is not None:
+        prim['draw'] = draw
+    if slot is not None:
+        prim['slot'] = slot
+    return prim
+
+
+def first_vertex(prim):
+    return prim['verts'][0] if prim['kind'] == rm.REC_TRI else prim['p0']
+
+
+def hiz_drops(tiles, rects, clear_depth, enable=1):
+    """Blocks dropped per primitive, in stream order, by the rules of the specification."""
+    rects = list(rects) + [(0, 0, 0, 0)] * (8 - len(rects))
+    drops = []
+    for tx, ty, draw, prims in tiles:
+        state = rm.HizTile(clear_depth)
+        for prim in prims:
+            word = prim.get('draw', draw)
+            masks = rm.block_masks(rm.coverage(prim, rm.draw_fields(word), rects, tx, ty))
+            depth = rm.depth_fields(word)
+            z0, gx, gy = prim.get('plane', (0, 0, 0))
+            x0, y0 = first_vertex(prim)
+            dropped = set()
+            for b in range(16):
+                pmin, pmax = rm.block_range(z0, gx, gy, x0, y0, tx, ty, b % 4, b // 4)
+                if state.block(enable, depth, prim['kind'] == rm.REC_SMOOTH, pmin, pmax, b, masks[b]):
+                    dropped.add(b)
+            drops.append(dropped)
+    return drops
+
+
+async def run_hiz(dut, tiles, clear_depth, hiz=1, rects=(), ready_prob=1.0, valid_prob=1.0, seed=1):
+    start_clock(dut)
+    bench = Bench(dut, rects, ready_prob, valid_prob, seed, hiz=hiz, clear_depth=clear_depth)
+    await bench.start()
+    toks, expect, _ = build_stream(tiles)
+    await bench.send(toks)
+    await bench.drain(len(expect))
+    drops = hiz_drops(tiles, rects, clear_depth, hiz)
+    quads = check_stream(bench, expect, bench.rects, drops=drops)
+    total = sum(len(d) for d in drops)
+    assert bench.drops == total, f'{bench.drops} drop pulses, expected {total}'
+    bench.stop()
+    return bench, quads, drops
+
+
+def tile_halves(tx, ty, margin=64):
+    """Two triangles sharing the diagonal, together covering the whole tile."""
+    x0, y0 = 512 * tx - margin, 512 * ty - margin
+    x1, y1 = 512 * tx + 512 + margin, 512 * ty + 512 + margin
+    return (make_tri([(x0, y0), (x1, y0), (x1, y1)]), make_tri([(x0, y0), (x1, y1), (x0, y1)]))
+
+
+def prim_gap(bench, first_seq, second_seq):
+    """Output cycles between two primitive tokens, and the quads between them."""
+    cycles = {}
+    between = 0
+    for tok in bench.out:
+        if tok['kind'] == TOK_PRIM:
+            seq = rm.field(tok['data'], 21, 16)
+            cycles[seq] = tok['cycle']
+        elif tok['kind'] == TOK_QUAD and first_seq in cycles and second_seq not in cycles:
+            between += 1
+    return cycles[second_seq] - cycles[first_seq], between
+
+
+def tile_cover(tx, ty):
+    """One triangle holding the whole tile, so every block is issued and covered whole."""
+    x0, y0 = 512 * tx - 600, 512 * ty - 600
+    return make_tri([(x0, y0), (x0 + 2600, y0), (x0, y0 + 2600)])
+
+
+@cocotb.test()
+async def test_hiz_dropped_block_cycle(dut):
+    """A surface behind a closer one: every block dropped, no quad, one cycle a block."""
+    tx, ty = 2, 1
+    draw = rm.pack_draw() | rm.pack_depth(func=rm.CMP_LESS)
+    prims = [with_plane(tile_cover(tx, ty), 1000), with_plane(tile_cover(tx, ty), 2000),
+             with_plane(tile_cover(tx, ty), 999)]
+    for k, prim in enumerate(prims):
+        prim['hdr'] = prim['hdr'] | rm.put(k, 21, 16)
+    tiles = [(tx, ty, draw, prims)]
+    start_clock(dut)
+    bench = Bench(dut, hiz=1, clear_depth=CLEAR_FAR)
+    await bench.start()
+    toks, expect, _ = build_stream(tiles)
+    # The near surface drains first, so the output queue does not hide the walk's cycles
+    await bench.send(toks[:3])
+    await ClockCycles(dut.clk_i, 400)
+    await bench.send(toks[3:])
+    await bench.drain(len(expect))
+    drops = hiz_drops(tiles, (), CLEAR_FAR)
+    quads = check_stream(bench, expect, bench.rects, drops=drops)
+    assert bench.drops == 16
+    assert drops == [set(), set(range(16)), set()]
+    assert len(quads[0]) == 256 and not quads[1] and len(quads[2]) == 256
+    # The primitive token and sixteen dropped blocks, one cycle each
+    gap, between = prim_gap(bench, 1, 2)
+    assert between == 0
+    assert gap == 17, f'16 dropped blocks took {gap - 1} cycles'
+
+
+@cocotb.test()
+async def test_hiz_flag_clear(dut):
+    """The same surfaces with the pass flag clear: every quad emitted, no drop pulse."""
+    tx, ty = 2, 1
+    draw = rm.pack_draw() | rm.pack_depth(func=rm.CMP_LESS)
+    prims = [with_plane(p, 1000) for p in tile_halves(tx, ty)]
+    prims += [with_plane(p, 2000) for p in tile_halves(tx, ty)]
+    bench, quads, drops = await run_hiz(dut, [(tx, ty, draw, prims)], CLEAR_FAR, hiz=0)
+    assert all(not d for d in drops)
+    assert bench.drops == 0
+    assert all(quads), 'a primitive without quads'
+
+
+def block_square(tx, ty, bx, by):
+    """Two triangles covering exactly the samples of one block."""
+    x0, y0 = 512 * tx + 128 * bx, 512 * ty + 128 * by
+    x1, y1 = x0 + 128, y0 + 128
+    return (make_tri([(x0, y0), (x1, y0), (x1, y1)]), make_tri([(x0, y0), (x1, y1), (x0, y1)]))
+
+
+@cocotb.test()
+async def test_hiz_block_pairs(dut):
+    """Blocks of one tile block one token apart: each sees the update of the one before."""
+    tx, ty = 6, 3
+    draw = rm.pack_draw(msaa4=1, sample_pos=(0x00, 0xff, 0x0f, 0xf0)) | rm.pack_depth(func=rm.CMP_LEQUAL)
+    half_a, half_b = block_square(tx, ty, 1, 2)
+    prims = [
+        with_plane(half_a, 500),
+        with_plane(half_b, 500),      # completes the layer: zhi of block 9 becomes 500
+        with_plane(half_a, 501),      # dropped right behind it
+        with_plane(half_b, 500),      # passes less or equal
+        with_plane(half_b, 499),      # passes, zlo falls to 499
+    ]
+    for k, prim in enumerate(prims):
+        prim['hdr'] = prim['hdr'] | rm.put(k, 21, 16)
+    bench, quads, drops = await run_hiz(dut, [(tx, ty, draw, prims)], CLEAR_FAR)
+    assert drops == [set(), set(), {9}, set(), set()]
+    assert not quads[2] and quads[3] and quads[4]
+
+
+@cocotb.test()
+async def test_hiz_layer_join(dut):
+    """One half of a shared edge narrows only the blocks it covers whole, both halves narrow all."""
+    tx, ty = 9, 4
+    draw = rm.pack_draw(msaa4=0) | rm.pack_depth(func=rm.CMP_LESS)
+    near_a, near_b = tile_halves(tx, ty)
+    far = tile_halves(tx, ty)
+    prims = [with_plane(near_a, 3000)]
+    prims += [with_plane(p, 4000) for p in far]
+    prims += [with_plane(near_b, 3000)]
+    prims += [with_plane(p, 4000) for p in far]
+    bench, quads, drops = await run_hiz(dut, [(tx, ty, draw, prims)], CLEAR_FAR)
+    # Blocks on the diagonal are cut by the shared edge and stay open until the second half
+    assert drops[1] | drops[2] and len(drops[1] | drops[2]) < 16
+    assert (drops[4] | drops[5]) == set(range(16))
+
+
+def random_depth_draw(rng):
+    func = rng.choice([rm.CMP_LESS, rm.CMP_LEQUAL, rm.CMP_GREATER, rm.CMP_GEQUAL, rm.CMP_EQUAL,
+                       rm.CMP_NOTEQUAL, rm.CMP_ALWAYS, rm.CMP_NEVER, rm.CMP_LESS, rm.CMP_GREATER])
+    stencil_en = int(rng.random() < 0.2)
+    keep = rng.random() < 0.5
+    depth = rm.pack_depth(depth_en=int(rng.random() < 0.9), func=func, write=int(rng.random() < 0.8),
+                          stencil_en=stencil_en, sfail=0 if keep else 1, zfail=0 if keep else 2)
+    late = int(rng.random() < 0.2) << 8
+    return rm.pack_draw(msaa4=rng.randrange(2), sample_pos=rand_samples(rng)) | depth | late
+
+
+def random_hiz_tiles(rng):
+    tiles = []
+    for _ in range(8):
+        tx, ty = rng.randrange(1, 126), rng.randrange(1, 126)
+        draws = [random_depth_draw(rng) for _ in range(3)]
+        prims = []
+        while len(prims) < 14:
+            slot = rng.randrange(3)
+            shape = rng.random()
+            if shape < 0.5:
+                prim = rng.choice(tile_halves(tx, ty, rng.choice([0, 64, 300])))
+            elif shape < 0.8:
+                spread = rng.choice([200, 400, 1200])
+                prim = make_tri([rand_vert(rng, tx, ty, spread) for _ in range(3)])
+            elif shape < 0.9:
+                prim = make_line(rand_vert(rng, tx, ty, 300), rand_vert(rng, tx, ty, 300), 40)
+            else:
+                prim = make_smooth(rand_vert(rng, tx, ty, 300), rand_vert(rng, tx, ty, 300), 48)
+            if prim is None:
+                continue
+            z0 = rng.choice([100, 5000, 5000, 9000, 0xfffff0])
+            grad = rng.choice([0, 0, 1 << 10, 1 << 16, -(1 << 16), 1 << 30])
+            gx = rng.randint(-abs(grad), abs(grad))
+            gy = rng.randint(-abs(grad), abs(grad))
+            prim = with_plane(prim, z0, gx, gy, draw=draws[slot], slot=slot)
+            prim['hdr'] = prim['hdr'] | rm.put(len(prims), 21, 16)
+            prims.append(prim)
+        tiles.append((tx, ty, draws[0], prims))
+    return tiles
+
+
+@cocotb.test()
+async def test_hiz_random(dut):
+    """Random surfaces, planes and depth functions in several tiles, against the rules of the specification."""
+    tiles = random_hiz_tiles(random.Random(29))
+    _, _, drops = await run_hiz(dut, tiles, CLEAR_FAR, ready_prob=0.7, valid_prob=0.8, seed=5)
+    total = sum(len(d) for d in drops)
+    dut._log.info(f'{total} blocks dropped')
+    assert total > 0
+
+
+@cocotb.test()
+async def test_hiz_random_clear_depth(dut):
+    """Random surfaces against a clear depth inside their range, with steady output."""
+    tiles = random_hiz_tiles(random.Random(31))
+    _, _, drops = await run_hiz(dut, tiles, 6000, ready_prob=0.95, seed=6)
+    total = sum(len(d) for d in drops)
+    dut._log.info(f'{total} blocks dropped')
+    assert total > 0
