@@ -185,7 +185,15 @@ A point has ``gx = gy = 0``. Every sample depth that the primitive can give in t
 Test
 ~~~~
 
-A block takes part when its fine mask holds at least one covered sample. The fine mask is the block's sample coverage after the box, the edges, the clip rectangles and stipple, as it goes to the depth unit. For an anti-aliased line it is every sample of each pixel that meets its widened band (Anti-aliased lines), a superset of the pixels that get a coverage value. A block without a covered sample costs its cycle as before and is neither tested nor counted.
+A block takes part when its fine mask holds at least one covered sample. The fine mask is the block's sample coverage after the box, the edges, the clip rectangles and stipple, as it goes to the depth unit. A block without a covered sample costs its cycle as before and is neither tested nor counted.
+
+For an anti-aliased line the fine mask holds all four samples of each pixel in the header box, the clip rectangles and stipple whose open square ``(16*px, 16*px + 16) x (16*py, 16*py + 16)`` passes three tests. With u the major and v the minor axis, the ends ``(u0, v0)`` and ``(u1, v1)``, ``Du = u1 - u0``, ``Dv = v1 - v0``, ``w = line_width`` and ``t(u, v) = sign(Du) * (Du*(v - v0) - Dv*(u - u0))``:
+
+* the square's u range meets the open interval ``(min(u0, u1), max(u0, u1))``,
+* its v range meets the open interval ``(min(v0, v1) - w/2, max(v0, v1) + w/2)``,
+* ``2*tmax + w*|Du| > 0`` and ``w*|Du| - 2*tmin > 0``, with tmax and tmin the largest and the smallest t at the four corners of the square.
+
+Each test is strict, so a square that only touches a bound fails. The tests take the open band of width w along the minor axis and the caps through the ends one at a time, so a square that meets each of them near a cap but not their intersection still passes. The pixels that get a coverage value are a subset of these.
 
 A block takes the test when the pass has ``hiz`` set, the draw has ``depth_en`` set, and its stencil state leaves a failing sample as it is: ``stencil_en`` clear, or both ``stencil_sfail`` and ``stencil_zfail`` keep. It is then dropped when:
 
