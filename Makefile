@@ -23,7 +23,8 @@ TOP_TESTS := \
   test_rast_persp \
   test_rast_mix \
   test_rast_sig \
-  test_rast_sig_fault
+  test_rast_sig_fault \
+  test_rast_hiz
 
 .PHONY: all lint elab test test-model test-units test-top coverage formal mutants synth pnr gate clean
 
