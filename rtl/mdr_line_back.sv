@@ -32,7 +32,7 @@ module mdr_line_back
   input  logic signed [SubW:0]     in_dy_i,
   input  logic signed [ZW:0]       in_dz_i,
   input  logic [3:0][DcW-1:0]      in_dc_i,
-  input  logic [Lanes-1:0][31:0]   in_dq_i,
+  input  fp_raw_t [Lanes-1:0]      in_dq_i,        // unrounded, rounded here a cycle later
   input  logic                     in_shade_ext_i,
   input  logic                     in_smooth_i,
   input  logic [3:0]               in_nplanes_i,
@@ -79,7 +79,10 @@ module mdr_line_back
 
   // PER-SLOT PLANE DELTAS
   // At most DqSlots slots lie between stage 2 and their read behind the reciprocal.
+  // They are rounded and written from the first control stage, long before the read.
   logic [Lanes-1:0][31:0] slot_dq_q [DqSlots];
+  fp_raw_t [Lanes-1:0]    dq_raw_q;
+  logic [Lanes-1:0][31:0] dq_round;
 
   ctrl_t ctrl_q [RecipDelay];
   logic  [15:0] inv_mant;
@@ -98,10 +101,17 @@ module mdr_line_back
     if (ctrl_q[InvStage].valid && ctrl_q[InvStage].first) begin
       line_inv_q[ctrl_q[InvStage].tag] <= {inv_shift, inv_mant};
     end
+    dq_raw_q <= in_dq_i;
     for (int unsigned s = 0; s < DqSlots; s++) begin
-      if (in_valid_i && (in_dq_idx_i == DqW'(s))) begin
-        slot_dq_q[s] <= in_dq_i;
+      if (ctrl_q[0].valid && (ctrl_q[0].dq_idx == DqW'(s))) begin
+        slot_dq_q[s] <= dq_round;
       end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned j = 0; j < Lanes; j++) begin
+      dq_round[j] = fp_round(dq_raw_q[j]);
     end
   end
 

@@ -369,7 +369,7 @@ module mdr_line_setup
   logic [3:0][7:0]        s2_c1;
   logic [3:0][DcW-1:0]    s2_dc;
   logic                   s2_flat;
-  logic [Lanes-1:0][31:0] s2_dq;
+  fp_raw_t [Lanes-1:0]    s2_dq;           // rounded in the gradient stage
   logic [Lanes-1:0]       s2_lane_en;
 
   assign s2_c0   = s2_q.q0[0];
@@ -381,7 +381,7 @@ module mdr_line_setup
       s2_dc[c] = s2_q.point ? '0 : DcW'(s2_c1[c]) - DcW'(s2_c0[c]);
     end
     for (int unsigned j = 0; j < Lanes; j++) begin
-      s2_dq[j]      = s2_q.point ? '0 : fp_sub(s2_q.q1[j], s2_q.q0[j]);
+      s2_dq[j]      = s2_q.point ? '0 : fp_sub_raw(s2_q.q1[j], s2_q.q0[j]);
       s2_lane_en[j] = s2_q.shade_ext ? (4'(3 * s2_q.group + 2'(j)) < s2_q.nplanes) :
                                        ((j == 0) && (s2_q.group == '0));
     end
