@@ -5,10 +5,14 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
-from hiz_ref import FUNC_NAMES, PLANE_W, ZGRAD_W, ZMAX, HizModel, SampleBuffer
+from hiz_ref import (ALWAYS, FUNC_NAMES, KEEP, NEVER, NOTEQUAL, PLANE_W, ZGRAD_W, ZMAX, HizModel,
+                     SampleBuffer)
 from hiz_stream import Block, Profile, StreamGen, Token
 
 TOKEN_NAMES = ("tile begin", "draw", "prim", "quad", "tile end")
+
+# Stimulus features over every test of the module, checked by the last test
+FEATURES = Counter()
 
 
 def val(signal):
@@ -262,6 +266,7 @@ class Bench:
         if item.cov:
             totals.blocks[draw.depth_func] += 1
             totals.drops[draw.depth_func] += got
+            self.count_features(draw, prim, item, got)
         if not got:
             buf.apply(draw, prim, item.bx, item.by, item.applied)
 
@@ -271,6 +276,19 @@ class Bench:
         if outside and not (got and not want):
             self.error(f"{where}: stored depth {outside[0]:#x} outside the reference range "
                        f"[{zlo:#x},{zhi:#x}]")
+
+    def count_features(self, draw, prim, item, got):
+        outcome = "dropped" if got else "kept"
+        features = [("func", draw.depth_func, draw.depth_en, draw.depth_write),
+                    ("msaa4", draw.msaa4), ("late_z", draw.late_z), ("smooth", prim.smooth),
+                    ("stencil", draw.stencil_en, draw.sfail == KEEP and draw.zfail == KEEP)]
+        if draw.stencil_en:
+            features += [("sfail", draw.sfail), ("zfail", draw.zfail)]
+        if draw.late_z and item.applied != item.cov:
+            features.append(("late kills",))
+        if prim.smooth and item.applied != item.cov:
+            features.append(("smooth part",))
+        FEATURES.update(feature + (outcome,) for feature in features)
 
     def finish(self, name):
         cocotb.log.info(self.totals.line(f"{name} total"))
@@ -370,7 +388,7 @@ async def test_flag_clear(dut):
                                 enable=0, seed=600 + n)
         if sum(totals.drops.values()):
             bench.error(f"flag clear: {sum(totals.drops.values())} blocks dropped")
-    depth_off = Profile(depth_en=0.0, layer=0.7, boundary=0.2, actions=(3, 8))
+    depth_off = Profile(depth_en=0.0, depth_write=0.5, layer=0.7, boundary=0.2, actions=(3, 8))
     for n, clear in enumerate((ZMAX, 0)):
         totals = await run_pass(bench, f"depth off clear={clear:#x}", depth_off, 4, clear,
                                 seed=610 + n)
@@ -408,3 +426,23 @@ async def test_abort(dut):
         await run_pass(bench, f"after abort clear={clear:#x}", Profile(), 3, clear,
                        seed=810 + n)
     bench.finish("test_abort")
+
+
+@cocotb.test()
+async def test_stimulus_coverage(dut):
+    """Every feature that the tests above were meant to reach, kept and dropped"""
+    want = []
+    for func in range(8):
+        for write in (0, 1):
+            want.append(("func", func, 1, write, "kept" if func != NEVER else "dropped"))
+            if func not in (NEVER, NOTEQUAL, ALWAYS):
+                want.append(("func", func, 1, write, "dropped"))
+            want.append(("func", func, 0, write, "kept"))
+    for outcome in ("kept", "dropped"):
+        want += [("msaa4", 0, outcome), ("msaa4", 1, outcome), ("late_z", 1, outcome),
+                 ("smooth", 1, outcome), ("stencil", 1, True, outcome), ("late kills", outcome),
+                 ("smooth part", outcome)]
+    want += [("stencil", 1, False, "kept")]
+    want += [(kind, op, "kept") for kind in ("sfail", "zfail") for op in range(8)]
+    missing = [feature for feature in want if not FEATURES[feature]]
+    assert not missing, f"stimulus did not reach {missing}"
