@@ -87,7 +87,7 @@ All registers are 32 bits wide at word addresses. Byte strobes are honoured on R
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010100
+     - 0x00010200
    * - 0x008
      - ``CTRL``
      - RW
@@ -180,13 +180,17 @@ All registers are 32 bits wide at word addresses. Byte strobes are honoured on R
      - ``SIG_0`` to ``SIG_7``
      - RO
      - signature of region r in the read latch
+   * - 0x080
+     - ``HIZ_DROPPED``
+     - RO
+     - bits 30:0 the number of blocks that hierarchical depth dropped in the last ended pass, held at 2^31 - 1 if it would go past. Bit 31 valid: set when that pass completed (status 0), clear after an abort of any kind.
 
 A pass with at least one signature region enabled is called a signature pass below. The host reads ``SIG_STATUS`` first and then ``SIG_PASS`` and the signatures it needs, which all come from the one pass that ``SIG_STATUS`` described, whatever passes end in between. Until the first read of ``SIG_STATUS`` after reset the latch reads as zero.
 
 Concurrent accesses resolve as follows.
 
 * A write to ``IRQ_STATUS`` in the same cycle as a new event of the same bit leaves the bit set: the event wins over the clear.
-* A pass end reaches the registers in two steps. Let the pass end at the command processor in cycle b, which for a signature pass is the cycle in which its record's write response arrives there (see the timing in Pass sequence). ``STATUS.PASS_ACTIVE`` reads 0 from cycle b + 1. ``PASS_COUNT``, bits 5 and 6 of ``IRQ_STATUS`` and the signature registers change together at the clock edge that ends cycle b + 1, called the pass-end edge in the next two items.
+* A pass end reaches the registers in two steps. Let the pass end at the command processor in cycle b, which for a signature pass is the cycle in which its record's write response arrives there (see the timing in Pass sequence). ``STATUS.PASS_ACTIVE`` reads 0 from cycle b + 1. ``PASS_COUNT``, bits 5 and 6 of ``IRQ_STATUS``, ``HIZ_DROPPED`` and the signature registers change together at the clock edge that ends cycle b + 1, called the pass-end edge in the next two items.
 * A read of ``SIG_STATUS`` whose AR handshake takes place at the pass-end edge returns the status of the pass before and latches that pass's number and signatures, so the read and the reads behind it see the earlier pass. A pass end never changes the latch.
 * A write-one-to-clear of ``SIG_MISMATCH``, or of bit 6 of ``IRQ_STATUS``, whose AW and W handshakes have both taken place by the pass-end edge leaves the bits that the pass sets still set. ``SIG_FIRST`` takes the new pass number when the pass sets a bit and no bit of ``SIG_MISMATCH`` survives the write.
 * ``RING_WPTR`` may be written at any time. The command processor compares it with its read pointer each cycle and fetches while they differ. A write of a value equal to the read pointer stops fetching after the current command.
@@ -371,7 +375,7 @@ Pass layout
    * - 8
      - bits 23:0 clear depth, bits 31:24 clear stencil
    * - 9
-     - bit 0 color load (load the target into each tile instead of clearing it), bit 1 store (write tiles back)
+     - bit 0 color load (load the target into each tile instead of clearing it), bit 1 store (write tiles back), bit 2 ``hiz``: hierarchical depth (``spec.rst``)
    * - 10 + 2r
      - clip rectangle ``r``: bits 12:0 x0, bits 28:16 y0 (inclusive)
    * - 11 + 2r
@@ -481,13 +485,13 @@ Pass sequence
 
 ``BEGIN_PASS`` takes the layout, the time limit and the signature configuration, and starts the geometry phase. Each ``DRAW`` is assembled, set up and binned. ``END_PASS`` ends the geometry phase once every binner write has its response. The render phase then renders every tile of the target in row-major order: clear (or load), the tile's primitives in order, then store unless store is off. The render phase ends when every store has its write response, or with store off when the last tile has rendered. A pass with no region enabled ends there, once no write error response is pending (Abort).
 
-A signature pass then writes its record and ends when the record's write response reaches the command processor, at most 60 cycles after its render phase with the nominal memory (``spec.rst``, Render phase). Until then ``STATUS`` keeps ``PASS_ACTIVE`` and the phase of the pass. When any pass ends, ``PASS_ACTIVE`` clears, and one cycle later ``PASS_COUNT`` increments and the pass-end interrupt is set. A signature pass updates the signature registers at the same edge as ``PASS_COUNT``:
+A signature pass then writes its record and ends when the record's write response reaches the command processor, at most 60 cycles after its render phase with the nominal memory (``spec.rst``, Render phase). Until then ``STATUS`` keeps ``PASS_ACTIVE`` and the phase of the pass. When any pass ends, ``PASS_ACTIVE`` clears, and one cycle later ``PASS_COUNT`` increments, the pass-end interrupt is set and ``HIZ_DROPPED`` takes the pass's count of dropped blocks. A signature pass updates the signature registers at the same edge as ``PASS_COUNT``:
 
 * ``SIG_STATUS`` takes the record's status word, with bit 30 set if the record's write got an error response.
 * The pass number and signatures become those that the next read of ``SIG_STATUS`` latches.
 * ``SIG_MISMATCH`` takes the OR of its bits and the pass's mismatch mask. If the mask is not zero, the signature-mismatch interrupt is set, and ``SIG_FIRST`` takes the pass number when no bit of ``SIG_MISMATCH`` was set before.
 
-A pass with no region enabled writes no record and leaves the signature registers as they were. A ``FENCE`` behind a pass or inside it writes its record only after the pass has ended, and then sets the fence interrupt.
+A pass with no region enabled writes no record and leaves the signature registers as they were. ``HIZ_DROPPED`` changes at every pass end. Its count starts at 0 at ``BEGIN_PASS`` and takes one for every block that the rasterizer drops, so a completed pass with ``hiz`` clear gives bit 31 set and a count of 0. A ``FENCE`` behind a pass or inside it writes its record only after the pass has ended, and then sets the fence interrupt.
 
 With the nominal memory and no abort, a pass ends as below. Cycles are counted from the B handshake of the pass's last tile-store response on ``m_axi`` (cycle 0). A handshake or a register change is counted in the cycle that ends with its clock edge, and a level from the first cycle in which it holds.
 
@@ -512,7 +516,7 @@ With the nominal memory and no abort, a pass ends as below. Cycles are counted f
    * - ``STATUS.PASS_ACTIVE`` reads 0
      - 58
      - 8
-   * - ``PASS_COUNT``, bits 5 and 6 of ``IRQ_STATUS`` and the signature registers change (the pass-end edge)
+   * - ``PASS_COUNT``, bits 5 and 6 of ``IRQ_STATUS``, ``HIZ_DROPPED`` and the signature registers change (the pass-end edge)
      - 58
      - 8
    * - ``irq_o`` is high, with bit 5 enabled
@@ -541,6 +545,8 @@ The command after a skipped ``END_PASS`` waits at its header until the aborted p
 
 A pass completes only when render done has reached the command processor and no write error response is pending in the memory arbiter. The arbiter can hold a write error back behind read errors that it reports in consecutive cycles, so the error response to the last store burst of a pass can come after render done. It still aborts the pass with a bus error: the fence reports status 2, and a signature pass writes its record with valid clear. The record's own write error cannot abort its pass, because the status is fixed before the record is written.
 
+An aborted pass leaves bit 31 of ``HIZ_DROPPED`` clear. Its count then holds the blocks dropped before the pass ended, which depends on how far the rasterizer got.
+
 An aborted signature pass writes its record once the units are idle, with valid clear and its abort status, and then ends as in the pass sequence. This holds for an abort in the geometry phase as well.
 
 The status of a signature pass is fixed when render done reaches the command processor with no write error pending, unless an abort has fixed it before (see the timing in Pass sequence). The record carries that status, and from then on:
@@ -555,4 +561,4 @@ A write of ``CTRL.ABORT`` therefore aborts a signature pass with store on, and n
 Reset
 -----
 
-Reset clears every register to its reset value (zero except ``ID`` and ``VERSION``), empties every queue and abandons AXI transactions in flight. It also clears the signature configuration, so that no region is enabled until the next ``SIGNATURE``, and the signature read latch. A reset in mid-pass writes no record for that pass. If it falls within the record's own burst, the burst is abandoned like any other, and the slot can be left with different pass numbers in words 0 and 15. The memory, the AXI4-Lite manager and the shading stage must be reset together with the block. The first access on any port in the first cycle after reset ends is accepted normally.
+Reset clears every register to its reset value (zero except ``ID`` and ``VERSION``), empties every queue and abandons AXI transactions in flight. It also clears the signature configuration, so that no region is enabled until the next ``SIGNATURE``, and the signature read latch. A reset in mid-pass writes no record for that pass and leaves ``HIZ_DROPPED`` at 0. If it falls within the record's own burst, the burst is abandoned like any other, and the slot can be left with different pass numbers in words 0 and 15. The memory, the AXI4-Lite manager and the shading stage must be reset together with the block. The first access on any port in the first cycle after reset ends is accepted normally.

@@ -29,10 +29,11 @@
 #define MDR_SIG_MISMATCH        0x058u
 #define MDR_SIG_FIRST           0x05Cu
 #define MDR_SIG(r)              (0x060u + 4u * (r))
+#define MDR_HIZ_DROPPED         0x080u
 
 /* REGISTER VALUES */
 #define MDR_ID_VALUE            0x4D445231u
-#define MDR_VERSION_VALUE       0x00010100u
+#define MDR_VERSION_VALUE       0x00010200u
 
 /* CTRL */
 #define MDR_CTRL_ENABLE         (1u << 0)
@@ -58,6 +59,10 @@
 #define MDR_IRQ_TIME_LIMIT      (1u << 4)
 #define MDR_IRQ_PASS_END        (1u << 5)
 #define MDR_IRQ_SIG_MISMATCH    (1u << 6)
+
+/* HIZ_DROPPED */
+#define MDR_HIZ_DROPPED_COUNT_MASK 0x7FFFFFFFu
+#define MDR_HIZ_DROPPED_VALID      (1u << 31)
 
 /* ERR_INFO */
 #define MDR_ERR_INFO_STATUS_MASK  0x7u
@@ -162,6 +167,7 @@
 #define MDR_PASS_STENCIL_SHIFT  24
 #define MDR_PASS_COLOR_LOAD     (1u << 0)
 #define MDR_PASS_STORE          (1u << 1)
+#define MDR_PASS_HIZ            (1u << 2)
 #define MDR_CLIP_X_MASK         0x1FFFu
 #define MDR_CLIP_Y_SHIFT        16
 #define MDR_CLIP_Y_MASK         (0x1FFFu << MDR_CLIP_Y_SHIFT)

@@ -89,7 +89,7 @@ module mdr_cmd_regs
   } reg_e;
 
   localparam logic [31:0] IdValue      = 32'h4D44_5231;
-  localparam logic [31:0] VersionValue = 32'h0001_0100;
+  localparam logic [31:0] VersionValue = 32'h0001_0200;
   localparam logic [1:0]  RespOkay     = 2'b00;
   localparam logic [1:0]  RespSlvErr   = 2'b10;
   localparam int unsigned IrqW         = 7;

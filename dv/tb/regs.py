@@ -13,6 +13,6 @@ REG_HIZ_DROPPED = 0x080
 PASS_COLOR_LOAD, PASS_STORE, PASS_HIZ = 0x1, 0x2, 0x4
 
 # SIGNATURES
-VERSION = 0x00010100
+VERSION = 0x00010200
 IRQ_SIG = 0x40
 RECORD_AFTER_STORE = 60         # T_issue + B_sig + L, last store response to the record's response

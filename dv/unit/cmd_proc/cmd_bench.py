@@ -122,6 +122,11 @@ class Reference:
                 self.draws.append(dict(eop=1))
 
 
+def hiz_dropped(count, completed):
+    """HIZ_DROPPED after a pass that dropped count blocks."""
+    return min(count, (1 << 31) - 1) | (int(completed) << 31)
+
+
 def state_words(value):
     return [(value >> (32 * j)) & MASK32 for j in range(8)]
 
@@ -173,6 +178,15 @@ class Bench:
         self.pool_arms = []
         self.lite_busy = False
         self.layouts = []
+        self.drop_rng = random.Random(seed + 1000)
+        self.drop_rate = 0.0
+        self.drop_on = False
+        self.drops = 0
+        self.drop_counts = []
+        self.pass_end_q = 0
+        self.hiz_q = 0
+        self.hiz_after = []
+        self.hiz_moved = []
 
     # SETUP
     async def start(self, reset_cycles=5):
@@ -370,6 +384,11 @@ class Bench:
             self.idle_left -= 1
         dut.units_idle.value = int(self.idle_left == 0)
 
+        # blocks dropped by hierarchical depth, from the cycle after the pass start to its end
+        drop = self.drop_on and self.drop_rng.random() < self.drop_rate
+        dut.hiz_drop.value = int(drop)
+        self.drops += int(drop)
+
         for name, values in list(self.inputs.items()):
             if values:
                 getattr(dut, name).value = values.popleft()
@@ -438,7 +457,20 @@ class Bench:
             self.events.append((c, "draw", record["eop"]))
         if val(dut.dst_we):
             self.slot_writes.append((val(dut.dst_waddr), state_words(val(dut.dst_wdata))))
+        hiz = val(dut.hiz_dropped)
+        if self.pass_end_q:
+            self.hiz_after.append(hiz)
+        elif hiz != self.hiz_q:
+            self.hiz_moved.append((c, hiz))
+        self.hiz_q = hiz
+        self.pass_end_q = val(dut.pass_end)
+        if self.pass_end_q:
+            self.events.append((c, "pass_end", None))
+            self.drop_counts.append(self.drops)
+            self.drop_on = False
         if val(dut.pass_start):
+            self.drops = 0
+            self.drop_on = True
             self.events.append((c, "pass_start", None))
             self.layouts.append(self.pass_layout())
             self.sig_layouts.append(self.sig_layout())
@@ -595,7 +627,8 @@ class Bench:
                  val(dut.pass_target_w) | (val(dut.pass_target_h) << 16), val(dut.pass_bin_base),
                  val(dut.pass_pool_base), val(dut.pass_pool_end), val(dut.pass_clear_color),
                  val(dut.pass_clear_depth) | (val(dut.pass_clear_stencil) << 24),
-                 val(dut.pass_color_load) | (val(dut.pass_store_en) << 1)]
+                 val(dut.pass_color_load) | (val(dut.pass_store_en) << 1) |
+                 (val(dut.pass_hiz_en) << 2)]
         for r in range(8):
             rect = (clip >> (52 * r)) & ((1 << 52) - 1)
             y1, x1 = rect & 0x1FFF, (rect >> 13) & 0x1FFF
@@ -605,7 +638,7 @@ class Bench:
 
 
 def expected_layout(words):
-    out = [words[0], words[1] & 0xFFFF, words[2] & 0x1FFF1FFF] + words[3:8] + [words[8] & 3]
+    out = [words[0], words[1] & 0xFFFF, words[2] & 0x1FFF1FFF] + words[3:8] + [words[8] & 7]
     for r in range(8):
         out += [words[9 + 2 * r] & 0x1FFF1FFF, words[10 + 2 * r] & 0x1FFF1FFF]
     return out

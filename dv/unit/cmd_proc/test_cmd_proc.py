@@ -11,7 +11,7 @@ from cmd_bench import (
     BUS_ERROR, CMD_ERROR, DONE, HOST_ABORT, RING_ERROR, TIME_LIMIT_ST, DRAW_STATES,
     FENCE_CLIENT, IRQ_SIG, OP_SIGNATURE, Bench, Reference, SigConfig, begin_pass, command, draw, end_pass,
     expected_layout, fence, layout_with, nop, random_layout, random_state, set_state,
-    sig_record, sig_values_word, signature_off, val)
+    hiz_dropped, sig_record, sig_values_word, signature_off, val)
 
 FENCE_BASE = 0x80000
 
@@ -54,7 +54,7 @@ async def test_registers(dut):
     bench = Bench(dut, seed=1)
     await bench.start()
     assert await bench.read(ID) == 0x4D445231
-    assert await bench.read(VERSION) == 0x00010100
+    assert await bench.read(VERSION) == 0x00010200
     for addr in (CTRL, IRQ_STATUS, IRQ_ENABLE, RING_BASE, RING_SIZE, RING_RPTR, RING_WPTR,
                  TIME_LIMIT, ERR_ADDR, ERR_INFO, POOL_EXT_BASE, POOL_EXT_END, POOL_EXT_ARM,
                  CNT_REJECT, CNT_CULL, LAST_TILE, PASS_COUNT, SIG_STATUS, SIG_PASS, SIG_MISMATCH,
@@ -1498,3 +1498,200 @@ async def test_write_error_before_next_pass(dut):
     # The earliest start is 4 cycles after the response, when the BEGIN_PASS waited for the
     # report. Later starts show the response ahead of the BEGIN_PASS.
     assert 4 in gaps["inside"] and max(gaps["inside"]) > 8, gaps
+
+
+# HIERARCHICAL DEPTH
+def hiz_pass(rng, flags, fence_value=None):
+    layout = random_layout(rng)
+    layout[8] = flags
+    cmds = [begin_pass(layout), set_state(random_state(rng)), draw(), end_pass()]
+    if fence_value is not None:
+        cmds.append(fence(FENCE_BASE + 16 * fence_value, fence_value))
+    return cmds
+
+
+def check_hiz_edges(bench):
+    """HIZ_DROPPED moves only at pass-end edges, to the count of the pass that ended there."""
+    assert bench.hiz_moved == [], f"HIZ_DROPPED moved outside a pass-end edge: {bench.hiz_moved}"
+    assert len(bench.hiz_after) == len(bench.drop_counts)
+
+
+@cocotb.test()
+async def test_hiz_flag(dut):
+    """BEGIN_PASS word 9 bit 2 reaches the pass layout as hiz_en, and bits above it are ignored."""
+    bench = Bench(dut, seed=60)
+    await bench.start()
+    await bench.setup_ring(base=0x30000, size=4096)
+    rng = bench.rng
+    flags = [0, 4, 3, 7, 1, 5, 2, 6] + [rng.getrandbits(32) for _ in range(6)]
+    words = []
+    for k, flag in enumerate(flags):
+        cmds = hiz_pass(rng, flag, fence_value=k + 1)
+        words.append(cmds[0][1:26])
+        await bench.feed(cmds)
+    await wait_fences(bench, len(flags))
+    assert bench.layouts == [expected_layout(w) for w in words]
+    assert [layout[8] >> 2 for layout in bench.layouts] == [(f >> 2) & 1 for f in flags]
+
+
+@cocotb.test()
+async def test_hiz_dropped_count(dut):
+    """HIZ_DROPPED counts the hiz_drop pulses of a completed pass with its valid bit set, also 0
+    with no drop, and changes at the pass-end edge together with PASS_COUNT."""
+    bench = await start_sig_bench(dut, seed=61)
+    rng = bench.rng
+    set_values(bench, random_values(rng))
+    await bench.write(IRQ_STATUS, 0x7F)
+    passes = 0
+    for rate in (0.3, 0.0, 1.0, 0.05):
+        bench.drop_rate = rate
+        await bench.submit(hiz_pass(rng, 4 * rng.getrandbits(1), fence_value=passes + 1))
+        passes += 1
+        await wait_fences(bench, passes)
+        count = bench.drop_counts[-1]
+        assert (count > 0) == (rate > 0)
+        assert await bench.read(HIZ_DROPPED) == hiz_dropped(count, True), f"rate {rate}"
+        assert bench.hiz_after[-1] == hiz_dropped(count, True)
+    assert await bench.read(PASS_COUNT) == passes
+
+    # A read whose AR handshake is at the pass-end edge sees the pass before, as for PASS_COUNT
+    bench.record_b_latency = 60
+    cfg = SigConfig.random(rng, base=RECORD_BASE, slots=4, enable=0x01, compare=0)
+    await bench.submit([cfg.command(rng)])
+    for k, (addr, offset) in enumerate(((HIZ_DROPPED, 0), (HIZ_DROPPED, 1), (PASS_COUNT, 0),
+                                        (PASS_COUNT, 1))):
+        bench.drop_rate = 0.5
+        before = await bench.read(addr)
+        await bench.submit(hiz_pass(rng, 4, fence_value=passes + 1))
+        passes += 1
+        b_cycle = await record_response_cycle(bench, k + 1, bench.record_b_latency)
+        got = await bench.access_at(b_cycle + 1 + offset, addr)
+        await wait_fences(bench, passes)
+        after = hiz_dropped(bench.drop_counts[-1], True) if addr == HIZ_DROPPED else passes
+        assert after != before
+        assert got == (before if offset == 0 else after), f"{addr:#x} at offset {offset}: {got:#x}"
+        assert await bench.read(addr) == after
+        pass_end = event_cycles(bench, "pass_end")[-1]
+        assert pass_end == b_cycle + 1, (pass_end, b_cycle)
+    check_hiz_edges(bench)
+    assert bench.hiz_after == [hiz_dropped(n, True) for n in bench.drop_counts]
+
+
+@cocotb.test()
+async def test_hiz_dropped_saturates(dut):
+    """The count of a pass holds at 2^31 - 1."""
+    bench = Bench(dut, seed=62)
+    await bench.start()
+    await bench.setup_ring(base=0x30000, size=1024)
+    rng = bench.rng
+    bench.drop_rate = 1.0
+    bench.geom_delay = 60
+    await bench.submit(hiz_pass(rng, 4, fence_value=1))
+    await bench.wait_for(lambda: bench.drops >= 5, text="drops")
+    await FallingEdge(dut.clk_i)
+    dut.u_dut.u_regs.hiz_count_q.value = (1 << 31) - 3
+    await wait_fences(bench, 1)
+    assert bench.drop_counts[0] > 20
+    assert await bench.read(HIZ_DROPPED) == 0xFFFFFFFF
+    await bench.submit(hiz_pass(rng, 4, fence_value=2))
+    await wait_fences(bench, 2)
+    assert await bench.read(HIZ_DROPPED) == hiz_dropped(bench.drop_counts[1], True)
+    check_hiz_edges(bench)
+
+
+@cocotb.test()
+async def test_hiz_dropped_abort(dut):
+    """A pass ended by a host abort, a bus error, the time limit or a command error leaves the
+    valid bit clear with the blocks it dropped, and the next completed pass sets it again."""
+    bench = Bench(dut, seed=63)
+    await bench.start()
+    await bench.setup_ring(base=0x30000, size=4096)
+    rng = bench.rng
+    bench.drop_rate = 0.4
+    bench.geom_delay = 300
+    bench.idle_hold = 60
+    expected = []
+    for k, source in enumerate(("host", "bus", "time", "command", None)):
+        await bench.write(IRQ_STATUS, 0x7F)
+        await bench.write(TIME_LIMIT, 150 if source == "time" else 0)
+        cmds = hiz_pass(rng, 4)
+        if source == "command":
+            cmds.insert(3, command(0x7F, [], beats=1))
+        await bench.submit(cmds)
+        await bench.wait_for(lambda: len(event_cycles(bench, "pass_start")) > k, text="pass start")
+        await bench.wait_for(lambda: bench.drops >= 10 or bench.drop_counts[k:], text="drops")
+        if source == "host":
+            await bench.write(CTRL, 3)
+        elif source == "bus":
+            bench.report_error(bench.cycle + 4, 0xBAD00000, 8 | 2)
+        await bench.wait_for(lambda: bench.drop_counts[k:], text="pass end")
+        if source == "command":
+            await bench.write(RING_RPTR, bench.wptr)
+        await bench.submit([fence(FENCE_BASE + 16 * (k + 1), k + 1)])
+        await wait_fences(bench, k + 1)
+        status = {"host": HOST_ABORT, "bus": BUS_ERROR, "time": TIME_LIMIT_ST,
+                  "command": CMD_ERROR, None: DONE}[source]
+        assert fence_records(bench)[-1][1][1] == status, source
+        expected.append(hiz_dropped(bench.drop_counts[-1], source is None))
+        assert await bench.read(HIZ_DROPPED) == expected[-1], source
+    assert bench.hiz_after == expected
+    assert all(n >= 10 for n in bench.drop_counts)
+    check_hiz_edges(bench)
+
+
+@cocotb.test()
+async def test_hiz_dropped_reset(dut):
+    """A reset in mid-pass clears HIZ_DROPPED, which a read in the first cycle after reset shows,
+    and the next pass counts from 0."""
+    bench = Bench(dut, seed=64)
+    await bench.start()
+    await bench.setup_ring(base=0x30000, size=1024)
+    rng = bench.rng
+    bench.drop_rate = 0.5
+    bench.geom_delay = 200
+    await bench.submit(hiz_pass(rng, 4, fence_value=1))
+    await wait_fences(bench, 1)
+    assert await bench.read(HIZ_DROPPED) == hiz_dropped(bench.drop_counts[0], True) != 0
+    await bench.submit(hiz_pass(rng, 4, fence_value=2))
+    await bench.wait_for(lambda: len(event_cycles(bench, "pass_start")) == 2, text="pass start")
+    await bench.wait_for(lambda: bench.drops >= 20, text="drops")
+    assert val(dut.u_dut.pass_active) == 1
+
+    # reset with drops going on, then a read in the first cycle after it
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
+    bench.ring_bursts.clear()
+    bench.fence_b.clear()
+    await ClockCycles(dut.clk_i, 3)
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    dut.s_axil_araddr.value = HIZ_DROPPED
+    dut.s_axil_arvalid.value = 1
+    dut.s_axil_rready.value = 1
+    bench.lite_busy = True
+    result = None
+    for _ in range(10):
+        await ReadOnly()
+        taken = val(dut.s_axil_arready)
+        if val(dut.s_axil_rvalid):
+            result = (val(dut.s_axil_rdata), val(dut.s_axil_rresp))
+        await FallingEdge(dut.clk_i)
+        if taken:
+            dut.s_axil_arvalid.value = 0
+        if result is not None:
+            break
+    assert result == (0, 0), f"read after reset gave {result}"
+    dut.s_axil_rready.value = 0
+    bench.lite_busy = False
+    bench.drop_on = False
+
+    bench.hiz_moved.clear()
+    bench.drop_counts.clear()
+    bench.hiz_after.clear()
+    bench.fence_writes.clear()
+    await bench.setup_ring(base=0x30000, size=1024)
+    await bench.submit(hiz_pass(rng, 0, fence_value=3))
+    await wait_fences(bench, 1)
+    assert await bench.read(HIZ_DROPPED) == hiz_dropped(bench.drop_counts[0], True)
+    assert await bench.read(PASS_COUNT) == 1
+    check_hiz_edges(bench)
