@@ -413,8 +413,28 @@ class RestartTest(HizTest):
 
 @pyuvm.test()
 class test_hiz_restart_not_equal(RestartTest):
+    # An early not-equal draw also joins the new layer with its own pmax, so under a down layer the narrowing
+    # stays safe even without the restart. The up layer of the next test needs it.
     seed = 36
     raise_state = state(NOTEQUAL)
+
+
+@pyuvm.test()
+class test_hiz_restart_not_equal_up(RestartTest):
+    # The same under a greater layer with the clear depth at 0, where a not-equal draw of a smaller depth
+    # leaves zlo at the clear depth and must empty the up layer
+    seed = 49
+
+    async def scenario(self, env):
+        def body(sc):
+            sc.set_state(state(GREATER))
+            sc.draw(TOPO_TRIS, rect(0, 0, 12, 32, 0xA00000, color(1)))
+            sc.set_state(state(NOTEQUAL))
+            sc.draw(TOPO_TRIS, rect(8, 0, 12, 32, 0x300000, color(2)))
+            sc.set_state(state(GREATER))
+            sc.draw(TOPO_TRIS, rect(12, 0, 32, 32, 0xA00000, color(3)))
+            sc.draw(TOPO_TRIS, rect(0, 0, 32, 32, 0x600000, color(4)))
+        await self.run_pass(env, body, layout=self.layout(clear_depth=0))
 
 
 @pyuvm.test()
