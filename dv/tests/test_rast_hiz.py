@@ -654,6 +654,10 @@ class test_hiz_abort(HizTest):
         env.log.info(f"HIZ_DROPPED after the abort {word:#010x}")
         if word & VALID:
             env._fail(f"HIZ_DROPPED {word:#010x} after an aborted pass, expected bit 31 clear")
+        whole = passes[0].get("hiz_dropped")
+        if whole is None or word & ~VALID > whole:
+            env._fail(f"HIZ_DROPPED counts {word & ~VALID} blocks dropped before the abort, the whole pass drops "
+                      f"{whole}")
 
         # a completed pass reads valid again
         self.hidden_pass(sc, rng, 0x4AA1)
@@ -840,8 +844,8 @@ class test_hiz_reset_mid_pass(HizTest):
                      f"({word:#010x}), first register write at edge {write_taken}")
         if read_taken is None or released is None or read_taken > released + 1:
             env._fail(f"HIZ_DROPPED read presented in the first cycle after reset taken at edge {read_taken}")
-        if word & VALID:
-            env._fail(f"HIZ_DROPPED {word:#010x} right after reset, expected bit 31 clear")
+        if word:
+            env._fail(f"HIZ_DROPPED {word:#010x} right after reset, expected 0")
         if write_taken is None:
             env._fail("no register write taken in the first cycles after reset")
         passes = await frame
