@@ -394,26 +394,55 @@ module mdr_raster_smooth
   end
 
   // STAGE 4: CLAMPED BAND EDGES PER STRIP
-  function automatic logic [ClampW-1:0] clamp_pixel(input logic [EdgeW-1:0]  value,
-                                                    input logic [ClampW-1:0] top);
-    if ($signed(value) < 0) begin
-      return '0;
-    end
-    if ($signed(value) > $signed(EdgeW'(top))) begin
-      return top;
-    end
-    return ClampW'(value);
+  // The extent is the upper edge clamped to the pixel less the lower one. The upper edge
+  // is never below the lower, so the result is 0, the pixel, the band or one edge against
+  // its bound, and the compares select it without waiting for a clamped edge. The terms
+  // are formed in ClampW bits, the compares in full width.
+  function automatic logic below_zero(input logic [EdgeW-1:0] edge_value,
+                                      input logic [EdgeW-1:0] offset);
+    logic [EdgeW:0] sum;
+    sum = {edge_value[EdgeW-1], edge_value} + {offset[EdgeW-1], offset};
+    return sum[EdgeW];
   endfunction
 
+  // edge + offset > top, as the sign of edge + offset - top - 1
+  function automatic logic above_top(input logic [EdgeW-1:0]  edge_value,
+                                     input logic [EdgeW-1:0]  offset,
+                                     input logic [ClampW-1:0] top);
+    logic [EdgeW:0] sum;
+    sum = {edge_value[EdgeW-1], edge_value} + {offset[EdgeW-1], offset} + ~(EdgeW + 1)'(top);
+    return !sum[EdgeW];
+  endfunction
+
+  logic [ClampW-1:0]                         band_extent;
   logic [Pixels-1:0][Strips-1:0][ClampW-1:0] extent;
+
+  assign band_extent = ClampW'(s3_upper) - ClampW'(s3_lower);
 
   always_comb begin
     for (int p = 0; p < Pixels; p++) begin
       for (int k = 0; k < Strips; k++) begin
-        logic [EdgeW-1:0] offset;
-        offset = EdgeW'($signed(p3_offsets[p][k])) <<< 1;
-        extent[p][k] = clamp_pixel(s3_upper + offset, p3_pixel) -
-                       clamp_pixel(s3_lower + offset, p3_pixel);
+        logic [EdgeW-1:0]  offset;
+        logic [ClampW-1:0] upper_part;
+        logic [ClampW-1:0] lower_part;
+        logic              upper_below;
+        logic              upper_above;
+        logic              lower_below;
+        logic              lower_above;
+        offset      = EdgeW'($signed(p3_offsets[p][k])) <<< 1;
+        upper_part  = ClampW'(s3_upper) + ClampW'(offset);
+        lower_part  = p3_pixel - ClampW'(s3_lower) - ClampW'(offset);
+        upper_below = below_zero(s3_upper, offset);
+        upper_above = above_top(s3_upper, offset, p3_pixel);
+        lower_below = below_zero(s3_lower, offset);
+        lower_above = above_top(s3_lower, offset, p3_pixel);
+        if (upper_below || lower_above) begin
+          extent[p][k] = '0;
+        end else if (upper_above) begin
+          extent[p][k] = lower_below ? p3_pixel : lower_part;
+        end else begin
+          extent[p][k] = lower_below ? upper_part : band_extent;
+        end
       end
     end
   end
@@ -616,6 +645,8 @@ module mdr_raster_smooth
     dead_drop |-> (in_kind_i == (dead_q[0] ? 3'(TokTileEnd) : 3'(TokTileBegin))));
   a_width_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
     valid_q[3] && (s3.kind == TokQuad) |-> (s3_widths[0][0] <= 3'd4) && (s3_widths[3][3] <= 3'd4));
+  a_band_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_q[3] && (s3.kind == TokQuad) |-> $signed(s3_upper) >= $signed(s3_lower));
   a_secant_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
     valid_q[3] && (s3.kind == TokPrim) && p2_smooth |->
       (p2_cosine >> cos_shift) >= ProdW'(CosMin) && (p2_cosine >> cos_shift) <= ProdW'(256));
