@@ -7,7 +7,7 @@ START_SEED ?= 5
 include tools/tools.mk
 
 # Unit testbenches in dv/unit, each with its test top and test module
-UNITS := cmd_proc mem_arb prim_asm setup_route line_setup recip tri_setup interp_persp binner \
+UNITS := cmd_proc mem_arb prim_asm setup_route line_setup recip tri_setup interp_persp binner ahead_queue \
   tile_sched tile_buf raster interp color depth raster_hiz
 TB_raster := mdr_raster
 

@@ -459,7 +459,7 @@ Pipelines that do not stall
 
 Each long pipeline (the rasterizer's front end and fine stage, the interpolator with its perspective stage, the depth and stencil read-modify-write, the color blend and write) advances every cycle. Its head admits a token only against a credit of the queue at its tail, which holds at least as many entries as the pipeline has stages, so no ready signal from the next unit reaches a stage register. Each unit boundary has a two-entry register slice with a registered ready, and so has every channel of the block's ports (AXI4-Lite, AXI4, ``sh_out`` and ``sh_ret``).
 
-Every queue or table over 4,096 bits is a single-port RAM wrapper (``mdr_ram_sp``), which maps to SRAM macros, with its read latency designed into the pipeline around it. A queue keeps alternate entries in two such RAMs with a short read-ahead, so that a push and a pop proceed in the same cycle. A read never gives way to a push in its RAM. A push that meets a read there waits one cycle in a held register and is written in the next cycle, when both have moved to the other RAM, so the head can leave every cycle on a dense stream with gaps in its input. The interpolator's attribute queue, the depth unit's late queue and the color unit's in-order queue are such RAMs.
+Every queue or table over 4,096 bits is a single-port RAM wrapper (``mdr_ram_sp``), which maps to SRAM macros, with its read latency designed into the pipeline around it. A queue keeps alternate entries in two such RAMs with a short read-ahead, so that a push and a pop proceed in the same cycle. A read never gives way to a push in its RAM. A push that meets a read there waits one cycle in a held register and is written in the next cycle, when both have moved to the other RAM, so the head can leave every cycle on a dense stream with gaps in its input. The interpolator's attribute queue, the depth unit's late queue and the color unit's in-order queue are such RAMs. The last two are instances of one module (``mdr_ahead_queue``), with a read-ahead of three entries in the depth unit and four in the color unit.
 
 Two macro reads are registered before they leave their unit, because a macro gives its read data late in the cycle. The binner registers the data of the scheduler's reads of the tile-state table one cycle after the macro read, so the tile walk sees a tile's state two cycles after its read and decides on it in that cycle. The scheduler reads the header, geometry and depth plane (beats 0 to 2) of its records ahead into two registers, one for the primitive token on its output and one for the next record, so primitive tokens still leave at one a cycle. The depth plane also stays the first beat of the record's plane stream.
 

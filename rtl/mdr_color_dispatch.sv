@@ -233,19 +233,18 @@ module mdr_color_dispatch
   // IN-ORDER QUEUE
   // Its free entries are the credits of sh_out, so no more quads are at
   // shading than the queue holds.
-  logic              in_ready;
   logic [CountW-1:0] count;
 
-  assign room = in_ready;
+  assign room = (count != CountW'(Depth));
 
-  mdr_color_pend #(
-    .data_t(mdr_color_entry_t),
-    .Depth (Depth)
+  mdr_ahead_queue #(
+    .data_t    (mdr_color_entry_t),
+    .Depth     (Depth),
+    .AheadDepth(4)
   ) u_queue (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .in_valid_i (push),
-    .in_ready_o (in_ready),
     .in_data_i  (entry),
     .out_valid_o(queue_valid_o),
     .out_ready_i(queue_ready_i),
@@ -275,7 +274,7 @@ module mdr_color_dispatch
   a_late_draw : assert property (@(posedge clk_i) disable iff (!rst_ni)
     fire && is_quad && quad.late |-> late_z_q);
   a_push_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    push |-> in_ready);
+    push |-> room);
 `endif
 
 endmodule

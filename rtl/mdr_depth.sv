@@ -553,16 +553,17 @@ module mdr_depth
                              cov:   early_c_quad.quad.cov,
                              addr:  early_c_q.addr};
 
-  mdr_depth_late #(
-    .entry_t(late_entry_t),
-    .Depth  (LateDepth)
+  mdr_ahead_queue #(
+    .data_t    (late_entry_t),
+    .Depth     (LateDepth),
+    .AheadDepth(3)
   ) u_late_queue (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .push_i     (late_push),
-    .push_data_i(late_push_entry),
+    .in_valid_i (late_push),
+    .in_data_i  (late_push_entry),
     .out_valid_o(lq_valid),
-    .pop_i      (late_fire),
+    .out_ready_i(late_fire),
     .out_data_o (lq_head),
     .count_o    (late_count)
   );

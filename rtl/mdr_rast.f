@@ -1,5 +1,6 @@
 mdr_pkg.sv
 mdr_fp_pkg.sv
+mdr_ahead_queue.sv
 mdr_beat_buf.sv
 mdr_bin_alloc.sv
 mdr_bin_cache.sv
@@ -15,11 +16,9 @@ mdr_cmd_sig.sv
 mdr_color.sv
 mdr_color_blend.sv
 mdr_color_dispatch.sv
-mdr_color_pend.sv
 mdr_color_seq.sv
 mdr_color_write.sv
 mdr_depth.sv
-mdr_depth_late.sv
 mdr_depth_plane.sv
 mdr_depth_test.sv
 mdr_draw_table.sv

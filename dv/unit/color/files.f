@@ -5,7 +5,7 @@
 ../../../rtl/mdr_wr_history.sv
 ../../../rtl/mdr_color_blend.sv
 ../../../rtl/mdr_color_write.sv
-../../../rtl/mdr_color_pend.sv
+../../../rtl/mdr_ahead_queue.sv
 ../../../rtl/mdr_color_dispatch.sv
 ../../../rtl/mdr_color_seq.sv
 ../../../rtl/mdr_color.sv
