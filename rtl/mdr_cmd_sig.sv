@@ -63,7 +63,7 @@ module mdr_cmd_sig
   logic [3:0][31:0]                  word;
   logic [8:0]                        slot_count;
   logic                              valid_q;
-  mdr_sig_values_t                   values_q;
+  mdr_sig_values_t                   values;
   logic [SigRegions-1:0]             mismatch;
 
   rec_state_e                        state_q;
@@ -155,19 +155,12 @@ module mdr_cmd_sig
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (pass_start_i) begin
-      values_q <= '0;
-    end else if (take_i && store_en_i) begin
-      for (int r = 0; r < SigRegions; r++) begin
-        values_q[r] <= enable_q[r] ? sig_i[r] : 32'd0;
-      end
-    end
-  end
-
+  // The values come straight from sig_i, which the tile buffer holds from the take until the next
+  // pass starts, so they need no copy of their own up to the pass end.
   always_comb begin
     for (int r = 0; r < SigRegions; r++) begin
-      mismatch[r] = valid_q && enable_q[r] && compare_q[r] && (values_q[r] != expected_q[r]);
+      values[r]   = (valid_q && enable_q[r]) ? sig_i[r] : 32'd0;
+      mismatch[r] = valid_q && enable_q[r] && compare_q[r] && (values[r] != expected_q[r]);
     end
   end
 
@@ -229,9 +222,9 @@ module mdr_cmd_sig
   end
 
   // Beats: pass and status, signatures, zeros, pass again
-  assign record[0] = {values_q[1], values_q[0], rec_status_q, pass_num_q};
-  assign record[1] = {values_q[5], values_q[4], values_q[3], values_q[2]};
-  assign record[2] = {64'd0, values_q[7], values_q[6]};
+  assign record[0] = {values[1], values[0], rec_status_q, pass_num_q};
+  assign record[1] = {values[5], values[4], values[3], values[2]};
+  assign record[2] = {64'd0, values[7], values[6]};
   assign record[3] = {pass_num_q, 96'd0};
 
   assign record_done_o = (state_q == RecResp) && wr_rsp_i.b_valid;
@@ -247,12 +240,14 @@ module mdr_cmd_sig
 
   assign end_o    = end_q;
   assign status_o = rec_status_q | (32'(failed_q) << FailedBit);
-  assign values_o = values_q;
+  assign values_o = values;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_take_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
     take_i |-> !sig_busy_i);
+  a_values_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_q && (pass_active_i || end_q) |-> $stable(sig_i));
   a_take_in_pass : assert property (@(posedge clk_i) disable iff (!rst_ni)
     take_i |-> pass_active_i && enabled_o);
   a_record_shape : assert property (@(posedge clk_i) disable iff (!rst_ni)
