@@ -98,7 +98,6 @@ module mdr_cmd_regs
   localparam int unsigned IrqPool      = 3;
   localparam int unsigned IrqTime      = 4;
   localparam int unsigned HizCountW    = 31;
-  localparam logic [2:0]  StatusDone   = 3'd0;
 
   function automatic logic reg_mapped(input logic [9:0] word);
     return word <= 10'(RegHizDropped);
@@ -390,7 +389,7 @@ module mdr_cmd_regs
     end else begin
       hiz_count_q <= pass_start_i ? '0 : hiz_count_next;
       if (pass_end_i) begin
-        hiz_dropped_q <= {pass_status_i == StatusDone, hiz_count_next};
+        hiz_dropped_q <= {pass_status_i == PassDone, hiz_count_next};
       end
     end
   end
