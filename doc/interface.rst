@@ -528,7 +528,7 @@ With the nominal memory and no abort, a pass ends as below. Cycles are counted f
 
 An error response (SLVERR or DECERR) to the record write sets the bus-error interrupt, and ``ERR_ADDR`` and ``ERR_INFO`` take the record's address and 0x1A (status 2, write, client 1) under their first-error rule. They come through the memory arbiter's report of bus errors and change two cycles after the pass-end edge (table above), while bit 30 of ``SIG_STATUS`` is set at the pass-end edge itself. The error does not abort the pass, and the record is not written again. The pass keeps its status, which a fence behind it reports.
 
-An error response to a fence write is reported in the same way. The bus-error interrupt is set, and ``ERR_ADDR`` and ``ERR_INFO`` take the fence address and 0x1A under their first-error rule, two cycles after the response reaches the command processor, or later while the arbiter reports read errors. A fence error never aborts a pass. Until the error of a fence or record write has been reported, no pass starts, no further fence is written and ``STATUS.IDLE`` reads 0, so the report falls between passes whatever the delay of the response.
+An error response to a fence write is reported in the same way. The bus-error interrupt is set, and ``ERR_ADDR`` and ``ERR_INFO`` take the fence address and 0x1A under their first-error rule. They change three cycles after the response reaches the command processor, as for the record, or later while the arbiter reports read errors. A fence error never aborts a pass. Until the error of a fence or record write has been reported, no pass starts, no further fence is written and ``STATUS.IDLE`` reads 0, so the report falls between passes whatever the delay of the response.
 
 Abort
 -----
