@@ -185,7 +185,7 @@ A point has ``gx = gy = 0``. Every sample depth that the primitive can give in t
 Test
 ~~~~
 
-A block takes part when its fine mask holds at least one covered sample. The fine mask is the block's sample coverage after the box, the edges, the clip rectangles and stipple, as it goes to the depth unit. A block without a covered sample costs its cycle as before and is neither tested nor counted.
+A block takes part when its fine mask holds at least one covered sample. The fine mask is the block's sample coverage after the box, the edges, the clip rectangles and stipple, as it goes to the depth unit. A block without a covered sample costs its cycle as before, is neither tested nor counted, and changes no range or layer.
 
 For an anti-aliased line the fine mask holds all four samples of each pixel in the header box, the clip rectangles and stipple whose open square ``(16*px, 16*px + 16) x (16*py, 16*py + 16)`` passes three tests. With u the major and v the minor axis, the ends ``(u0, v0)`` and ``(u1, v1)``, ``Du = u1 - u0``, ``Dv = v1 - v0``, ``w = line_width`` and ``t(u, v) = sign(Du) * (Du*(v - v0) - Dv*(u - u0))``:
 
@@ -234,7 +234,7 @@ Layers
 
 A layer is a mask of the block's 256 samples, a direction (down or up) and a bound of 24 bits. It narrows the range once a set of primitives has covered every sample of the block, so two triangles that share an edge through a block narrow it together.
 
-A kept block of a draw with ``depth_en`` and ``depth_write`` set joins the layer when the draw is early (``late_z`` clear), has ``stencil_en`` clear and is not an anti-aliased line (record kind 2, also as an outline edge), because only then is its fine mask the coverage that the depth unit writes. Its direction is up for greater and greater or equal, and down for less, less or equal, not equal and always, since a covered sample then ends at most ``pmax`` (at least ``pmin`` for up). After the widening step the layer is either empty or of the block's direction. Joining:
+A kept block of a draw with ``depth_en`` and ``depth_write`` set joins the layer when the draw is early (``late_z`` clear), has ``stencil_en`` clear and is not an anti-aliased line (record kind 2, also as an outline edge), because only then is its fine mask the coverage that the depth unit writes. Its direction is up for greater and greater or equal, and down for less, less or equal, not equal and always, since a covered sample then ends at most ``pmax`` (at least ``pmin`` for up). Equal and never draws do not join, as they change no stored depth. After the widening step the layer is either empty or of the block's direction. Joining:
 
 * an empty layer takes the block's direction and the bound ``pmax`` (down) or ``pmin`` (up),
 * otherwise the bound becomes ``max(bound, pmax)`` (down) or ``min(bound, pmin)`` (up),
@@ -452,7 +452,7 @@ The render units pass a stream of tokens: tile begin, draw state, primitive, qua
      - the coverage after the late test, one per late request
      -
 
-The record's plane beats (depth, Gouraud color and perspective planes) do not travel in the primitive token. They keep their own stream from the scheduler to the interpolator in record order, and the interpolator loads them into its plane registers as the primitive token passes. Attributes end at the shading dispatch. A late quad's depths, address and coverage and its draw's depth and stencil state stay in the depth unit's late queue, which the late requests take in order, so the queues behind ``sh_out`` hold only colors, coverage and addresses.
+The record's plane beats (depth, Gouraud color and perspective planes) keep their own stream from the scheduler to the interpolator in record order, and the interpolator loads them into its plane registers as the primitive token passes. The primitive token from the scheduler also carries the depth plane, which the rasterizer needs for hierarchical depth, and the rasterizer does not pass it on. Attributes end at the shading dispatch. A late quad's depths, address and coverage and its draw's depth and stencil state stay in the depth unit's late queue, which the late requests take in order, so the queues behind ``sh_out`` hold only colors, coverage and addresses.
 
 Pipelines that do not stall
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

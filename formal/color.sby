@@ -7,7 +7,7 @@ timeout 900
 smtbmc --nopresat bitwuzla
 
 [script]
-read_slang -D FORMAL --top color_check mdr_pkg.sv mdr_ring_ptr.sv mdr_fifo.sv mdr_ram_sp.sv mdr_color_pend.sv mdr_color_dispatch.sv mdr_color_seq.sv color_check.sv
+read_slang -D FORMAL --top color_check mdr_pkg.sv mdr_ring_ptr.sv mdr_fifo.sv mdr_ram_sp.sv mdr_ahead_queue.sv mdr_color_dispatch.sv mdr_color_seq.sv color_check.sv
 prep -top color_check
 memory_map
 setundef -zero -init
@@ -18,7 +18,7 @@ opt -full
 ../rtl/mdr_ring_ptr.sv
 ../rtl/mdr_fifo.sv
 ../rtl/mdr_ram_sp.sv
-../rtl/mdr_color_pend.sv
+../rtl/mdr_ahead_queue.sv
 ../rtl/mdr_color_dispatch.sv
 ../rtl/mdr_color_seq.sv
 color_check.sv
