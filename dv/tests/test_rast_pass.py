@@ -46,7 +46,7 @@ class Ports:
         self.dut = env.dut
         self.cycle = 0
         self.step_time = None
-        self.ar, self.aw, self.wlast = [], [], []    # (edge, id, address) and edges of last beats
+        self.ar, self.aw = [], []                    # (edge, id, address)
         self.r, self.b = [], []                      # (edge, id, response)
         self.irq_rises = []
         self.irq = 0
@@ -67,8 +67,6 @@ class Ports:
                 self.ar.append((now, sig_int(d.m_axi_arid), sig_int(d.m_axi_araddr)))
             if sig_int(d.m_axi_awvalid) and sig_int(d.m_axi_awready):
                 self.aw.append((now, sig_int(d.m_axi_awid), sig_int(d.m_axi_awaddr)))
-            if sig_int(d.m_axi_wvalid) and sig_int(d.m_axi_wready) and sig_int(d.m_axi_wlast):
-                self.wlast.append(now)
             if sig_int(d.m_axi_rvalid) and sig_int(d.m_axi_rready):
                 self.r.append((now, sig_int(d.m_axi_rid), sig_int(d.m_axi_rresp)))
             if sig_int(d.m_axi_bvalid) and sig_int(d.m_axi_bready):
@@ -100,10 +98,8 @@ class MemoryFaults:
     def __init__(self, memory):
         self.memory = memory
         self.writes = []          # dict(id, addr, left, delay, on_last)
-        self.hits = []            # (cycle, id, burst address)
         self.hold = None          # (id, lowest address) of the reads to hold
         self.held = []            # bursts held, in the memory model's read list
-        self.released = None      # cycle of the release
         self.seen = 0
         take_beat, step = memory._w_beat, memory.step
 
@@ -120,7 +116,6 @@ class MemoryFaults:
                     response["slverr"] = True
                     if fault.get("delay") is not None:
                         response["due"] = now + fault["delay"]
-                    self.hits.append((now, burst["id"], burst["addr"]))
                     if fault.get("on_last"):
                         fault["on_last"](now)
 
@@ -151,7 +146,6 @@ class MemoryFaults:
         for burst in self.held:
             burst["due"] = due
         self.hold = None
-        self.released = due
 
 
 class HeldReturns:
@@ -360,7 +354,7 @@ class test_pass_fence_error_held(PassTest):
         sc.fence(fence_b[1])
         await env.start_frame(sc)
         behind = command_offset(sc, len(sc.cmds))
-        faults.held, faults.released = [], None
+        faults.held = []
         faults.hold = (RING_ID, sc.ring_base + behind)
         env.model.ring_faults = {behind}
         for _ in range(self.reads):
@@ -501,7 +495,7 @@ class test_pass_store_error_held(PassTest):
             return None
         # one NOP a doorbell, so that each is fetched in a burst of its own and each error is reported apart
         behind = command_offset(sc, len(sc.cmds))
-        faults.held, faults.released = [], None
+        faults.held = []
         faults.hold = (RING_ID, sc.ring_base + behind)
         env.model.ring_faults = {behind}
         for _ in range(self.reads):
@@ -619,10 +613,10 @@ EDGE = TILE - 0.25
 @pyuvm.test()
 class test_pass_stall_empty_tiles(PassTest):
     # A dense tile of Gouraud quads with one external-shading draw, before, between or after its layers,
-    # whose first or last quad is held for up to 400 cycles, and three empty tiles behind it. Every window is checked
-    # against its allowance, and the monitor's shading credit against stalls counted at the ports.
+    # whose first or last quad is held for up to 400 cycles, and three empty tiles behind it. Every window
+    # is checked against its allowance, and the monitor's shading credit against the ports.
     seed = 3103
-    cases = tuple((0, hold, "first") for hold in (0, 8, 16, 24, 48, 160, 400)) \
+    cases = tuple((0, hold, "first") for hold in (0, 8, 16, 24, 32, 36, 40, 48, 160, 400)) \
         + tuple((place, hold, "first") for place in (1, 3) for hold in (48, 160, 400)) \
         + ((0, 160, "last"), (0, 400, "last"), (1, 400, "last"))
 
@@ -670,6 +664,8 @@ class test_pass_stall_empty_tiles(PassTest):
             self.returns.holds = {index: hold} if hold else {}
             if not await env.wait_fence_or_fail(*fence, FRAME_CYCLES, f"case {k}"):
                 return
+            if self.returns.holds:
+                env._fail(f"case {k}: quad {index} was never sent, so its return was not held")
             await env.check_frame()
             lines.append(self.windows(env, k, place, hold, which, count))
         await probe.check_shading(lines)
