@@ -25,7 +25,8 @@ module mdr_raster_zplane
 );
 
   localparam int unsigned DistW  = SubW + 2;    // 512 * tile - vertex
-  localparam int unsigned ProdW  = ZGradW + DistW;
+  localparam int unsigned HalfW  = DistW / 2;   // the distance is multiplied in two halves
+  localparam int unsigned ProdW  = ZGradW + HalfW + 1;
   localparam int unsigned PtrW   = $clog2(Depth);
   localparam int unsigned CountW = $clog2(Depth + 1);
 
@@ -87,19 +88,34 @@ module mdr_raster_zplane
   end
 
   // STAGE 2: PRODUCTS
+  // The low half of a distance is unsigned, so gradient times distance is hi * 2^HalfW + lo.
   logic [ZW-1:0]            s2_z0;
   logic signed [ZGradW-1:0] s2_gx;
   logic signed [ZGradW-1:0] s2_gy;
-  logic signed [ProdW-1:0]  s2_px;
-  logic signed [ProdW-1:0]  s2_py;
+  logic signed [ProdW-1:0]  s2_px_hi;
+  logic signed [ProdW-1:0]  s2_px_lo;
+  logic signed [ProdW-1:0]  s2_py_hi;
+  logic signed [ProdW-1:0]  s2_py_lo;
+
+  function automatic logic signed [ProdW-1:0] times_high(input logic signed [ZGradW-1:0] grad,
+                                                        input logic signed [HalfW-1:0]  half);
+    return ProdW'(grad) * ProdW'(half);
+  endfunction
+
+  function automatic logic signed [ProdW-1:0] times_low(input logic signed [ZGradW-1:0] grad,
+                                                       input logic [HalfW-1:0]         half);
+    return ProdW'(grad) * $signed(ProdW'(half));
+  endfunction
 
   always_ff @(posedge clk_i) begin
     if (valid_q[0]) begin
-      s2_z0 <= s1_z0;
-      s2_gx <= s1_gx;
-      s2_gy <= s1_gy;
-      s2_px <= ProdW'(s1_gx) * ProdW'(s1_dx);
-      s2_py <= ProdW'(s1_gy) * ProdW'(s1_dy);
+      s2_z0    <= s1_z0;
+      s2_gx    <= s1_gx;
+      s2_gy    <= s1_gy;
+      s2_px_hi <= times_high(s1_gx, $signed(s1_dx[DistW-1:HalfW]));
+      s2_px_lo <= times_low(s1_gx, s1_dx[HalfW-1:0]);
+      s2_py_hi <= times_high(s1_gy, $signed(s1_dy[DistW-1:HalfW]));
+      s2_py_lo <= times_low(s1_gy, s1_dy[HalfW-1:0]);
     end
   end
 
@@ -112,6 +128,9 @@ module mdr_raster_zplane
   logic [CountW-1:0] count_q;
   logic              push;
   logic              pop;
+  logic              load;
+  logic              head_valid_q;
+  entry_t            head_q;
 
   function automatic logic [PtrW-1:0] next_ptr(input logic [PtrW-1:0] ptr);
     if (ptr == PtrW'(Depth - 1)) begin
@@ -121,8 +140,10 @@ module mdr_raster_zplane
   endfunction
 
   assign push             = valid_q[1];
-  assign pop              = out_pop_i && out_valid_o;
-  assign entry_next.zbase = $signed(PlaneW'({s2_z0, 16'd0})) + PlaneW'(s2_px) + PlaneW'(s2_py);
+  assign pop              = load;
+  assign entry_next.zbase = $signed(PlaneW'({s2_z0, 16'd0})) +
+                            (PlaneW'(s2_px_hi) <<< HalfW) + PlaneW'(s2_px_lo) +
+                            (PlaneW'(s2_py_hi) <<< HalfW) + PlaneW'(s2_py_lo);
   assign entry_next.gx    = s2_gx;
   assign entry_next.gy    = s2_gy;
 
@@ -152,16 +173,39 @@ module mdr_raster_zplane
     end
   end
 
-  assign out_valid_o = (count_q != '0);
-  assign out_zbase_o = entry_q[rd_ptr_q].zbase;
-  assign out_gx_o    = entry_q[rd_ptr_q].gx;
-  assign out_gy_o    = entry_q[rd_ptr_q].gy;
-  assign idle_o      = (count_q == '0) && (valid_q == '0);
+  // HEAD REGISTER
+  // The head leaves a register, so the stage behind does not see the read of the queue.
+  assign load = (count_q != '0) && (!head_valid_q || out_pop_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+    end else if (load) begin
+      head_valid_q <= 1'b1;
+    end else if (out_pop_i) begin
+      head_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      head_q <= entry_q[rd_ptr_q];
+    end
+  end
+
+  assign out_valid_o = head_valid_q;
+  assign out_zbase_o = head_q.zbase;
+  assign out_gx_o    = head_q.gx;
+  assign out_gy_o    = head_q.gy;
+  assign idle_o      = (count_q == '0) && (valid_q == '0) && !head_valid_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_no_overflow : assert property (@(posedge clk_i) disable iff (!rst_ni)
     push && !pop |-> (count_q != CountW'(Depth)));
+  a_halves : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_q[1] |-> ((PlaneW'(s2_px_hi) <<< HalfW) + PlaneW'(s2_px_lo)) ==
+                   (PlaneW'(s2_gx) * PlaneW'($past(s1_dx))));
   a_pop_valid : assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_pop_i |-> out_valid_o);
   a_head_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
