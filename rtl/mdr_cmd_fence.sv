@@ -80,9 +80,9 @@ module mdr_cmd_fence
   assign full_o = !push_ready;
 
   // ERROR REPORT
-  // An error response to a fence or region record is reported on the arbiter's bus-error port a
-  // few cycles after the response. Until then no fence starts and the unit is not idle, so the
-  // report lands in the gap that issued the write and never in a pass that starts behind it.
+  // The arbiter reports an error response to a fence or region record a few cycles after the
+  // response. Until then no fence starts and the unit is not idle, so the report never falls
+  // into a pass that starts behind the write.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owed_q <= 1'b0;
