@@ -17,11 +17,11 @@ A test that aborts a pass tells the model before the frame starts: the pass stat
 Hierarchical depth
 ------------------
 
-The model follows the rules of ``spec.rst`` block by block: it keeps the range and layer of each of the sixteen blocks of the tile being rendered, resets them at every tile begin, and takes the blocks of each primitive in bin order. A dropped block loses its coverage before the depth test, so its quads leave the expected ``sh_out`` quads, while q of the render-time bound still counts them. The model's own tests check each depth function at the edges of a range, a layer completed by two triangles, a raising draw between two halves of a layer, stencil and late draws, the widened band of an anti-aliased line, and random scenes of 40 draws whose images, q and ``sh_out`` quads must agree with the flag set and clear (apart from the quads of late draws in dropped blocks).
+The model follows the rules of ``spec.rst`` block by block: it keeps the range and layer of each of the sixteen blocks of the tile being rendered, resets them at every tile begin, and takes the blocks of each primitive in bin order. A dropped block loses its coverage before the depth test, so its quads leave the expected ``sh_out`` quads, while q of the render-time bound still counts them. The model's own tests check each depth function at the edges of a range, a layer completed by two triangles, a raising draw between two halves of a layer, stencil and late draws, the fine mask of an anti-aliased line at the bounds of its three tests and around every pixel with a coverage value, and random scenes of 40 draws whose images, q and ``sh_out`` quads must agree with the flag set and clear (apart from the quads of late draws in dropped blocks).
 
 The ring builder draws the ``hiz`` flag of every pass that the test leaves open, from a generator seeded with a CRC of the scene's commands and memory. A scene therefore keeps its flags from run to run, and no other random stream of a test moves. A test forces the flag with ``begin_pass(layout, hiz=...)``, with ``PassLayout(hiz=...)`` or with ``Scene(hiz=...)``, and ``Scene.pass_hiz`` lists the flags once the ring is formed.
 
-The hierarchical-depth monitor samples three nets of ``mdr_rast`` in the middle of every cycle. It counts the pulses of ``hiz_drop`` since the last pulse of ``pass_end``, and in the cycle after each ``pass_end`` it reads ``hiz_dropped_reg``, the value of ``HIZ_DROPPED``. At the end of the test, when the test has settled the model on every abort it observed, it checks for every pass end that the register's count equals the pulses and that its valid bit is set exactly for a completed pass. For a completed pass the pulses must equal the model's count. A missing net fails the test.
+The hierarchical-depth monitor samples three nets of ``mdr_rast`` in the middle of every cycle. It counts the pulses of ``hiz_drop`` since the last pulse of ``pass_end``, and in the cycle after each ``pass_end`` it reads ``hiz_dropped_reg``, the value of ``HIZ_DROPPED``. At the end of the test, when the test has settled the model on every abort it observed, it checks for every pass end that the register's count equals the pulses (up to its saturation) and that its valid bit is set exactly for a completed pass. For a completed pass the pulses must equal the model's count. A missing net fails the test.
 
 Render-time checks
 ------------------
@@ -99,7 +99,7 @@ Test classes
      - ``test_rast_feat.test_feat_centroid_samples``, ``test_feat_outline_stipple``
    * - wide and anti-aliased lines through tile corners and out to the guard band, points at target and tile edges from size 0 to past the target
      - ``test_rast_feat.test_feat_lines_tile_corners``, ``test_feat_guard_band_lines``, ``test_feat_points_edges``
-   * - hierarchical depth in the model: each depth function at the edges of a range, a layer completed by two triangles, a raising draw between the two halves of a layer, stencil and late draws, the widened band of an anti-aliased line, random scenes with the flag set and clear
+   * - hierarchical depth in the model: each depth function at the edges of a range, a layer completed by two triangles, a raising draw between the two halves of a layer, stencil and late draws, the fine mask of an anti-aliased line, random scenes with the flag set and clear
      - ``test_model.test_hiz_*`` (``make test-model``)
    * - anti-aliased lines from guard band to guard band at 30 to 45 degrees, x- and y-major, in the four corner tiles of a 4096x4096 target
      - ``test_raster.test_smooth_guard_band_corners`` (``make unit-raster``)

@@ -1,4 +1,3 @@
-import math
 import struct
 from dataclasses import dataclass, field
 from fractions import Fraction
@@ -1063,27 +1062,23 @@ class Model:
         return z(lo_x, lo_y), z(hi_x, hi_y)
 
     def _band_mask(self, rec, px, py):
-        """Samples of an anti-aliased line's pixels whose closed square meets its widened band."""
+        """Samples of an anti-aliased line's pixels whose open square passes the three strict tests of the
+        block test: the span between the ends, the minor-axis span of the band, and the two sides."""
         a, b = rec.verts
-        h = rec.half + 16
+        w = rec.state.line_width
         pxa = np.asarray(px, dtype=np.int64)[None, :]
         pya = np.asarray(py, dtype=np.int64)[:, None]
-        band = np.ones((len(py), len(px)), dtype=bool)
-        for ea, eb, ec in self._edges(rec):
-            xc = 16 * pxa + (16 if ea > 0 else 0)
-            yc = 16 * pya + (16 if eb > 0 else 0)
-            band = band & (ea * xc + eb * yc + ec >= 0)
-
-        # the extent along the minor axis, which the edge tests alone miss next to the moved caps
         if rec.x_major:
-            major, minor, d_major, d_minor, cells = a.X, a.Y, b.X - a.X, b.Y - a.Y, pya
+            u0, v0, u1, v1, cu, cv = a.X, a.Y, b.X, b.Y, 16 * pxa, 16 * pya
         else:
-            major, minor, d_major, d_minor, cells = a.Y, a.X, b.Y - a.Y, b.X - a.X, pxa
-        sign = 1 if d_major > 0 else -1
-        caps = (-8 * sign, d_major + 8 * sign)
-        centre = [minor + Fraction(d_minor * c, d_major) for c in caps]
-        low, high = math.ceil(min(centre) - h), math.floor(max(centre) + h)
-        band = band & (16 * cells + 16 >= low) & (16 * cells <= high)
+            u0, v0, u1, v1, cu, cv = a.Y, a.X, b.Y, b.X, 16 * pya, 16 * pxa
+        du, dv = u1 - u0, v1 - v0
+        sign = 1 if du > 0 else -1
+        band = (cu < max(u0, u1)) & (cu + 16 > min(u0, u1))
+        band = band & (2 * cv < 2 * max(v0, v1) + w) & (2 * (cv + 16) > 2 * min(v0, v1) - w)
+        corners = [sign * (du * (cv + j - v0) - dv * (cu + i - u0)) for i in (0, 16) for j in (0, 16)]
+        tmax, tmin = np.maximum.reduce(corners), np.minimum.reduce(corners)
+        band = band & (2 * tmax + w * abs(du) > 0) & (w * abs(du) - 2 * tmin > 0)
         band = band & self._stipple(rec, pxa[:, :, None], pya[:, :, None])[:, :, 0]
         return np.broadcast_to(band[:, :, None], band.shape + (4,)).copy()
 

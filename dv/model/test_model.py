@@ -7,7 +7,7 @@ import pytest
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from mdr_model import Model, clip_box, gradient, mul255, polygon_area, recip, unorm8  # noqa: E402
+from mdr_model import Model, Vertex, clip_box, gradient, mul255, polygon_area, recip, unorm8  # noqa: E402
 from ring import (TARGET_BASE, TOPO_LINE_STRIP, TOPO_LINES, TOPO_TRI_FAN, TOPO_TRI_STRIP, TOPO_TRIS,  # noqa: E402
                   DrawState, PassLayout, Scene, Vtx, f32_bits, target_image)
 from sig import region_bytes, region_signatures  # noqa: E402
@@ -619,18 +619,51 @@ def test_hiz_stencil_and_late_draws():
     assert dropped([(depth_state(LESS), HALF_UP, 100), (depth_state(LESS), HALF_DOWN, 100), probe]) == 1
 
 
-def test_hiz_smooth_line_widened_band():
-    # The ideal band of this horizontal line covers pixel rows 8 and 9, in block row 1 only, and its widened
-    # band (half width 24) reaches rows 7 to 10, so block (0, 0) takes part as well.
+def smooth_drops(u0, v0, u1, v1, width, x_major=True):
+    """Blocks that a horizontal or vertical anti-aliased line takes part in, all dropped against depth 0."""
     sc = Scene()
-    layout = PassLayout(width=64, height=64, clear_depth=0)
-    sc.begin_pass(layout, hiz=True)
-    sc.set_state(DrawState(line_mode=2, line_width=16, depth_en=1, depth_func=LESS))
-    sc.draw(TOPO_LINES, [Vtx(0, 0, z=5, raw_xy=(32 * 16, 144 * 16)), Vtx(0, 0, z=5, raw_xy=(96 * 16, 144 * 16))])
+    sc.begin_pass(PassLayout(width=64, height=64, clear_depth=0), hiz=True)
+    sc.set_state(DrawState(line_mode=2, line_width=width, depth_en=1, depth_func=LESS))
+    ends = [(u0, v0), (u1, v1)] if x_major else [(v0, u0), (v1, u1)]
+    sc.draw(TOPO_LINES, [Vtx(0, 0, z=5, raw_xy=(16 * x, 16 * y)) for x, y in ends])
     sc.end_pass()
     sc.fence(1)
-    info = run(sc).passes[0]
-    assert info["hiz_dropped"] == 2 and info["tile_pq"][0] == [1, 2]
+    return run(sc).passes[0]["hiz_dropped"]
+
+
+def test_hiz_smooth_line_fine_mask():
+    # The band (136 - w/2, 136 + w/2) meets pixel row 7, whose open square ends at 128, only when w > 16.
+    assert smooth_drops(32, 136, 96, 136, 16) == 1
+    assert smooth_drops(32, 136, 96, 136, 18) == 2
+    # The span between the ends reaches pixel column 7, in block column 0, only when it starts below 128.
+    assert smooth_drops(128, 200, 200, 200, 16) == 1
+    assert smooth_drops(127, 200, 200, 200, 16) == 2
+    assert smooth_drops(127, 200, 200, 200, 16, x_major=False) == 2
+
+
+@pytest.mark.parametrize("seed", [21, 22])
+def test_hiz_smooth_line_mask_holds_its_coverage(seed):
+    # every pixel with a coverage value lies in the fine mask of the block test
+    rng = random.Random(seed)
+    m = Model(bytearray(16))
+    px, py = np.arange(64), np.arange(64)
+    checked = 0
+    for _ in range(60):
+        x, y = rng.randrange(-256, 1280), rng.randrange(-256, 1280)
+        a = Vertex(16 * x, 16 * y, 0, 0, 1.0, [])
+        b = Vertex(16 * (x + rng.randrange(-400, 400)), 16 * (y + rng.randrange(-400, 400)), 0, 0, 1.0, [])
+        if (a.X, a.Y) == (b.X, b.Y):
+            continue
+        state = DrawState(line_mode=2, line_width=rng.randrange(1, 64))
+        m._s0 = 0
+        rec = m._line(a, b, state, 0, dict(layout=PassLayout(width=64, height=64)))
+        if rec is None:
+            continue
+        _, smooth = m.coverage(rec, px, py)
+        mask = m._band_mask(rec, px, py)[:, :, 0]
+        assert not (smooth > 0)[~mask].any()
+        checked += int((smooth > 0).any())
+    assert checked >= 10
 
 
 def test_hiz_block_range_corners():

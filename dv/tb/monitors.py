@@ -384,6 +384,7 @@ class HizMonitor:
     stands after each pass end, against the model's pass ends."""
 
     NETS = ("hiz_drop", "pass_end", "hiz_dropped_reg")
+    COUNT_MAX = (1 << 31) - 1  # HIZ_DROPPED holds there
     SETTLE = 4                 # edges after reset release before the nets are sampled
 
     def __init__(self, dut, rst, log):
@@ -451,7 +452,7 @@ class HizMonitor:
             if valid != int(completed):
                 self.errors.append(f"{tag}: HIZ_DROPPED valid bit {valid}, expected {int(completed)} for a pass that "
                                    f"{'completed' if completed else 'was aborted'}")
-            if value != pulses:
+            if value != min(pulses, self.COUNT_MAX):
                 self.errors.append(f"{tag}: HIZ_DROPPED count {value}, but hiz_drop pulsed {pulses} times in the pass")
             if completed and pulses != want:
                 self.errors.append(f"{tag}: {pulses} blocks dropped, model {want}")
