@@ -438,11 +438,12 @@ module mdr_interp
   );
 
   // ATTRIBUTE QUEUE
-  // Two single-port RAM banks, even and odd entries, then an output queue of
-  // two entries in flops. A write always wins its bank, and the read waits a
-  // cycle. Read data lands in the output queue the cycle after its read, so the
-  // RAM macros never drive the port and the output ready moves only the read
-  // request, never the enable of the output entries.
+  // Even and odd entries sit in two single-port RAMs, and read data lands in
+  // an output queue of two flop entries, so no macro drives the port. A push
+  // that meets a read in its RAM is held one cycle and written when both have
+  // moved to the other RAM, because a lost read would cost the stream a cycle.
+  // The read decision counts the pop so that two output entries keep up, and
+  // the held entry loads on every push to keep the ready off its enable.
   localparam int unsigned AttrPtrW  = $clog2(AttrDepth);
   localparam int unsigned AttrRows  = AttrDepth / 2;
   localparam int unsigned OutDepth  = 2;
@@ -450,10 +451,14 @@ module mdr_interp
 
   logic [AttrPtrW-1:0]  attr_wr_q;
   logic [AttrPtrW-1:0]  attr_rd_q;
-  logic [AttrPtrW:0]    attr_stored_q;   // written and not yet read
-  logic                 attr_ret_q;      // read data arrives now
+  logic [AttrPtrW:0]    attr_stored_q;     // written and not yet read
+  logic                 attr_ret_q;        // read data arrives now
   logic                 attr_ret_bank_q;
+  logic                 attr_held_q;       // a push waits a cycle behind a read of its RAM
+  logic [AttrPtrW-2:0]  attr_push_row_q;   // last push
+  mdr_attr_quad_t       attr_push_data_q;
   logic                 attr_read;
+  logic                 attr_clash;
   logic                 attr_room;
   logic                 out_in_ready;
   logic [OutCountW-1:0] out_count;
@@ -461,10 +466,10 @@ module mdr_interp
   mdr_attr_quad_t       attr_ret_data;
 
   // A read leaves room for its data, counting the entries on their way and the pop
-  assign attr_room = (OutCountW + 1)'(out_count) + (OutCountW + 1)'(attr_ret_q) <=
-                     (OutCountW + 1)'(OutDepth - 1) + (OutCountW + 1)'(attr_pop);
-  assign attr_read = (attr_stored_q != '0) && attr_room &&
-                     !(persp_valid && (attr_wr_q[0] == attr_rd_q[0]));
+  assign attr_room  = (OutCountW + 1)'(out_count) + (OutCountW + 1)'(attr_ret_q) <=
+                      (OutCountW + 1)'(OutDepth - 1) + (OutCountW + 1)'(attr_pop);
+  assign attr_read  = (attr_stored_q != '0) && attr_room;
+  assign attr_clash = persp_valid && attr_read && (attr_wr_q[0] == attr_rd_q[0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -473,6 +478,7 @@ module mdr_interp
       attr_stored_q   <= '0;
       attr_ret_q      <= 1'b0;
       attr_ret_bank_q <= 1'b0;
+      attr_held_q     <= 1'b0;
     end else begin
       if (persp_valid) begin
         attr_wr_q <= attr_wr_q + 1'b1;
@@ -482,28 +488,44 @@ module mdr_interp
         attr_ret_bank_q <= attr_rd_q[0];
       end
       attr_ret_q    <= attr_read;
-      attr_stored_q <= attr_stored_q + (AttrPtrW + 1)'(persp_valid) - (AttrPtrW + 1)'(attr_read);
+      attr_held_q   <= attr_clash;
+      attr_stored_q <= attr_stored_q + (AttrPtrW + 1)'(attr_held_q) +
+                       (AttrPtrW + 1)'(persp_valid && !attr_clash) - (AttrPtrW + 1)'(attr_read);
+    end
+  end
+
+  // A held entry is the last push, in the RAM that the write pointer has left
+  always_ff @(posedge clk_i) begin
+    if (persp_valid) begin
+      attr_push_row_q  <= attr_wr_q[AttrPtrW-1:1];
+      attr_push_data_q <= persp_attr;
     end
   end
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_attr_bank
-    logic                    bank_write;
-    logic                    bank_read;
-    logic [AttrPtrW-2:0]     bank_row;
+    logic                bank_held;
+    logic                bank_push;
+    logic                bank_read;
+    logic [AttrPtrW-2:0] bank_row;
+    mdr_attr_quad_t      bank_wdata;
 
-    assign bank_write = persp_valid && (attr_wr_q[0] == 1'(bank));
-    assign bank_read  = attr_read && (attr_rd_q[0] == 1'(bank));
-    assign bank_row   = bank_write ? attr_wr_q[AttrPtrW-1:1] : attr_rd_q[AttrPtrW-1:1];
+    assign bank_held  = attr_held_q && (attr_wr_q[0] != bank[0]);
+    assign bank_push  = persp_valid && !attr_clash && (attr_wr_q[0] == bank[0]);
+    assign bank_read  = attr_read && (attr_rd_q[0] == bank[0]);
+    assign bank_row   = bank_held ? attr_push_row_q :
+                        bank_push ? attr_wr_q[AttrPtrW-1:1] :
+                                    attr_rd_q[AttrPtrW-1:1];
+    assign bank_wdata = bank_held ? attr_push_data_q : persp_attr;
 
     mdr_ram_sp #(
       .Words(AttrRows),
       .Width($bits(mdr_attr_quad_t))
     ) u_ram (
       .clk_i  (clk_i),
-      .req_i  (bank_write || bank_read),
-      .we_i   (bank_write),
+      .req_i  (bank_held || bank_push || bank_read),
+      .we_i   (bank_held || bank_push),
       .addr_i (bank_row),
-      .wdata_i(persp_attr),
+      .wdata_i(bank_wdata),
       .wmask_i('1),
       .rdata_o(attr_rdata[bank])
     );
@@ -547,13 +569,17 @@ module mdr_interp
   a_tok_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
     fixed_valid |-> tok_in_ready);
   a_attr_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    persp_valid |-> attr_stored_q < (AttrPtrW + 1)'(AttrDepth));
+    persp_valid |-> 32'(attr_stored_q) + 32'(attr_held_q) < AttrDepth);
   a_tok_credits : assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(tok_cred_q) + 32'(tok_count) <= TokDepth);
   a_attr_credits : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(attr_cred_q) + 32'(attr_stored_q) + 32'(attr_ret_q) + 32'(out_count) <= AttrDepth);
+    32'(attr_cred_q) + 32'(attr_stored_q) + 32'(attr_held_q) + 32'(attr_ret_q) + 32'(out_count) <=
+    AttrDepth);
   a_attr_out_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
     attr_ret_q |-> out_in_ready);
+  // The held write finds its RAM free of the read
+  a_attr_held_free : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    attr_held_q |-> !attr_read || (attr_rd_q[0] == attr_wr_q[0]));
   a_slots_apart : assert property (@(posedge clk_i) disable iff (!rst_ni)
     beat_take && take_prim && in_has_beats |-> fill_slot_q != use_slot_q);
   a_held_untouched : assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -90,6 +90,45 @@ async def test_attr_queue_full(dut):
 
 
 @cocotb.test()
+async def test_attr_queue_dense(dut):
+    """A full attribute queue drains at one entry a clock while quads with gaps push into it."""
+    rnd = random.Random(30)
+    toks, beats, expect = make_stream(rnd, tiles=1, prims=1, quads=(320, 320), ext_rate=1.0,
+                                      nattr=8, near_quads=True)
+    env = Env(dut, 30, in_rate=0.9)
+    await env.start()
+    env.hold_attr = True
+    await env.run(toks, beats, stop_after=200)
+    quads_out = sum(1 for o in env.out if FTOK.get(o, "kind") == TOK_QUAD)
+    assert quads_out == 64 and not env.attr
+
+    # Quads offered to the head and refused, from the release of the attribute stream
+    refused = []
+
+    async def watch_head():
+        while True:
+            await FallingEdge(dut.clk_i)
+            await ReadOnly()
+            if dut.tok_valid_i.value and not dut.tok_ready_o.value:
+                refused.append(env.cycle)
+
+    release = env.cycle + 1
+    watcher = cocotb.start_soon(watch_head())
+    env.hold_attr = False
+    await env.run([], [])
+    watcher.cancel()
+    check(dut, env, expect)
+
+    # Pushes go on with gaps, so they meet reads in both RAMs, and the queue never runs dry
+    popped = set(env.attr_cycles)
+    gaps = [c for c in range(env.attr_cycles[0], env.attr_cycles[-1]) if c not in popped]
+    dut._log.info(f"320 entries from cycle {release} to {env.attr_cycles[-1]}, "
+                  f"{len(gaps)} cycles without one, {len(refused)} refused quads")
+    assert env.attr_cycles[0] == release and not gaps
+    assert not [c for c in refused if c > release]
+
+
+@cocotb.test()
 async def test_reset_mid_traffic(dut):
     """A reset in mid-traffic empties the unit, and a token offered in the first cycle after it is taken."""
     rnd = random.Random(27)
