@@ -254,3 +254,40 @@ The region signatures of release 1.1 were reviewed by one reviewer who had no pa
      - ``test_cmd_proc.test_store_error_after_render_done``, ``test_rast_feat.test_feat_last_store_error``
 
 The review also confirmed that the chained CRC detects the repeated error that per-tile CRCs combined by XOR cancel, and that the data term of the update can be formed per pixel and shared by all regions.
+
+Review of hierarchical depth
+----------------------------
+
+Hierarchical depth, the addition of release 1.2, was reviewed by one reviewer who had no part in the plan and read the requirements, the plan and the released specification. HZ-1 to HZ-4 are that review's findings, each fixed in the plan before the design work.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - HZ-1
+     - An opaque panel narrows all sixteen blocks of a tile, and twenty screen-sized triangles behind it are then dropped block by block. That takes 320 block cycles against an allowance of 6 per primitive, because q would count only the quads that are emitted. Triangles whose depth function never passes against the clear depth do the same.
+     - missed target
+     - q stays the customer's covered quads, those of dropped blocks included. A dropped block takes one cycle against at least one covered quad, so no window grows with the flag set.
+     - ``test_rast_hiz.test_hiz_effect`` (hidden layers and never-passing triangles with the flag set and clear, every window against the bound), the tile-bound monitor in every top-level test
+   * - HZ-2
+     - Rows 0 to 2 and 4 to 7 of a block join a less layer. An anti-aliased line through row 2 has the widened band (rows 1 to 3) in its fine mask and completes the layer, though the smooth stages give row 3 no coverage. A later rectangle behind the layer's bound is dropped where row 3 still holds the clear depth.
+     - data corruption
+     - Coverage that a later stage reduces never joins a layer: anti-aliased lines, also as outline edges. Such primitives still widen the range and can still be dropped on their wider mask.
+     - ``test_rast_hiz.test_hiz_smooth_line``, ``test_raster_hiz.test_late_stencil_smooth``
+   * - HZ-3
+     - A less layer is half full at the clear depth. An early not-equal draw raises one pixel to 0xC00000, but zhi stays at 0xFFFFFF, so nothing empties the layer. The other half completes it and zhi drops to the layer's bound, and a less draw at 0x800000 is dropped where the raised pixel should pass. Late or stencil-on always draws do the same.
+     - data corruption
+     - Every kept block of a draw with depth test and write on whose function can raise depth empties a less-direction layer, whether or not the range changed, and the mirror holds for lowering draws and greater layers.
+     - ``test_rast_hiz.test_hiz_restart_not_equal``, ``test_hiz_restart_not_equal_up``, ``test_hiz_restart_always_late``, ``test_hiz_restart_always_stencil``
+   * - HZ-4
+     - A host abort in tile 5 of a pass. The dropped-block count covers tiles 0 to 4 and a part of tile 5 that depends on cycles, which the transaction model cannot predict.
+     - low
+     - ``HIZ_DROPPED`` carries a valid bit that is set only for a completed pass, and the model checks completed passes.
+     - the hierarchical-depth monitor in every top-level test (every completed pass against the model, valid clear after an abort), ``test_rast_hiz.test_hiz_abort``
+
+The review also confirmed that the corner bounds of a block hold every sample of the block for any sample positions in 1x and 4x draws, and for conservative fill, lines, points and clamped planes, that the rebased plane fits about 60 signed bits, that dropping is sound in late draws, and that one copy of the state in stream order needs no feedback from the depth unit.
