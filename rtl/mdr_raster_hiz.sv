@@ -388,6 +388,30 @@ module mdr_raster_hiz
   a_idle_quiet : assert property (@(posedge clk_i) disable iff (!rst_ni)
     idle_o |-> !out_valid_o);
 
+  // Test plan cover points
+  c_hiz_drop_never : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    drop && (depth_func_q == CmpNever));
+  c_hiz_drop_less : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    drop && (depth_func_q == CmpLess));
+  c_hiz_drop_lequal : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    drop && (depth_func_q == CmpLequal));
+  c_hiz_drop_greater : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    drop && (depth_func_q == CmpGreater));
+  c_hiz_drop_gequal : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    drop && (depth_func_q == CmpGequal));
+  c_hiz_drop_equal : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    drop && (depth_func_q == CmpEqual));
+  c_hiz_narrow_two : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    update && joins && layer_q[index] && (layer_up_q[index] == join_up) && (&next_mask) &&
+    !(&mask_q[index]));
+  c_hiz_restart_unchanged : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    update && layer_q[index] && ((raise && !layer_up_q[index]) || (lower && layer_up_q[index])) &&
+    !(raise && (s1_pmax_q > zhi)) && !(lower && (s1_pmin_q < zlo)));
+  c_hiz_smooth_refused : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    update && smooth_q && layer_ok_q && (raise || lower));
+  c_hiz_back_to_back : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    part && $past(part) && (index == $past(index)));
+
   for (genvar b = 0; b < NumBlocks; b++) begin : g_range
     a_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
       zlo_q[b] <= zhi_q[b]);
