@@ -16,6 +16,7 @@ module mdr_raster_emit
   input  logic [BlkW-1:0]                           in_by_i,
   input  logic [BlockQuads-1:0]                     in_quads_i,
   input  logic [BlockQuads-1:0][SamplesPerQuad-1:0] in_cov_i,
+  input  logic                                      in_drop_i,
   input  logic                                      credit_i,
   output logic                                      out_valid_o,
   output logic [2:0]                                out_kind_o,
@@ -27,7 +28,7 @@ module mdr_raster_emit
 
   logic unused;
 
-  assign unused = ^{in_bx_i, in_by_i, in_quads_i, in_cov_i};
+  assign unused = ^{in_bx_i, in_by_i, in_quads_i, in_cov_i, in_drop_i};
 
   // ISSUE
   // As in the real walk, one item a cycle against the credit, registered. The harness

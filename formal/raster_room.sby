@@ -7,7 +7,7 @@ timeout 900
 smtbmc yices
 
 [script]
-read_slang -D FORMAL --top raster_check mdr_pkg.sv mdr_ring_ptr.sv raster_front_stub.sv raster_coarse_stub.sv raster_fine_stub.sv raster_emit_stub.sv mdr_raster_smooth.sv mdr_raster.sv raster_check.sv
+read_slang -D FORMAL --top raster_check mdr_pkg.sv mdr_ring_ptr.sv raster_front_stub.sv raster_coarse_stub.sv raster_fine_stub.sv mdr_raster_zplane.sv raster_hiz_stub.sv raster_emit_stub.sv mdr_raster_smooth.sv mdr_raster.sv raster_check.sv
 prep -top raster_check
 chformal -remove raster_check/a_source raster_check/a_order raster_check/a_unique
 memory_map
@@ -25,4 +25,6 @@ raster_front_stub.sv
 raster_coarse_stub.sv
 raster_fine_stub.sv
 raster_emit_stub.sv
+../rtl/mdr_raster_zplane.sv
+raster_hiz_stub.sv
 raster_check.sv
