@@ -460,16 +460,20 @@ module mdr_interp
   logic                 attr_read;
   logic                 attr_clash;
   logic                 attr_room;
+  logic                 attr_room_pop;
   logic                 out_in_ready;
   logic [OutCountW-1:0] out_count;
   logic [1:0][$bits(mdr_attr_quad_t)-1:0] attr_rdata;
   mdr_attr_quad_t       attr_ret_data;
 
-  // A read leaves room for its data, counting the entries on their way and the pop
-  assign attr_room  = (OutCountW + 1)'(out_count) + (OutCountW + 1)'(attr_ret_q) <=
-                      (OutCountW + 1)'(OutDepth - 1) + (OutCountW + 1)'(attr_pop);
-  assign attr_read  = (attr_stored_q != '0) && attr_room;
-  assign attr_clash = persp_valid && attr_read && (attr_wr_q[0] == attr_rd_q[0]);
+  // A read leaves room for its data, counting the entries on their way and the
+  // pop. The ready joins last, so that its path to the RAM controls stays short.
+  assign attr_room     = (OutCountW + 1)'(out_count) + (OutCountW + 1)'(attr_ret_q) <=
+                         (OutCountW + 1)'(OutDepth - 1);
+  assign attr_room_pop = ((OutCountW + 1)'(out_count) + (OutCountW + 1)'(attr_ret_q) <=
+                          (OutCountW + 1)'(OutDepth)) && attr_valid_o;
+  assign attr_read     = (attr_stored_q != '0) && (attr_room || (attr_room_pop && attr_ready_i));
+  assign attr_clash    = persp_valid && attr_read && (attr_wr_q[0] == attr_rd_q[0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -502,19 +506,21 @@ module mdr_interp
     end
   end
 
+  // A read takes its RAM from a push there. The write side of each RAM is
+  // settled from registers and the push, and the read alone selects late.
   for (genvar bank = 0; bank < 2; bank++) begin : g_attr_bank
-    logic                bank_held;
-    logic                bank_push;
+    logic                bank_held;   // the RAM that a held entry goes to
+    logic                bank_write;
     logic                bank_read;
+    logic [AttrPtrW-2:0] write_row;
     logic [AttrPtrW-2:0] bank_row;
     mdr_attr_quad_t      bank_wdata;
 
-    assign bank_held  = attr_held_q && (attr_wr_q[0] != bank[0]);
-    assign bank_push  = persp_valid && !attr_clash && (attr_wr_q[0] == bank[0]);
+    assign bank_held  = attr_wr_q[0] != bank[0];
+    assign bank_write = bank_held ? attr_held_q : persp_valid;
     assign bank_read  = attr_read && (attr_rd_q[0] == bank[0]);
-    assign bank_row   = bank_held ? attr_push_row_q :
-                        bank_push ? attr_wr_q[AttrPtrW-1:1] :
-                                    attr_rd_q[AttrPtrW-1:1];
+    assign write_row  = bank_held ? attr_push_row_q : attr_wr_q[AttrPtrW-1:1];
+    assign bank_row   = bank_read ? attr_rd_q[AttrPtrW-1:1] : write_row;
     assign bank_wdata = bank_held ? attr_push_data_q : persp_attr;
 
     mdr_ram_sp #(
@@ -522,8 +528,8 @@ module mdr_interp
       .Width($bits(mdr_attr_quad_t))
     ) u_ram (
       .clk_i  (clk_i),
-      .req_i  (bank_held || bank_push || bank_read),
-      .we_i   (bank_held || bank_push),
+      .req_i  (bank_write || bank_read),
+      .we_i   (bank_write && !bank_read),
       .addr_i (bank_row),
       .wdata_i(bank_wdata),
       .wmask_i('1),
