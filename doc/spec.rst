@@ -333,7 +333,7 @@ A primitive is binned to tile T, covering pixels ``[32*tx, 32*tx+31] x [32*ty, 3
 Render-time bound
 -----------------
 
-Each tile's render window opens when the rasterizer starts the tile, which is when it passes the tile-begin token on to the interpolator behind the last quad of the tile before, and closes when its last color write is accepted by the tile buffer (the tile-end handshake). The rasterizer takes the token into its input queue earlier and prepares the tile's first primitives while the tile before drains, so that work is outside the window like the list and record prefetch. With p primitives binned to the tile and q quads with non-zero coverage that the rasterizer emits for it with hierarchical depth off, the window is at most ``64 + 6*p + q`` cycles, measured with memory of 40 cycles latency and no backpressure and a shading stage that accepts a quad every cycle and returns it 16 cycles later.
+Each tile's render window opens when the rasterizer starts the tile, which is when it passes the tile-begin token on to the interpolator behind the last quad of the tile before, and closes when its last color write is accepted by the tile buffer (the tile-end handshake). The rasterizer holds the token while the color unit has a backlog, so work that a stall left behind drains down to a fixed level before the window opens (see Rasterizer). The rasterizer takes the token into its input queue earlier and prepares the tile's first primitives while the tile before drains, so that work is outside the window like the list and record prefetch. With p primitives binned to the tile and q quads with non-zero coverage that the rasterizer emits for it with hierarchical depth off, the window is at most ``64 + 6*p + q`` cycles, measured with memory of 40 cycles latency and no backpressure and a shading stage that accepts a quad every cycle and returns it 16 cycles later.
 
 With hierarchical depth on, q still counts the quads of dropped blocks. A dropped block takes one cycle of the quad walk where its quads took at least one each, so no window grows with the flag set.
 
@@ -493,6 +493,10 @@ A block carries only its edge values at the block origin and its pixel mask. The
 Tokens other than quads leave their payload (tile info, draw state or primitive data) in an eight-entry table when they are admitted, so at most eight of them are inside the rasterizer at a time, not counting the dropped copies of empty tiles that have already left. The smooth stages read a line's data there as its primitive token passes, and the output reads the payload of the token at the head of the output queue. The smooth stages divide the band area by the major-axis length as the header's inverse length times the secant of the line's angle, which a table gives from the cosine (the major-axis length times the inverse length).
 
 A tile-begin token is offered to the interpolator only once the item behind it is in the output queue, so a tile starts with its first token ready also when no tile precedes it.
+
+The token also waits while the color unit's in-order queue holds more than 32 items, half of its 64 entries. A shading stage that returns every quad 16 cycles later keeps 16 to 20 entries in use, so in nominal operation the token is not held. After a shading stall the queue drains to 32 items first, and the window of an empty tile behind it then takes about 36 cycles, well inside its 64. The level reaches the rasterizer two cycles late, through a register in the color unit and one at the rasterizer's input. The wait cannot deadlock, because the queue drains without further tokens from the rasterizer, and a token already offered stays offered. During an abort the token does not wait.
+
+The held token still opens its window before the window before it closes, so the gap bound ``G`` is unchanged. When the token leaves, the queue still holds at least 30 items, all of earlier tiles, and the tile end of the tile before is among them or behind them.
 
 An empty tile takes a short path when nothing admitted before it is still on its way out. When a tile-end token is admitted at most two cycles after its tile-begin token, and every token admitted before the begin is already in the output queue, the begin is written to the output queue in the cycle the end is admitted and the end in the next cycle. The begin is then offered two cycles after its end is admitted, against thirteen on the long path. Copies of the two tokens still run through the front end and the coarse, fine and quad-walk stages, which keeps their flow unchanged, and are dropped where the smooth stages take them. A tile with primitives always sends its begin token through every stage, so its window opens as before.
 

@@ -130,6 +130,7 @@ module color_check
   mdr_color_item_t  out;
   mdr_color_quad_t  out_quad;
   logic             dispatch_idle;
+  logic             backlog;
   logic             seq_idle;
   logic             idle;
 
@@ -342,6 +343,7 @@ module color_check
     .queue_valid_o (queue_valid),
     .queue_ready_i (queue_ready),
     .queue_o       (queue),
+    .backlog_o     (backlog),
     .idle_o        (dispatch_idle)
   );
 
@@ -381,6 +383,7 @@ module color_check
   logic late_ok;
   logic join_ok;
   logic attr_ok;
+  logic backlog_ok;
 
   assign match     = (out_quad.color[0][OrdW-1:0] == passed_q) && out_quad.cov[0] &&
                      (out_quad.addr.qx == passed_q);
@@ -391,6 +394,7 @@ module color_check
   assign late_ok   = !(late_valid && late_ready) || (late_room && (late_asked_q != late_taken_q));
   assign join_ok   = (late_in_valid && late_in_ready) == (leave && out_quad.late);
   assign attr_ok   = !attr_ready || (attr_valid && (attr_taken_q != ext_taken_q));
+  assign backlog_ok = !backlog || !dispatch_idle;
 
   // PROPERTIES
 `ifdef FORMAL
@@ -403,6 +407,7 @@ module color_check
       a_late   : assert (late_ok);
       a_join   : assert (join_ok);
       a_attr   : assert (attr_ok);
+      a_backlog : assert (backlog_ok);
     end
   end
 
@@ -413,6 +418,7 @@ module color_check
       c_busy : cover (OrdW'(taken_q - passed_q) == OrdW'(8));
       c_late : cover (late_asked_q == OrdW'(3) && passed_q == OrdW'(2));
       c_flow : cover (passed_q == OrdW'(4));
+      c_backlog : cover (backlog && leave);
     end
   end
 `endif
@@ -431,6 +437,8 @@ module color_check
     (late_in_valid && late_in_ready) == (leave && out_quad.late));
   a_attr : assert property (@(posedge clk_i) disable iff (!rst_ni)
     attr_ready |-> attr_valid && attr_taken_q != ext_taken_q);
+  a_backlog : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    backlog |-> !dispatch_idle);
 `endif
 
 endmodule

@@ -16,6 +16,7 @@ module raster_check
   input logic       mark_token,    // track this token
   input logic       abort,
   input logic       ready,
+  input logic       backlog,       // the color unit's queue is past its level
   input logic       coarse_go,     // read by the stage stand-ins
   input logic       coarse_more,
   input logic       fine_keep,
@@ -42,6 +43,7 @@ module raster_check
   logic        mark_token;
   logic        abort;
   logic        ready;
+  logic        backlog;
   int unsigned cycle = 0;
   int unsigned tracked = 0;
   int unsigned bypassed = 0;
@@ -90,6 +92,7 @@ module raster_check
     mark_token = ($urandom_range(3) == 0);
     abort      = ($urandom_range(255) == 0);
     ready      = ($urandom_range(3) != 0) ^ (cycle[8:7] == 2'd2);
+    backlog    = (cycle[6:4] == 3'd5) || ($urandom_range(7) == 0);
     cycle = cycle + 1;
     if (cycle == 4) begin
       rst_ni = 1'b1;
@@ -195,6 +198,7 @@ module raster_check
     .out_valid_o     (out_valid),
     .out_ready_i     (ready),
     .out_o           (out),
+    .color_backlog_i (backlog),
     .tile_begin_o    (tile_begin),
     .tile_begin_idx_o(tile_begin_idx),
     .idle_o          (idle)
@@ -299,17 +303,21 @@ module raster_check
 
 `ifdef COVER
   // Reached within the proof depth: a bypass behind a tile with a primitive, a dead
-  // copy dropped while a token is tracked, and a tracked tile end out after a bypass
+  // copy dropped while a token is tracked, a tracked tile end out after a bypass, and
+  // a tile begin out after the color backlog held it
   logic seen_prim_q;
   logic seen_bypass_q;
+  logic seen_held_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seen_prim_q   <= 1'b0;
       seen_bypass_q <= 1'b0;
+      seen_held_q   <= 1'b0;
     end else begin
       seen_prim_q   <= seen_prim_q || (accept && (tok.kind == TokPrim));
       seen_bypass_q <= seen_bypass_q || u_raster.bypass;
+      seen_held_q   <= seen_held_q || (u_raster.head_wait && u_raster.head_more);
     end
   end
 
@@ -318,6 +326,7 @@ module raster_check
       c_bypass_late  : cover (u_raster.bypass && seen_prim_q);
       c_dead_tracked : cover (u_raster.u_smooth.dead_drop && armed_q);
       c_end_out      : cover (leave && at_head && (out.kind == TokTileEnd) && seen_bypass_q);
+      c_held_begin   : cover (leave && (out.kind == TokTileBegin) && seen_held_q);
     end
   end
 `endif

@@ -45,6 +45,7 @@ module mdr_color
   input  logic                      tile_end_ready_i,
   output mdr_tile_info_t            tile_end_o,
 
+  output logic                      backlog_o,   // the rasterizer holds its next tile begin
   output logic                      idle_o
 );
 
@@ -72,6 +73,7 @@ module mdr_color
     .queue_valid_o (queue_valid),
     .queue_ready_i (queue_ready),
     .queue_o       (queue),
+    .backlog_o     (backlog_o),
     .idle_o        (dispatch_idle)
   );
 

@@ -27,6 +27,7 @@ module mdr_color_dispatch
   input  logic             queue_ready_i,
   output mdr_color_entry_t queue_o,
 
+  output logic             backlog_o,   // the in-order queue holds more than BacklogLevel items
   output logic             idle_o
 );
 
@@ -40,6 +41,11 @@ module mdr_color_dispatch
   localparam int unsigned BlendW    = 96;
   localparam int unsigned ItemDataW = $bits(mdr_color_quad_t);
   localparam int unsigned AlphaLsb  = 24;
+  // Half the queue. A shading stage that returns every quad 16 cycles later keeps
+  // 16 to 20 entries in use, so the rasterizer's next tile begin is not held in
+  // nominal operation, and a backlog down to this level drains inside the 64
+  // cycles of an empty tile's window.
+  localparam int unsigned BacklogLevel = Depth / 2;
 
   function automatic logic [7:0] mul255(input logic [7:0] a, input logic [7:0] b);
     logic [15:0] t;
@@ -252,6 +258,20 @@ module mdr_color_dispatch
     .count_o    (count)
   );
 
+  // BACKLOG
+  // Registered here, and once more at the rasterizer, which is far away
+  logic backlog_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      backlog_q <= 1'b0;
+    end else begin
+      backlog_q <= (count > CountW'(BacklogLevel));
+    end
+  end
+
+  assign backlog_o = backlog_q;
+
   assign idle_o = (count == '0) && (send_count == '0);
 
   // ASSERTIONS
@@ -275,6 +295,8 @@ module mdr_color_dispatch
     fire && is_quad && quad.late |-> late_z_q);
   a_push_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
     push |-> room);
+  a_backlog_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    backlog_o |-> !idle_o);
 `endif
 
 endmodule

@@ -749,6 +749,7 @@ module mdr_rast
   logic [TileIdxW-1:0] tile_win_open_idx;
   // verilator lint_on UNUSEDSIGNAL
   logic      rast_idle;
+  logic      color_backlog;
 
   mdr_raster #(
     .Cfg(Cfg)
@@ -763,6 +764,7 @@ module mdr_rast
     .out_valid_o     (rtok_valid_s),
     .out_ready_i     (rtok_ready_s),
     .out_o           (rtok_s),
+    .color_backlog_i (color_backlog),
     .tile_begin_o    (tile_win_open),
     .tile_begin_idx_o(tile_win_open_idx),
     .hiz_drop_o      (hiz_drop),
@@ -975,6 +977,7 @@ module mdr_rast
     .tile_end_valid_o(tile_end_valid),
     .tile_end_ready_i(tile_end_ready),
     .tile_end_o      (tile_end),
+    .backlog_o       (color_backlog),
     .idle_o          (color_idle)
   );
 

@@ -20,6 +20,7 @@ module mdr_raster
   output logic                out_valid_o,
   input  logic                out_ready_i,
   output mdr_rtok_t           out_o,
+  input  logic                color_backlog_i,  // hold the next tile begin
   output logic                tile_begin_o,
   output logic [TileIdxW-1:0] tile_begin_idx_o,
   output logic                hiz_drop_o,     // one block dropped by hierarchical depth
@@ -550,17 +551,26 @@ module mdr_raster
   // table. During abort a quad not yet offered is dropped at the head. A tile begin
   // waits until the item behind it has arrived, so the tile starts with its first
   // token ready, as it does when it follows the tile before.
+  //
+  // A tile begin also waits while the color unit reports a backlog, so the work of
+  // the tile before drains ahead of the new window. The backlog moves only the same
+  // read side. This cannot deadlock, because the color unit's queue empties without
+  // further tokens from here: its items wait only for attributes already on their
+  // way, shading returns, late depth responses and tile-buffer writes. A begin
+  // already offered stays offered, and an abort does not wait.
   logic           head_token;
   logic           head_wait;
   logic           head_drop;
   logic           hold_q;
+  logic           backlog_q;
   // verilator lint_off UNUSEDSIGNAL
   // The tile window event reports the index only
   mdr_tile_info_t head_tile;
   // verilator lint_on UNUSEDSIGNAL
 
   assign head_token  = (head_kind != TokQuad);
-  assign head_wait   = (head_kind == TokTileBegin) && !head_more;
+  assign head_wait   = (head_kind == TokTileBegin) &&
+                       (!head_more || (backlog_q && !hold_q && !abort_i));
   assign head_drop   = head_valid && !head_token && abort_i && !hold_q;
   assign out_valid_o = head_valid && !head_drop && !head_wait;
   assign head_pop    = (out_valid_o && out_ready_i) || head_drop;
@@ -579,9 +589,11 @@ module mdr_raster
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_q <= 1'b0;
+      hold_q    <= 1'b0;
+      backlog_q <= 1'b0;
     end else begin
-      hold_q <= out_valid_o && !out_ready_i;
+      hold_q    <= out_valid_o && !out_ready_i;
+      backlog_q <= color_backlog_i;
     end
   end
 
@@ -606,6 +618,8 @@ module mdr_raster
     tile_begin_o |-> out_valid_o && out_ready_i);
   a_begin_followed : assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_valid_o && (head_kind == TokTileBegin) |-> head_more);
+  a_begin_backlog : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o && (head_kind == TokTileBegin) && !hold_q && !abort_i |-> !backlog_q);
   a_quad_covered : assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_valid_o && !head_token |-> (head_quad.cov != '0));
   a_token_count : assert property (@(posedge clk_i) disable iff (!rst_ni)

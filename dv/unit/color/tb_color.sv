@@ -38,6 +38,7 @@ module tb_color
   input  logic                                tile_end_ready_i,
   output logic [$bits(mdr_tile_info_t)-1:0]   tile_end_o,
 
+  output logic                                backlog_o,
   output logic                                idle_o
 );
 
@@ -99,6 +100,7 @@ module tb_color
     .tile_end_valid_o(tile_end_valid_o),
     .tile_end_ready_i(tile_end_ready_i),
     .tile_end_o      (tile_end),
+    .backlog_o       (backlog_o),
     .idle_o          (idle_o)
   );
 

@@ -147,6 +147,8 @@ class Bench:
         self.end_cycles = []
         self.abort_cycle = None
         self.worst_smooth = 0.0
+        self.backlog = 0
+        self.backlog_trace = []
 
     async def start(self):
         dut = self.dut
@@ -156,6 +158,7 @@ class Bench:
         dut.tok_valid_i.value = 0
         dut.tok_i.value = 0
         dut.out_ready_i.value = 0
+        dut.color_backlog_i.value = 0
         dut.pass_i.value = pack_pass(self.rects, self.hiz, self.clear_depth)
         await ClockCycles(dut.clk_i, 3)
         await ReadOnly()
@@ -173,6 +176,8 @@ class Bench:
         while True:
             ready = 1 if self.rng.random() < self.ready_prob else 0
             dut.out_ready_i.value = ready
+            dut.color_backlog_i.value = self.backlog
+            self.backlog_trace.append(self.backlog)
             await ReadOnly()
             self.drops += int(dut.hiz_drop_o.value)
             if int(dut.tile_begin_o.value):
@@ -1029,6 +1034,69 @@ async def test_empty_tile_output_full(dut):
 # HIERARCHICAL DEPTH
 
 CLEAR_FAR = (1 << 24) - 1
+
+
+# COLOR BACKLOG
+
+@cocotb.test()
+async def test_backlog_holds_begin(dut):
+    """A tile begin waits while the color unit reports a backlog, the tokens ahead of it go on, and the stream stays in order."""
+    rng = random.Random(151)
+    tiles = []
+    for t in range(3):
+        tx, ty = 10 + t, 6
+        prims = [make_tri([rand_vert(rng, tx, ty, 300) for _ in range(3)], seq=k) for k in range(3)]
+        tiles.append((tx, ty, rm.pack_draw(), [p for p in prims if p is not None]))
+    tiles += empty_tiles(13, 2, 6)
+    start_clock(dut)
+    bench = Bench(dut)
+    await bench.start()
+    toks, expect, _ = build_stream(tiles)
+
+    # The first begin is held from the start, each later one from the begin before it
+    # until its tile has ended, and one hold runs long enough to stall the input
+    bench.backlog = 1
+    send = cocotb.start_soon(bench.send(toks))
+    releases = []
+    flowed = []
+    for t in range(len(tiles)):
+        while len(bench.end_cycles) < t:
+            await RisingEdge(dut.clk_i)
+        await ClockCycles(dut.clk_i, 200 if t == 2 else 20)
+        assert len(bench.begin_cycles) == t, f'tile {t}: begin offered during a backlog'
+        releases.append(bench.cycle)
+        bench.backlog = 0
+        while len(bench.begin_cycles) <= t:
+            await RisingEdge(dut.clk_i)
+        bench.backlog = 1
+        flowed.append(len(bench.out))
+    bench.backlog = 0
+    await send
+    await bench.drain(len(expect), settle=BYPASS_SETTLE)
+    check_stream(bench, expect, bench.rects)
+
+    for t, cycle in enumerate(bench.begin_cycles):
+        assert bench.backlog_trace[cycle - 1] == 0, f'tile {t}: begin out at cycle {cycle} behind a backlog'
+        delay = cycle - releases[t]
+        assert delay <= 2, f'tile {t}: begin out {delay} cycles after the backlog fell'
+    quads = [sum(1 for tok in bench.out[:flowed[t + 1]] if tok['kind'] == TOK_QUAD) for t in range(2)]
+    assert 0 < quads[0] < quads[1], f'quads out by the second and third begins {quads}, expected them to flow'
+    bench.stop()
+
+    # An abort does not wait for the backlog
+    bench = Bench(dut, ready_prob=0.5, seed=43)
+    await bench.start()
+    bench.backlog = 1
+    toks, expect, _ = build_stream(tiles)
+    send = cocotb.start_soon(bench.send(toks))
+    await ClockCycles(dut.clk_i, 30)
+    dut.abort_i.value = 1
+    await send
+    await bench.drain(len(expect), settle=BYPASS_SETTLE)
+    check_stream(bench, expect, bench.rects, aborted=True)
+    await RisingEdge(dut.clk_i)
+    dut.abort_i.value = 0
+    bench.stop()
 
 
 def with_plane(prim, z0, gx=0, gy=0, draw=None, slot=None):
