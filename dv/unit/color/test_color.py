@@ -436,10 +436,21 @@ async def test_full_tag_fifo(dut):
         await ClockCycles(dut.clk_i, 400)
         env.hold_returns = False
 
+    # The backlog output follows the count of the cycle before: more than half the entries
+    backlog_wrong = []
+    backlog_seen = set()
+
     async def watch():
+        count_before = 0
         while True:
             await ReadOnly()
-            env.tags_most = max(env.tags_most, int(dut.u_color.u_dispatch.count.value))
+            count = int(dut.u_color.u_dispatch.count.value)
+            backlog = int(dut.backlog_o.value)
+            env.tags_most = max(env.tags_most, count)
+            if backlog != int(count_before > SHADE_IN_FLIGHT // 2):
+                backlog_wrong.append((env.cycle, count_before, backlog))
+            backlog_seen.add(backlog)
+            count_before = count
             await FallingEdge(dut.clk_i)
 
     env.tags_most = 0
@@ -448,6 +459,8 @@ async def test_full_tag_fifo(dut):
     await env.run(stream, plan)
     check(env, plan)
     assert env.tags_most == SHADE_IN_FLIGHT, f"at most {env.tags_most} entries held"
+    assert not backlog_wrong, f"backlog (cycle, count the cycle before, backlog) {backlog_wrong[:4]}"
+    assert backlog_seen == {0, 1}, f"backlog only ever {backlog_seen}"
 
 
 @cocotb.test()
