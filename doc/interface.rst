@@ -245,7 +245,7 @@ The ring is a circular buffer of 16-byte beats in memory at ``RING_BASE``. A com
 
 Topologies: 0 point list, 1 line list, 2 line strip, 3 triangle list, 4 triangle strip, 5 triangle fan.
 
-A command with an unknown opcode, a length that does not match its opcode, ``SET_STATE`` or ``DRAW`` outside a pass, or ``BEGIN_PASS`` or ``SIGNATURE`` inside a pass is a command error. Inside a pass means after ``BEGIN_PASS`` and before that pass's ``END_PASS``. A ``DRAW`` whose draw state differs from the last snapshot of the pass when the table already holds 256 snapshots is a command error too, and so is a ``SIGNATURE`` whose record base has any of bits 5:0 set or whose slot count is not a power of two from 1 to 256 (0 included). Like every command error these abort the pass if one is active and set ``RING_HALT``. Every one of these errors but the full draw-state table is found at the command's header beat, which holds words 0 to 3, and a command refused there changes nothing: a refused ``SET_STATE`` leaves the draw state as it was, and a refused ``SIGNATURE`` leaves the signature configuration and its record count n (below) as they were. While the command processor skips the rest of an aborted pass, it checks a ``SIGNATURE`` only for its length, as it does a ``DRAW`` or ``SET_STATE``. ``FENCE`` and ``NOP`` are legal inside and outside a pass. A fence inside a pass waits for the pass to end.
+A command with an unknown opcode, a length that does not match its opcode, ``SET_STATE`` or ``DRAW`` outside a pass, or ``BEGIN_PASS`` or ``SIGNATURE`` inside a pass is a command error. Inside a pass means after ``BEGIN_PASS`` and before that pass's ``END_PASS``. A ``DRAW`` whose draw state differs from the last snapshot of the pass when the table already holds 256 snapshots is a command error too, and so is a ``SIGNATURE`` whose record base has any of bits 5:0 set or whose slot count is not a power of two from 1 to 256 (0 included). Like every command error these abort the pass if one is active and set ``RING_HALT``. Every one of these errors but the full draw-state table is found at the command's header beat, which holds words 0 to 3, and a command refused there changes nothing: a refused ``SET_STATE`` leaves the draw state as it was, and a refused ``SIGNATURE`` leaves the signature configuration and its record count n (below) as they were. While the command processor skips the rest of an aborted pass, it checks a ``SIGNATURE`` only for its length, as it does a ``DRAW`` or ``SET_STATE``. A ``BEGIN_PASS`` there is a command error, as inside a pass. ``FENCE`` and ``NOP`` are legal inside and outside a pass. A fence inside a pass waits for the pass to end.
 
 Every command behind ``END_PASS`` waits until that pass has ended, and a signature pass ends only after its record is written. A ``SIGNATURE`` behind the ``END_PASS`` of a pass that is still rendering therefore runs after that pass has ended and written its record with the configuration it began with, and an error in any command behind ``END_PASS`` cannot abort the pass before it.
 

@@ -28,14 +28,8 @@ Each row is a failing test, a missed target or a feature not yet built, with its
    * - mutant 32 waived by argument
      - Row 32 of ``make mutants`` (``mdr_line_back``, the per-line registers written on ``in_valid_i || in_first_i``) survives every line setup test and is waived by argument. No test can kill it while the primitive is held at the port. The sequential miter ``dv/mutants/equiv/m32.sby`` proves without bound that every per-line register that can still be read agrees between the two versions and that every read of one finds the same value (tasks ``order`` and ``values``). Its tasks ``stage1``, ``stage2`` and ``outputs``, which carry this through the identical multipliers behind the reads to the record store, were not decided within 600 s each, so the row is not counted as proved.
    * - token order through the rasterizer's empty-tile bypass proved to 18 cycles only
-     - The proof ``raster`` of ``make formal`` checks the order, uniqueness and source of tokens through the bypass to a depth of 18 cycles, with the front end, coarse, fine and quad-walk stages replaced by models that carry only token kinds. The first bypass behind a tile with a primitive is reached only in cycle 18, so the dropped copies of such a tile are checked by the simulator run of the same harness (``tools/formal_sim.sh``) and by ``test_raster``, not by the proof. ``abc pdr`` gave no result within ten minutes and the order properties are not k-inductive at depth 6. The room of the output queue (``raster_room``) is proved without bound.
-   * - window of an empty tile behind a tile with a shading stall
-     - The monitor credits a window with the quads that a nominal shading stage would already have returned when it opens, but not with the items queued behind them in the color unit's in-order queue. A shading stall early in a dense tile leaves such a backlog, which the tile's own window is credited for, and which then drains inside the window of the empty tile behind it. ``test_rast_sig.test_sig_random`` has such a pair (seed 6304, its tenth pass), whose empty tile takes 60 cycles against 64 since the in-order and late queues lost their bubbles. A longer stall can take such a window past 64 with no bubble left in the RTL. We have not built a test that shows it.
-   * - error on a fence write reported into the next pass
-     - The memory arbiter reports a write error about two cycles after its response reaches the client. A fence written behind the end of a pass that gets an error response can therefore have its report land after a ``BEGIN_PASS`` right behind it has started the next pass, which is then aborted with a bus error. No test covers this.
-   * - store error held back past render done, at the top level
-     - A write error that the arbiter holds back behind read errors reported in consecutive cycles now holds the pass end back (``test_cmd_proc.test_store_error_after_render_done``). ``test_rast_feat.test_feat_last_store_error`` checks an error on the last store burst at the top level, but with no read errors in flight, so the report comes before render done there. A top-level case needs ring fetches answered with errors that return with the last store response. No test does this.
-   * - reference model of skipped commands
-     - The model applies a ``SET_STATE`` from the skipped part of an aborted pass and takes a ``SIGNATURE`` there as a command error, where the block only checks framing while it skips. The tests do not depend on either case. The model also leaves a record whose write got an error response in its memory image.
+     - The proof ``raster`` of ``make formal`` checks the order, uniqueness and source of tokens through the bypass to a depth of 18 cycles, with the front end, coarse, fine and quad-walk stages replaced by models that carry only token kinds. The first bypass behind a tile with a primitive is reached only in cycle 21, since the hierarchical-depth stage and its queue added three cycles to the stages, so the dropped copies of such a tile are checked by the simulator run of the same harness (``tools/formal_sim.sh``) and by ``test_raster``, not by the proof. ``abc pdr`` gave no result within ten minutes and the order properties are not k-inductive at depth 6. The room of the output queue (``raster_room``) is proved without bound.
+   * - reference model of a fence inside an aborted pass
+     - The model drops every ``FENCE`` that stands inside an aborted pass. The specification says that a fence read before the abort waits for the pass end and is then written with the abort status. No test has such a fence, because the tests abort in the geometry phase with the fence behind ``END_PASS``.
    * - layout of the top level and of the block as a whole
      - ``make pnr`` lays out all fourteen units at the product configuration. The register slices between the units and at the ports (9,089 registers of two-entry slices with no other logic) and the reset synchronizer belong to the top level and are not laid out, and neither is the block as a whole (1.4 million cells), which is only synthesized.
