@@ -28,7 +28,8 @@ UNIT_OF = [
     ("mdr_beat_buf", "prim_asm"), ("mdr_setup_route", "setup_route"), ("mdr_line_", "line_setup"),
     ("mdr_recip", "recip"), ("mdr_tri_", "tri_setup"), ("mdr_interp_persp", "interp_persp"),
     ("mdr_bin", "binner"), ("mdr_tile_state", "binner"), ("mdr_tile_sched", "tile_sched"),
-    ("mdr_sched_", "tile_sched"), ("mdr_tile_", "tile_buf"), ("mdr_sig", "tile_buf"), ("mdr_raster", "raster"),
+    ("mdr_sched_", "tile_sched"), ("mdr_tile_", "tile_buf"), ("mdr_sig", "tile_buf"), ("mdr_raster_hiz", "raster_hiz"),
+    ("mdr_raster", "raster"), ("mdr_ahead_queue", "ahead_queue"),
     ("mdr_interp", "interp"), ("mdr_depth", "depth"), ("mdr_color", "color"),
 ]
 
