@@ -101,6 +101,18 @@ Test classes
      - ``test_rast_feat.test_feat_lines_tile_corners``, ``test_feat_guard_band_lines``, ``test_feat_points_edges``
    * - hierarchical depth in the model: each depth function at the edges of a range, a layer completed by two triangles, a raising draw between the two halves of a layer, stencil and late draws, the fine mask of an anti-aliased line, random scenes with the flag set and clear
      - ``test_model.test_hiz_*`` (``make test-model``)
+   * - hierarchical depth at the top level: every depth function with front-to-back and back-to-front layers, a hidden layer behind two triangles sharing an edge and behind one that leaves blocks partly uncovered, a widening draw between layers, stencil with keep and with a changing fail operation, late draws with kills, depth write off, clip rectangles, 1x and 4x at programmable positions, lines and points, range boundaries for strict and non-strict functions, the clear depth at 0 and 0xFFFFFF
+     - ``test_rast_hiz.test_hiz_depth_funcs``, ``test_hiz_shared_edge``, ``test_hiz_widening``, ``test_hiz_stencil``, ``test_hiz_late_kills``, ``test_hiz_depth_write_off``, ``test_hiz_clip``, ``test_hiz_msaa``, ``test_hiz_lines_points``, ``test_hiz_range_boundary``, ``test_hiz_clear_ends``
+   * - raising draws (not equal under a less and a greater layer, always in a late draw, always with stencil) between two halves of a layer at the clear depth, an anti-aliased line that completes a layer's fine mask but not its coverage, an abort mid-tile, a reset in mid-pass with a register access in the first cycle after it
+     - ``test_rast_hiz.test_hiz_restart_not_equal``, ``test_hiz_restart_not_equal_up``, ``test_hiz_restart_always_late``, ``test_hiz_restart_always_stencil``, ``test_hiz_smooth_line``, ``test_hiz_abort``, ``test_hiz_reset_mid_pass``
+   * - hidden layers and never-passing triangles with the flag set and clear, and the four quad-rate scenes with the flag set
+     - ``test_rast_hiz.test_hiz_effect``, ``test_hiz_quads_per_clock``, ``test_hiz_quads_per_clock_depth1``, ``test_hiz_quads_per_clock_shaded``, ``test_hiz_quads_per_clock_shaded_depth1``
+   * - the hierarchical-depth stage alone: random tiles against a per-sample depth and stencil buffer written from the specification (a dropped block must hold no sample that would pass or change its stencil) and against the drop rules, every function, layers front to back, planes on the range edges, late draws with kills, stencil, anti-aliased primitives applied in part, flag clear and depth test off, back-to-back blocks of one tile block, abort
+     - ``test_raster_hiz.*`` (``make unit-raster_hiz``)
+   * - a fence error response swept around the ``BEGIN_PASS`` behind it, also with reports held back by read errors, a store error reported after render done in a plain and a signature pass, a shading stall in a dense tile before empty tiles over a sweep of hold lengths and positions, ``SET_STATE`` and ``SIGNATURE`` in the skipped part of an aborted pass
+     - ``test_rast_pass.test_pass_fence_error``, ``test_pass_fence_error_held``, ``test_pass_store_error_held``, ``test_pass_stall_empty_tiles``, ``test_pass_skipped_set_state``, ``test_pass_skipped_signature``
+   * - the read-ahead queue of the depth and color units: order, count and full, a push and a pop in one cycle, the head leaving every cycle with gaps in the input, held pushes, reset
+     - ``test_ahead_queue.*`` (``make unit-ahead_queue``)
    * - anti-aliased lines from guard band to guard band at 30 to 45 degrees, x- and y-major, in the four corner tiles of a 4096x4096 target
      - ``test_raster.test_smooth_guard_band_corners`` (``make unit-raster``)
    * - targets 4096 wide and high, 4095 wide, 1x1 and 33x33
@@ -178,6 +190,16 @@ The coverage run counts these cover properties of ``mdr_rast`` and fails if one 
      - a signature pass ends with a mismatch
    * - ``c_sig_abort``
      - an abort starts in a pass with a signature region enabled
+   * - ``c_hiz_drop_never``, ``c_hiz_drop_less``, ``c_hiz_drop_lequal``, ``c_hiz_drop_greater``, ``c_hiz_drop_gequal``, ``c_hiz_drop_equal``
+     - hierarchical depth drops a block under each depth function that can drop
+   * - ``c_hiz_narrow_two``
+     - a layer that an earlier primitive started is completed by a second one and narrows its block
+   * - ``c_hiz_restart_unchanged``
+     - a raising or lowering draw empties a layer without changing the block's range
+   * - ``c_hiz_smooth_refused``
+     - an anti-aliased line that would otherwise join a layer is kept out of it
+   * - ``c_hiz_back_to_back``
+     - two blocks of one tile block are tested in consecutive cycles
 
 Coverage exclusions
 -------------------
