@@ -21,10 +21,8 @@ Each row is a failing test, a missed target or a feature not yet built, with its
      - An early depth access to a quad with a late access outstanding waits for it instead of being demoted (design review R2-5). The wait is up to one shading round trip where late and early draws meet on a quad.
    * - small triangles with long records
      - A triangle with five to eight external attributes has an 8- to 10-beat record, and one with two or more attributes and attribute ranges a 7- to 14-beat record. A tile of such small triangles can exceed 6 cycles a primitive, because the 16-byte read port needs a cycle for every beat of the record (``test_rast_flow.test_attr_eight_small`` allows this case by name).
-   * - timing at 80 MHz with 1 ns left for layout
-     - ``make synth`` holds 1.0 ns of the 12.5 ns clock back for placement and routing (clock uncertainty 1.25 ns in ``syn/mdr_rast.sdc``) and misses that by 0.08 ns, so the clock is met with 0.92 ns left for layout. The worst paths are the line setup's per-line controls into its products (``s2_q`` to ``u_back.slot_dq_q``) and the rasterizer's anti-aliasing extent (``u_smooth.s3_upper`` to ``s4_extent``), in units this release did not change. An earlier netlist of this release, before the fetch run-ahead and the queue fixes, met the full 1 ns with 0.01 ns to spare, with the interpolator's reciprocal product as its worst path. The figure of release 1.0 was 0.45 ns short. It moves by up to 1 ns between netlists of nearly the same design, because synthesis spends the spare time of every path on area. Every unit laid out on its own meets the clock at both corners (``make pnr``).
    * - mutant survivors
-     - Five drawn rows of ``make mutants`` survive their unit tests. Four are proved equal to the original module by eqy and carry that proof in ``dv/mutants/waivers.tsv``: 14 (``mdr_raster_fine``), 15 (``mdr_bin_cache``), 31 (``mdr_line_back``) and 48 (``mdr_sig``). Row 32 is waived by argument (next row). We read the customer's limit of two waived as counting the survivors without a proof, which is one. Read as counting every survivor, the five exceed it. A row leaves the table only if it does not build or its line is gone, so all five stay.
+     - Nine drawn rows of ``make mutants`` survive their unit tests. Seven are proved equal to the original module by eqy and carry that proof in ``dv/mutants/waivers.tsv``: 14 (``mdr_raster_fine``), 15 (``mdr_bin_cache``), 31 (``mdr_line_back``), 48 (``mdr_sig``), 63 and 67 (``mdr_raster_hiz``) and 64 (``mdr_ahead_queue``, at its default parameters). Rows 32 and 62 are waived by argument (row 32 below; row 62 resets the rasterizer's copy of the color unit's backlog level to 1, which the first clock edge after reset overwrites before any tile begin can reach the output). We read the customer's limit of two waived as counting the survivors without a proof, which are two. Read as counting every survivor, the nine exceed it. A row leaves the table only if it does not build or its line is gone, so all nine stay.
    * - mutant 32 waived by argument
      - Row 32 of ``make mutants`` (``mdr_line_back``, the per-line registers written on ``in_valid_i || in_first_i``) survives every line setup test and is waived by argument. No test can kill it while the primitive is held at the port. The sequential miter ``dv/mutants/equiv/m32.sby`` proves without bound that every per-line register that can still be read agrees between the two versions and that every read of one finds the same value (tasks ``order`` and ``values``). Its tasks ``stage1``, ``stage2`` and ``outputs``, which carry this through the identical multipliers behind the reads to the record store, were not decided within 600 s each, so the row is not counted as proved.
    * - token order through the rasterizer's empty-tile bypass proved to 18 cycles only
