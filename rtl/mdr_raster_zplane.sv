@@ -123,21 +123,16 @@ module mdr_raster_zplane
   // The payload table admits at most Depth tokens, so the queue cannot overflow and has no credit.
   entry_t            entry_q [Depth];
   entry_t            entry_next;
-  logic [PtrW-1:0]   wr_ptr_q;
-  logic [PtrW-1:0]   rd_ptr_q;
-  logic [CountW-1:0] count_q;
+  logic [PtrW-1:0]   wr_idx;
+  logic [PtrW-1:0]   rd_idx;
+  logic [CountW-1:0] count;
+  logic              full;
+  logic              empty;
   logic              push;
   logic              pop;
   logic              load;
   logic              head_valid_q;
   entry_t            head_q;
-
-  function automatic logic [PtrW-1:0] next_ptr(input logic [PtrW-1:0] ptr);
-    if (ptr == PtrW'(Depth - 1)) begin
-      return '0;
-    end
-    return ptr + 1'b1;
-  endfunction
 
   assign push             = valid_q[1];
   assign pop              = load;
@@ -147,35 +142,30 @@ module mdr_raster_zplane
   assign entry_next.gx    = s2_gx;
   assign entry_next.gy    = s2_gy;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
-      count_q  <= '0;
-    end else begin
-      if (push) begin
-        wr_ptr_q <= next_ptr(wr_ptr_q);
-      end
-      if (pop) begin
-        rd_ptr_q <= next_ptr(rd_ptr_q);
-      end
-      if (push && !pop) begin
-        count_q <= count_q + 1'b1;
-      end else if (pop && !push) begin
-        count_q <= count_q - 1'b1;
-      end
-    end
-  end
+  mdr_ring_ptr #(
+    .Depth(Depth)
+  ) u_ptr (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .flush_i (1'b0),
+    .push_i  (push),
+    .pop_i   (pop),
+    .wr_idx_o(wr_idx),
+    .rd_idx_o(rd_idx),
+    .count_o (count),
+    .full_o  (full),
+    .empty_o (empty)
+  );
 
   always_ff @(posedge clk_i) begin
     if (push) begin
-      entry_q[wr_ptr_q] <= entry_next;
+      entry_q[wr_idx] <= entry_next;
     end
   end
 
   // HEAD REGISTER
   // The head leaves a register, so the stage behind does not see the read of the queue.
-  assign load = (count_q != '0) && (!head_valid_q || out_pop_i);
+  assign load = !empty && (!head_valid_q || out_pop_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -189,7 +179,7 @@ module mdr_raster_zplane
 
   always_ff @(posedge clk_i) begin
     if (load) begin
-      head_q <= entry_q[rd_ptr_q];
+      head_q <= entry_q[rd_idx];
     end
   end
 
@@ -197,12 +187,14 @@ module mdr_raster_zplane
   assign out_zbase_o = head_q.zbase;
   assign out_gx_o    = head_q.gx;
   assign out_gy_o    = head_q.gy;
-  assign idle_o      = (count_q == '0) && (valid_q == '0) && !head_valid_q;
+  assign idle_o      = empty && (valid_q == '0) && !head_valid_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_no_overflow : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    push && !pop |-> (count_q != CountW'(Depth)));
+    push && !pop |-> !full);
+  a_count_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    count <= CountW'(Depth));
   a_halves : assert property (@(posedge clk_i) disable iff (!rst_ni)
     valid_q[1] |-> ((PlaneW'(s2_px_hi) <<< HalfW) + PlaneW'(s2_px_lo)) ==
                    (PlaneW'(s2_gx) * PlaneW'($past(s1_dx))));
