@@ -88,10 +88,10 @@ def pack_prim(prim):
 
 def pack_pass(width, height):
     p = Pack()
-    p.add(0, 416 + 1 + 1 + 8 + 24 + 32 + 32 + 32 + 32)
+    p.add(0, 416 + 1 + 1 + 1 + 8 + 24 + 32 + 32 + 32 + 32)
     p.add(height, 13).add(width, 13)
     p.add(0, 16 + 32)
-    assert p.pos == 652
+    assert p.pos == 653
     return p.value
 
 
