@@ -46,6 +46,12 @@ ifeq ($(PNR_TOP),mdr_depth)
 export CORE_UTILIZATION = 35
 endif
 
+# At 45 % global routing of the triangle setup's netlist left 1,750 gcell edges short of tracks,
+# with 1,182 nets to cross the band between its top macros and the die edge.
+ifeq ($(PNR_TOP),mdr_tri_setup)
+export CORE_UTILIZATION = 40
+endif
+
 # The setup router carries three primitive and three record buses (9,192 port bits) around
 # 6,800 cells, so its die is set by the pins: at 45 % the pin placer finds 1,700 places.
 ifeq ($(PNR_TOP),mdr_setup_route)
