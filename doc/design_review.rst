@@ -61,12 +61,12 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A color-load pass with store and load in series takes about 550 cycles a tile turnover, and sparse tiles cannot meet their bound.
      - high
      - The load writes each quad right after the resolve reads it. Record and list reads have priority over loads. Empty tiles of a load pass are neither loaded nor stored, unless they meet an enabled signature region. The load lies outside the window.
-     - ``test_rast_sys.test_sys_color_load_turnover`` (12 tiles, each loaded and stored, 308 cycles from tile to tile against 512 for a store and a load in series, and each load while the tile before is stored. It fails on 5 blended pixels, listed in the known issues), ``test_rast_sys.test_sys_color_load`` (empty tiles), the tile-bound monitor on every tile
+     - ``test_rast_sys.test_sys_color_load_turnover`` (12 tiles, each loaded and stored, 310 cycles from tile to tile on average against 512 for a store and a load in series, and each load while the tile before is stored), ``test_rast_sys.test_sys_color_load`` (empty tiles), the tile-bound monitor on every tile
    * - DR-11
      - A 1-pixel line across a tile touches 7 blocks and covers 14 quads. Fine testing at 4 quads a cycle costs 28 cycles against 20.
      - high
      - The coarse stage tests at least four blocks a cycle and lines visit only blocks along their major axis. The fine stage computes a whole block's quad mask in one cycle and emits only covered quads.
-     - ``test_rast_prim.test_line_seven_blocks`` (an x-major line at 1x and a y-major line at 4x, each over 7 blocks of its tile, 66 of 94 and 70 of 98 cycles)
+     - ``test_rast_prim.test_line_seven_blocks`` (an x-major line at 1x and a y-major line at 4x, each over 7 blocks of its tile, 45 of 94 and 49 of 98 cycles)
    * - DR-12
      - Records holding A, B and C for three edges need at least 475 bits before attributes, so four attributes need 8 beats.
      - high
@@ -76,12 +76,12 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A bin block evicted from the binner's cache and reopened later is written back whole, so stale words overwrite its earlier entries.
      - high
      - The cache keeps a valid bit per word and an eviction writes only the words appended since the block was opened, with byte strobes.
-     - ``test_binner.test_evictions`` (692 blocks written again after eviction), ``test_binner.test_full_block_reopen``
+     - ``test_binner.test_evictions`` (773 blocks written again after eviction), ``test_binner.test_full_block_reopen``
    * - R2-2
      - Blocks with no covered quad still cost a cycle each: a tile inside an exclusive clip rectangle with 20 screen-sized triangles needs 320 cycles against 184.
      - high
      - The coarse stage also rejects blocks outside the enabled clip rectangles, and the fine stage drops blocks with no covered quad before the quad queue, so such blocks cost no cycle.
-     - ``test_rast_sys.test_sys_excl_clip_bound`` (98 of 184 cycles), ``test_raster.test_tile_window``
+     - ``test_rast_sys.test_sys_excl_clip_bound`` (73 of 184 cycles), ``test_raster.test_tile_window``
    * - R2-3
      - A draw state carried over from the previous pass keeps its old slot, which a later draw of the new pass overwrites before rendering.
      - high
@@ -121,7 +121,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A queue held in one single-port RAM takes a push or a pop a cycle, not both, so a full-coverage tile runs at half a quad a clock.
      - high
      - Every RAM queue of the render path keeps alternate entries in two single-port RAMs with a short read-ahead, so a push and a pop proceed in the same cycle.
-     - ``test_rast_sys.test_sys_quads_per_clock`` and its three siblings (0.957 to 0.984 quads a clock), ``test_color.test_rate``, ``test_depth.test_rate``
+     - ``test_rast_sys.test_sys_quads_per_clock`` and its three siblings (0.958 to 0.984 quads a clock), ``test_color.test_rate``, ``test_depth.test_rate``
    * - R3-5
      - With separate pending and bypass queues that hold no tokens, a draw-state token or a tile end can reach the write stage before the shaded quads ahead of it return, so they blend with the next draw's state or miss the tile's store.
      - high

@@ -292,7 +292,7 @@ The signatures are formed by ``mdr_sig`` in the tile buffer. It takes every stor
 2. The CRC data term of each of the four pixels: a fixed XOR matrix of its 32 bits, for its byte position in the beat. The update is linear in the data, so the terms are shared by all regions.
 3. For each region, the state advanced over 128 zero bits by a fixed matrix, XOR the terms of the region's pixels in the beat. A beat with no pixel of the region leaves its state unchanged.
 
-The loop of each state bit is then a few dozen XOR inputs. The last beat of a pass leaves stage 3 long before its write response, so the signatures are stable when the command processor writes the record.
+The loop of each state bit is then a few dozen XOR inputs. The last beat of a pass leaves stage 3 long before its write response, and the states then hold until the next pass starts. The command processor takes the signatures from these states for the record and for the registers at the pass end.
 
 Setup records
 -------------
@@ -398,7 +398,7 @@ In a color-load pass a half is free only once the new tile's load has its last r
     D_i = max(D_(i-1), H_(i-2) + R_(i-1)) + T_issue + L + S_i + R_i + K      last load beat
     F_i = max(E_(i-2) + T_issue, D_i)                                         half free
 
-For ``i = 1`` the second term of ``D_1`` is ``R_0`` and ``F_1 = D_1``. Each load of a pass whose tiles hold many primitives takes at least ``T_issue + L + S + R + K`` cycles of the port, 470 for whole tiles of 20 primitives with records of 6 beats, where the windows and stores alone would allow ``max(A + G, T_hand + S + L)``, 358 cycles. For 16 such tiles the bound is 8,136 cycles, against 6,002 without the read-port chain, and ``test_rast_phase.test_phase_load_quads_4x`` measures 6,852.
+For ``i = 1`` the second term of ``D_1`` is ``R_0`` and ``F_1 = D_1``. Each load of a pass whose tiles hold many primitives takes at least ``T_issue + L + S + R + K`` cycles of the port, 470 for whole tiles of 20 primitives with records of 6 beats, where the windows and stores alone would allow ``max(A + G, T_hand + S + L)``, 358 cycles. For 16 such tiles the bound is 8,136 cycles, against 6,002 without the read-port chain, and ``test_rast_phase.test_phase_load_quads_4x`` measures 6,853.
 
 Setup rate
 ~~~~~~~~~~

@@ -209,7 +209,7 @@ Coverage exclusions
 Other checks
 ------------
 
-- ``make formal`` proves fragment order through the color unit, bin-chain integrity, the FIFO wrapper, the AXI burst rules and the order of the rasterizer's tokens through the empty-tile bypass with SymbiYosys (``formal/README.rst``). Three proofs cover the signature unit:
+- ``make formal`` proves fragment order through the color unit, bin-chain integrity, the FIFO wrapper, the AXI burst rules, the order of the rasterizer's tokens through the empty-tile bypass and the token order and drop conditions of the hierarchical-depth stage (``raster_hiz``) with SymbiYosys (``formal/README.rst``). Three proofs cover the signature unit:
 
   - ``sig`` proves without bound (``abc pdr``) that every stored beat steps the region states exactly once and in order, three cycles after the tap. It checks the expected next state in every cycle instead of tracking one beat, because the tracked-beat form stayed undecided.
   - ``sig_crc`` proves without bound that the harness's CRC matrices equal a bit-serial CRC-32 of the beat's 16 bytes with the bytes outside the pixel mask set to zero.

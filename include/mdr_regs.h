@@ -69,7 +69,7 @@
 #define MDR_ERR_INFO_WRITE        (1u << 3)
 #define MDR_ERR_INFO_CLIENT_SHIFT 4
 #define MDR_ERR_INFO_CLIENT_MASK  (0x7u << MDR_ERR_INFO_CLIENT_SHIFT)
-#define MDR_ERR_INFO_SIG_RECORD   0x1Au   /* error response to a signature record: status 2, write, client 1 */
+#define MDR_ERR_INFO_SIG_RECORD   0x1Au   /* error response to a fence or signature record: status 2, write, client 1 */
 
 /* Pass status, in ERR_INFO and in the fence record */
 #define MDR_PASS_DONE           0u
