@@ -86,7 +86,7 @@ With ``stipple_en`` the pixel of a line at major-axis index k (``k = 0`` for the
 Anti-aliased lines
 ~~~~~~~~~~~~~~~~~~
 
-An anti-aliased line is a wide line (half width H) whose pixels get a coverage value instead of sample coverage. Its pixels are those whose square intersects the band of half width ``H + 16`` around the line between the caps extended by 8 subpixels. The coverage of a pixel approximates the area of the pixel square inside the ideal band of width ``line_width`` between the caps, and is given as an 8-bit value (255 full). It must be within 1/16 of the exact area. The coverage multiplies the fragment's alpha before blending: ``a' = mul255(a, cov)``. All four samples of a pixel with non-zero coverage are covered.
+An anti-aliased line is a wide line (half width H) whose pixels get a coverage value instead of sample coverage. Its pixels are those whose square intersects the band of half width ``H + 16`` around the line between the caps extended by 8 subpixels. The coverage of a pixel approximates the area of the pixel square inside the ideal band of width ``line_width`` between the caps, and is given as an 8-bit value (255 full). It must be within 1/16 of the exact area. The coverage multiplies the fragment's alpha before blending: ``a' = mul255(a, cov)``. Only a pixel whose open square passes the three tests of the block test (Hierarchical depth) can get a non-zero coverage, and all four samples of a pixel with non-zero coverage are covered.
 
 Clip rectangles
 ---------------
