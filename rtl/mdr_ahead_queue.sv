@@ -147,6 +147,10 @@ module mdr_ahead_queue #(
   if ((Depth & (Depth - 1)) != 0 || Depth < 4) begin : g_depth_check
     $error("mdr_ahead_queue: Depth must be a power of two of at least 4");
   end
+  // Two entries would let the head leave only every other cycle behind a read in flight
+  if (AheadDepth < 3) begin : g_ahead_check
+    $error("mdr_ahead_queue: AheadDepth must be at least 3 for one read a cycle");
+  end
   a_no_overflow : assert property (@(posedge clk_i) disable iff (!rst_ni)
     in_valid_i |-> (count_q != CountW'(Depth)));
   a_ahead_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
