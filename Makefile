@@ -25,6 +25,7 @@ TOP_TESTS := \
   test_rast_sig \
   test_rast_sig_fault \
   test_rast_hiz \
+  test_rast_hiz_edge \
   test_rast_pass
 
 .PHONY: all lint elab test test-model test-units test-top coverage formal mutants synth pnr gate clean

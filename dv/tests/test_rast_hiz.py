@@ -67,25 +67,22 @@ def drops(func, pmin, pmax, zlo, zhi):
 
 
 def band_pixels(rec, px, py):
-    """Pixels whose closed square meets the widened band of an anti-aliased line."""
+    """Pixels of an anti-aliased line whose open square passes the span, band and side tests."""
     a, b = rec.verts
-    width = rec.half + 16
+    w = rec.state.line_width
+    x, y = 16 * px[None, :], 16 * py[:, None]
     if rec.x_major:
-        major0, minor0, major1, minor1, grid_major, grid_minor = a.X, a.Y, b.X, b.Y, px, py
+        u, v, u0, v0, u1, v1 = x, y, a.X, a.Y, b.X, b.Y
     else:
-        major0, minor0, major1, minor1, grid_major, grid_minor = a.Y, a.X, b.Y, b.X, py, px
-    slope = (minor1 - minor0) / (major1 - major0)
-    low, high = min(major0, major1) - 8, max(major0, major1) + 8
-    out = np.zeros((len(grid_minor), len(grid_major)), dtype=bool)
-    for i, g in enumerate(grid_major):
-        left, right = max(16 * g, low), min(16 * g + 16, high)
-        if left > right:
-            continue
-        ends = (minor0 + slope * (left - major0), minor0 + slope * (right - major0))
-        top, bottom = min(ends) - width, max(ends) + width
-        for j, h in enumerate(grid_minor):
-            out[j, i] = 16 * h <= bottom and 16 * h + 16 >= top
-    return out if rec.x_major else out.T
+        u, v, u0, v0, u1, v1 = y, x, a.Y, a.X, b.Y, b.X
+    du, dv = u1 - u0, v1 - v0
+    sign = 1 if du > 0 else -1
+    span = (u < max(u0, u1)) & (u + 16 > min(u0, u1))
+    band = (2 * v < 2 * max(v0, v1) + w) & (2 * v + 32 > 2 * min(v0, v1) - w)
+    t = [sign * (du * (v + j - v0) - dv * (u + i - u0)) for i in (0, 16) for j in (0, 16)]
+    tmax, tmin = np.maximum.reduce(t), np.minimum.reduce(t)
+    sides = (2 * tmax + w * abs(du) > 0) & (w * abs(du) - 2 * tmin > 0)
+    return span & band & sides
 
 
 def fine_mask(model, rec, layout, tx, ty):
