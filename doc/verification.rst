@@ -101,10 +101,14 @@ Test classes
      - ``test_rast_feat.test_feat_lines_tile_corners``, ``test_feat_guard_band_lines``, ``test_feat_points_edges``
    * - hierarchical depth in the model: each depth function at the edges of a range, a layer completed by two triangles, a raising draw between the two halves of a layer, stencil and late draws, the fine mask of an anti-aliased line, random scenes with the flag set and clear
      - ``test_model.test_hiz_*`` (``make test-model``)
+   * - hierarchical depth in the model against a second implementation of the specification's range, drop, widening and layer rules with fine masks of its own, block ranges checked against every sample of the square, and random scenes of every primitive kind with the flag set and clear giving the same memory image
+     - ``test_hiz_spec.*`` (``make test-model``)
    * - hierarchical depth at the top level: every depth function with front-to-back and back-to-front layers, a hidden layer behind two triangles sharing an edge and behind one that leaves blocks partly uncovered, a widening draw between layers, stencil with keep and with a changing fail operation, late draws with kills, depth write off, clip rectangles, 1x and 4x at programmable positions, lines and points, range boundaries for strict and non-strict functions, the clear depth at 0 and 0xFFFFFF
      - ``test_rast_hiz.test_hiz_depth_funcs``, ``test_hiz_shared_edge``, ``test_hiz_widening``, ``test_hiz_stencil``, ``test_hiz_late_kills``, ``test_hiz_depth_write_off``, ``test_hiz_clip``, ``test_hiz_msaa``, ``test_hiz_lines_points``, ``test_hiz_range_boundary``, ``test_hiz_clear_ends``
    * - raising draws (not equal under a less and a greater layer, always in a late draw, always with stencil) between two halves of a layer at the clear depth, an anti-aliased line that completes a layer's fine mask but not its coverage, an abort mid-tile, a reset in mid-pass with a register access in the first cycle after it
      - ``test_rast_hiz.test_hiz_restart_not_equal``, ``test_hiz_restart_not_equal_up``, ``test_hiz_restart_always_late``, ``test_hiz_restart_always_stencil``, ``test_hiz_smooth_line``, ``test_hiz_abort``, ``test_hiz_reset_mid_pass``
+   * - block ranges at the rounding boundary of each function against flat and sloped layers, planes that clamp at 0 and 0xFFFFFF or start 16,380 pixels away, every sign of the two gradients, points on and beside a layer, blocks partly off screen and split by a clip rectangle, and a random soak of every primitive kind, state and sample count
+     - ``test_rast_hiz_edge.test_hiz_edge_rounding``, ``test_hiz_edge_clamp``, ``test_hiz_edge_signs_points``, ``test_hiz_edge_screen``, ``test_hiz_edge_soak``
    * - hidden layers and never-passing triangles with the flag set and clear, and the four quad-rate scenes with the flag set
      - ``test_rast_hiz.test_hiz_effect``, ``test_hiz_quads_per_clock``, ``test_hiz_quads_per_clock_depth1``, ``test_hiz_quads_per_clock_shaded``, ``test_hiz_quads_per_clock_shaded_depth1``
    * - the hierarchical-depth stage alone: random tiles against a per-sample depth and stencil buffer written from the specification (a dropped block must hold no sample that would pass or change its stencil) and against the drop rules, every function, layers front to back, planes on the range edges, late draws with kills, stencil, anti-aliased primitives applied in part, flag clear and depth test off, back-to-back blocks of one tile block, abort
