@@ -1157,7 +1157,8 @@ class Model:
         end = self.pass_ends[number - 1]
         record = end["record"]
         status = record["status"] if record is not None else end["status"]
-        return status == 0, end["hiz_dropped"]
+        # HIZ_DROPPED saturates at 2^31 - 1
+        return status == 0, min(end["hiz_dropped"], (1 << 31) - 1)
 
 
 def hiz_tile(clear_depth):
