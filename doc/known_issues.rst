@@ -30,4 +30,4 @@ Each row is a failing test, a missed target or a feature not yet built, with its
    * - reference model of a fence inside an aborted pass
      - The model drops every ``FENCE`` that stands inside an aborted pass. The specification says that a fence read before the abort waits for the pass end and is then written with the abort status. No test has such a fence, because the tests abort in the geometry phase with the fence behind ``END_PASS``.
    * - layout of the top level and of the block as a whole
-     - ``make pnr`` lays out all fourteen units at the product configuration. The register slices between the units and at the ports (9,089 registers of two-entry slices with no other logic) and the reset synchronizer belong to the top level and are not laid out, and neither is the block as a whole (1.4 million cells), which is only synthesized.
+     - ``make pnr`` lays out all fourteen units at the product configuration. The register slices between the units and at the ports (9,089 registers of two-entry slices with no other logic) and the reset synchronizer belong to the top level and are not laid out, and neither is the block as a whole (1.5 million cells), which is only synthesized.
