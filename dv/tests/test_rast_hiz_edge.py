@@ -8,12 +8,11 @@ import pyuvm
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
 from mdr_model import gradient, recip  # noqa: E402
-from regs import REG_HIZ_DROPPED  # noqa: E402
 from ring import TOPO_LINE_STRIP, TOPO_LINES, TOPO_POINTS, TOPO_TRIS, DrawState, Vtx  # noqa: E402
 from stimulus import color  # noqa: E402
 from test_rast_hiz import (ALWAYS, CORNERS, EQUAL, FUNC_NAMES, GEQUAL, GREATER, INCR, INVERT, KEEP,  # noqa: E402
-                           LEQUAL, LESS, NEVER, NOTEQUAL, POS4, VALID, Z_MAX, HizTest, block_range,
-                           predict_dropped, rect, state)
+                           LEQUAL, LESS, NEVER, NOTEQUAL, POS4, Z_MAX, HizTest, block_range,
+                           check_dropped, rect, state)
 
 HALF = 1 << 15
 MID = 1 << 23
@@ -115,22 +114,7 @@ def half_fraction(points, xb, yb, which):
 # DROPPED BLOCKS BY THE RULES OF THE SPECIFICATION
 
 async def check_pass(env, info, expect, tag):
-    own = predict_dropped(env.model, info, True)
-    model = info.get("hiz_dropped")
-    word = await env.rd(REG_HIZ_DROPPED)
-    count = word & ~VALID
-    env.log.info(f"{tag}: HIZ_DROPPED {word:#010x}, model predicts {model}, own prediction {own}")
-    if model is None:
-        env._fail(f"{tag}: the model gives no dropped-block count")
-    elif model != own:
-        env._fail(f"{tag}: the model predicts {model} dropped blocks, the specification's rules {own}")
-    want = own if model is None else model
-    if not word & VALID:
-        env._fail(f"{tag}: HIZ_DROPPED {word:#010x} after a completed pass, expected bit 31 set")
-    if count != want:
-        env._fail(f"{tag}: HIZ_DROPPED counts {count} dropped blocks, expected {want}")
-    if expect and not own:
-        env._fail(f"{tag}: the scene was built to drop blocks and the rules drop none")
+    await check_dropped(env, info, True, True if expect else None, tag)
 
 
 # PROBE PASSES
