@@ -213,26 +213,11 @@ module mdr_cmd_sig
     end
   end
 
-  logic [31:0]      rec_status_d;
-  logic [DataW-1:0] w_data_q;
-
-  assign rec_status_d = {valid_q, 4'd0, status_i, compare_q & enable_q, enable_q, mismatch};
-
   always_ff @(posedge clk_i) begin
     if ((state_q == RecIdle) && record_start_i) begin
       addr_q       <= {base_q + (AddrW - BaseLsb)'(slot_q & slot_mask_q), BaseLsb'(0)};
       pass_num_q   <= pass_count_i + 32'd1;
-      rec_status_q <= rec_status_d;
-    end
-  end
-
-  // The signatures arrive from the tile buffer's CRC registers, so each beat is registered here
-  // to keep that route out of the write channel.
-  always_ff @(posedge clk_i) begin
-    if ((state_q == RecIdle) && record_start_i) begin
-      w_data_q <= {values[1], values[0], rec_status_d, pass_count_i + 32'd1};
-    end else if (w_valid_q && wr_rsp_i.w_ready) begin
-      w_data_q <= record[beat_q + 2'd1];
+      rec_status_q <= {valid_q, 4'd0, status_i, compare_q & enable_q, enable_q, mismatch};
     end
   end
 
@@ -248,7 +233,7 @@ module mdr_cmd_sig
   assign wr_req_o.aw_addr  = addr_q;
   assign wr_req_o.aw_len   = 4'(RecordBeats - 1);
   assign wr_req_o.aw_valid = aw_valid_q;
-  assign wr_req_o.w_data   = w_data_q;
+  assign wr_req_o.w_data   = record[beat_q];
   assign wr_req_o.w_strb   = '1;
   assign wr_req_o.w_last   = (beat_q == BeatW'(RecordBeats - 1));
   assign wr_req_o.w_valid  = w_valid_q;
