@@ -1,7 +1,9 @@
 """Runs the top-level tests on Verilator with line and branch coverage and reports the totals."""
+import multiprocessing
 import os
 import re
 import subprocess
+from concurrent.futures import ProcessPoolExecutor
 import sys
 from pathlib import Path
 
@@ -33,21 +35,34 @@ runner.build(
 )
 # The runner hands its own sys.path to the simulator as PYTHONPATH
 sys.path[:0] = [str(root / "dv" / "tb"), str(root / "dv" / "tests")]
+
+
+def run(module):
+    """One test module in a folder of its own, so that the modules run side by side. Each worker is
+    forked with its own copy of the built runner."""
+    run_dir = build / f"run_{module}"
+    run_dir.mkdir(exist_ok=True)
+    produced = run_dir / "coverage.dat"
+    produced.unlink(missing_ok=True)
+    error = None
+    try:
+        runner.test(hdl_toplevel="mdr_rast", test_module=module, build_dir=build, test_dir=run_dir,
+                    plusargs=["+verilator+rand+reset+0"], results_xml=str(build / f"results_{module}.xml"))
+    except RuntimeError as caught:
+        error = str(caught)
+    return module, str(produced) if produced.exists() else None, error
+
+
 data = []
 failed = []
-for module in modules:
-    try:
-        runner.test(hdl_toplevel="mdr_rast", test_module=module, build_dir=build,
-                    test_dir=build, plusargs=["+verilator+rand+reset+0"],
-                    results_xml=str(build / f"results_{module}.xml"))
-    except RuntimeError as error:
-        failed.append(module)
-        print(f"{module}: {error}")
-    produced = build / "coverage.dat"
-    if produced.exists():
-        target = build / f"coverage_{module}.dat"
-        produced.rename(target)
-        data.append(str(target))
+jobs = int(os.environ.get("COVERAGE_JOBS", os.cpu_count() or 2))
+with ProcessPoolExecutor(max_workers=jobs, mp_context=multiprocessing.get_context("fork")) as pool:
+    for module, produced, error in pool.map(run, modules):
+        if error is not None:
+            failed.append(module)
+            print(f"{module}: {error}")
+        if produced is not None:
+            data.append(produced)
 if not data:
     print("no coverage data written")
     sys.exit(1)
