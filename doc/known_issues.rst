@@ -30,6 +30,6 @@ Each row is a failing test, a missed target or a feature not yet built, with its
    * - reference model of a fence inside an aborted pass
      - The model drops every ``FENCE`` that stands inside an aborted pass. The specification says that a fence read before the abort waits for the pass end and is then written with the abort status. No test has such a fence, because the tests abort in the geometry phase with the fence behind ``END_PASS``.
    * - layout of the top level and of the block as a whole
-     - ``make pnr`` lays out all fourteen units at the product configuration. The register slices between the units and at the ports (9,089 registers of two-entry slices with no other logic) and the reset synchronizer belong to the top level and are not laid out, and neither is the block as a whole (1.5 million cells), which is only synthesized.
+     - ``make pnr`` lays out all fourteen units at the product configuration. The register slices between the units and at the ports (9,298 registers of two-entry slices with no other logic) and the reset synchronizer belong to the top level and are not laid out, and neither is the block as a whole (1.5 million cells), which is only synthesized.
    * - signature record data without a register of its own
      - The write data of a signature record runs from the CRC states in the tile buffer through the command processor's beat select and write-channel select to the arbiter's write register, across three units. The unit layouts budget it (3.75 ns at each port of the command processor), and it meets there. A version with each beat registered in the command processor (128 registers) synthesized at full size with the layout reserve missed by 0.41 ns, on the triangle setup's depth gradient product and the interpolator's color plane product, neither of which it touched, against 0.02 ns to spare without it (``make synth``). The register is left out until those two products are cut into two cycles.
