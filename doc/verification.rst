@@ -203,7 +203,7 @@ The coverage run counts these cover properties of ``mdr_rast`` and fails if one 
    * - ``c_hiz_smooth_refused``
      - an anti-aliased line that would otherwise join a layer is kept out of it
    * - ``c_hiz_back_to_back``
-     - two blocks of one tile block are tested in consecutive cycles
+     - two blocks of one tile block are tested within three cycles with no other block between them, as the last block of a primitive and the first block of the next one (consecutive cycles, which only the stage's own bench drives, are counted too)
 
 Coverage exclusions
 -------------------

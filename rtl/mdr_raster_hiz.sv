@@ -409,8 +409,32 @@ module mdr_raster_hiz
     !(raise && (s1_pmax_q > zhi)) && !(lower && (s1_pmin_q < zlo)));
   c_hiz_smooth_refused : cover property (@(posedge clk_i) disable iff (!rst_ni)
     update && smooth_q && layer_ok_q && (raise || lower));
+
+  // Blocks of one tile block with only tokens between them, as the last block of a primitive and
+  // the first of the next one arrive
+  logic [$clog2(NumBlocks)-1:0] last_index_q;
+  logic [1:0]                   since_q;     // cycles since the last block, 3 for none in this tile
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_q <= 2'd3;
+    end else if (part) begin
+      since_q <= 2'd0;
+    end else if (tile_begin) begin
+      since_q <= 2'd3;
+    end else if (since_q != 2'd3) begin
+      since_q <= since_q + 2'd1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (part) begin
+      last_index_q <= index;
+    end
+  end
+
   c_hiz_back_to_back : cover property (@(posedge clk_i) disable iff (!rst_ni)
-    part && $past(part) && (index == $past(index)));
+    part && (since_q != 2'd3) && (index == last_index_q));
 
   for (genvar b = 0; b < NumBlocks; b++) begin : g_range
     a_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
