@@ -18,7 +18,9 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 FIELDS = ["id", "file", "line", "kind", "old", "new", "test"]
-WALL_LIMIT = 300  # seconds a mutant run may take
+# Seconds a mutant run may take. A mutant that stalls the command processor leaves each of its 35
+# tests to run into the bench's cycle watchdog, which took 331 s with eight mutants running at once.
+WALL_LIMIT = 900
 ARGUED_LIMIT = 2  # survivors waived by argument alone
 
 # Unit of each RTL file prefix, and the unit test that exercises it
