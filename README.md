@@ -35,9 +35,10 @@ Mandya-RAST (`mdr_rast`) is a tile-based rasterizer for display processors: tria
 - Perspective-correct binary32 attributes about the vertex with the smallest 1/w, with centroid evaluation and clamping to the vertex range (carried in the record where 1/w spreads widely), external shading with in-order return or Gouraud bypass.
 - Per-sample depth and stencil, early or late. Blending, logic operations and write masks.
 - Double-buffered tile buffer in single-port SRAM macros with fast clear, 4x resolve, and store and load DMA.
+- Hierarchical depth, chosen per pass: a depth range and a sample layer for each 8x8 block of the tile being rasterized, so that a block of a primitive whose samples cannot pass the depth test is dropped in one cycle before its quads reach the interpolator, the shading stage and the depth unit, with the count of dropped blocks in a register.
 - Region signatures for display monitoring: a chained CRC-32 of the stored bytes of up to eight pixel rectangles per pass, written to a ring of 64-byte records and to registers, compared with expected values from the host, with a sticky mismatch mask and interrupt.
 
-The specification is in [doc/spec.rst](doc/spec.rst), the ports, registers and memory formats in [doc/interface.rst](doc/interface.rst), and the register header for software in [include/mdr_regs.h](include/mdr_regs.h). This is release 1.1 (`VERSION`), which adds the region signatures. Its missed figures and limits are listed in [doc/known_issues.rst](doc/known_issues.rst), and the review of the architecture is in [doc/design_review.rst](doc/design_review.rst).
+The specification is in [doc/spec.rst](doc/spec.rst), the ports, registers and memory formats in [doc/interface.rst](doc/interface.rst), and the register header for software in [include/mdr_regs.h](include/mdr_regs.h). This is release 1.2 (`VERSION`), which adds hierarchical depth. Its missed figures and limits are listed in [doc/known_issues.rst](doc/known_issues.rst), and the review of the architecture is in [doc/design_review.rst](doc/design_review.rst).
 
 ## Running
 
@@ -59,33 +60,34 @@ CI runs `bash .ci/run`, which installs the Python packages of `dv/requirements.t
 
 The block is far past 40,000 cells, so `make pnr` lays it out unit by unit: each of its fourteen units at the product configuration. Each unit is synthesized on its own and then placed and routed by the stock OpenROAD flow for IHP SG13G2 with its SRAM macros, at the slow (1.08 V, 125 °C) and fast (1.32 V, -40 °C) corners. Every unit uses the same flow settings (`pnr/config.mk`) and constraints (`pnr/mdr_unit.sdc`): the 12.5 ns clock, and a maximum delay of 3.75 ns and a minimum delay of 0.5 ns on every other input and output, as if a register of the neighbouring unit sat behind each port. Hold repair keeps a margin of 0.2 ns, macros have a halo of 20 um, and a macro grid joins `VDD!`, `VDDARRAY!` and `VSS!` of each SRAM from its Metal4 pins by Metal5 stripes. After detailed routing the flow repairs setup and hold once more on extracted parasitics with the same margin, because the repair before routing times the clock tree on estimated wires. `pnr/check_reports.py` reads the reports of every unit and fails on a missing report or section, an unparsed line, an unrouted net, a DRC violation of the router, negative setup or hold slack at either corner, a max slew, capacitance or fanout violation, or a routed netlist that was not proved equal to its RTL.
 
-Four units have settings of their own in `pnr/config.mk`:
+Five units have settings of their own in `pnr/config.mk`:
 
 - the tile buffer places its 136 macros in rows (`pnr/mdr_tile_buf_macros.tcl`) on a die at 25 % utilization, because placed freely they left a quarter of the die short of vertical tracks,
 - the line setup places its 23 macros in two columns, each facing a channel of its own (`pnr/mdr_line_setup_macros.tcl`), because the macro placer stacked them against the die edges with the channels between them closed,
+- the triangle setup is laid out at 40 % utilization, because at 45 % global routing left 1,750 gcell edges short of tracks,
 - the depth unit is laid out at 35 % utilization, because at 45 % global routing left it 5 gcell edges short of tracks, and at 40 % detailed routing of this version still had 54 to 264 violations after 30 minutes,
 - the setup router, 8,000 cells with 10,728 port bits, gets its die from its pins (1 % utilization), because at 45 % the pin placer finds only 1,700 places.
 
-Left out: the register slices between the units and at the block's ports (9,089 registers of two-entry slices, no other logic) and the reset synchronizer, which belong to the top level, and the block as a whole (1.4 million cells), which is only synthesized.
+Left out: the register slices between the units and at the block's ports (9,298 registers of two-entry slices, no other logic) and the reset synchronizer, which belong to the top level, and the block as a whole (1.5 million cells), which is only synthesized.
 
 | unit | cells after synthesis | cells after layout | SRAM macros | die (mm2) | setup slack slow / fast (ns) | hold slack slow / fast (ns) | router DRC violations | routed netlist equal to RTL | layout time (min) |
 |---|---|---|---|---|---|---|---|---|---|
-| `mdr_cmd_proc` | 27,845 | 41,009 | 0 | 1.19 | 3.43 / 6.43 | 0.36 / 0.21 | 0 | yes | 3 |
+| `mdr_cmd_proc` | 27,682 | 40,659 | 0 | 1.17 | 2.84 / 4.18 | 0.38 / 0.21 | 0 | yes | 3 |
 | `mdr_mem_arb` | 11,219 | 16,291 | 0 | 0.47 | 3.06 / 4.05 | 0.30 / 0.21 | 0 | yes | 2 |
 | `mdr_draw_table` | 29 | 2,279 | 4 | 0.89 | 2.46 / 6.25 | 0.23 / 0.23 | 0 | yes | 2 |
 | `mdr_prim_asm` | 67,167 | 95,651 | 4 | 3.02 | 1.70 / 3.70 | 0.29 / 0.21 | 0 | yes | 7 |
 | `mdr_setup_route` | 7,995 | 11,985 | 0 | 6.66 | 3.29 / 4.15 | 0.55 / 0.20 | 0 | yes | 3 |
-| `mdr_tri_setup` | 239,127 | 292,952 | 31 | 10.00 | 0.43 / 5.55 | 0.53 / 0.22 | 0 | yes | 18 |
-| `mdr_line_setup` | 130,463 | 161,485 | 23 | 6.09 | 0.04 / 5.23 | 0.49 / 0.22 | 0 | yes | 8 |
-| `mdr_binner` | 98,203 | 146,003 | 8 | 12.53 | 0.32 / 3.04 | 0.50 / 0.22 | 0 | yes | 8 |
-| `mdr_tile_sched` | 19,814 | 33,876 | 8 | 1.74 | 1.92 / 3.57 | 0.34 / 0.21 | 0 | yes | 6 |
-| `mdr_raster` | 187,515 | 216,512 | 0 | 5.09 | 1.29 / 3.96 | 0.53 / 0.21 | 0 | yes | 7 |
-| `mdr_interp` | 360,164 | 424,703 | 32 | 13.22 | 0.20 / 3.98 | 0.86 / 0.22 | 0 | yes | 16 |
-| `mdr_depth` | 61,206 | 96,543 | 16 | 5.29 | 0.06 / 3.02 | 0.53 / 0.20 | 0 | yes | 14 |
-| `mdr_color` | 117,477 | 144,068 | 6 | 4.22 | 0.95 / 3.20 | 0.50 / 0.21 | 0 | yes | 10 |
-| `mdr_tile_buf` | 138,952 | 291,763 | 136 | 35.52 | 0.04 / 3.01 | 0.29 / 0.02 | 0 | yes | 41 |
+| `mdr_tri_setup` | 237,892 | 288,745 | 31 | 11.20 | 1.37 / 5.69 | 0.60 / 0.21 | 0 | yes | 32 |
+| `mdr_line_setup` | 128,608 | 159,907 | 23 | 6.05 | 0.05 / 5.21 | 0.51 / 0.20 | 0 | yes | 14 |
+| `mdr_binner` | 97,720 | 142,439 | 8 | 12.51 | 0.72 / 3.08 | 0.47 / 0.21 | 0 | yes | 14 |
+| `mdr_tile_sched` | 21,716 | 38,539 | 10 | 2.04 | 1.74 / 3.56 | 0.39 / 0.21 | 0 | yes | 5 |
+| `mdr_raster` | 236,180 | 283,320 | 0 | 6.87 | 0.70 / 3.78 | 0.36 / 0.21 | 0 | yes | 22 |
+| `mdr_interp` | 366,768 | 438,547 | 32 | 13.55 | 0.42 / 3.82 | 0.72 / 0.22 | 0 | yes | 27 |
+| `mdr_depth` | 62,270 | 99,715 | 16 | 5.32 | 0.78 / 3.11 | 0.66 / 0.21 | 0 | yes | 9 |
+| `mdr_color` | 117,883 | 145,325 | 6 | 4.23 | 0.34 / 3.14 | 0.33 / 0.21 | 0 | yes | 5 |
+| `mdr_tile_buf` | 138,794 | 274,573 | 136 | 35.53 | 0.04 / 2.85 | 0.79 / 0.21 | 0 | yes | 39 |
 
-All figures are from `make pnr`, and the report check passes on all fourteen units. The command processor, arbiter, primitive assembly, tile scheduler, depth, color and tile buffer units were laid out again on the RTL of this version, each after its last RTL change, two to four at a time with one to three cores each (`PNR_CORES`). The other seven were laid out on release 1.0, and since then only the package changed around them, in types that they do not use. Cells after layout count the buffers of timing repair, most of them hold buffers. The routed netlist is proved equal to the synthesized netlist, and that one to the RTL, from a reset. The thinnest setup slack is the tile buffer's, 0.039 ns at the slow corner, then the line setup's, 0.04 ns, and the thinnest hold slack is the tile buffer's, 0.016 ns at the fast corner.
+All figures are from `make pnr`, and the report check passes on all fourteen units. The ten units whose RTL or port types changed in this release were laid out again on its RTL, each after its last RTL change, two to four at a time with two or three cores each (`PNR_CORES`). The arbiter, draw table, primitive assembly and setup router were laid out on earlier releases, and since then only the package changed around them, in types that they do not use. Cells after layout count the buffers of timing repair, most of them hold buffers. The routed netlist is proved equal to the synthesized netlist, and that one to the RTL, from a reset. The thinnest setup slack is the tile buffer's, 0.039 ns at the slow corner on a path from its pass input to the signature unit, then the line setup's, 0.047 ns, and no hold slack is below 0.20 ns, the margin that hold repair keeps. The rasterizer's proof of its synthesized netlist against the RTL took 17 of the 30 minutes allowed.
 
 `make gate` runs the full-size netlist of `make synth` in the simulator, with the kit's cell and SRAM models, from unknown start values. Every valid and ready output and `irq_o` is low in reset and known for the 64 cycles after it, and one frame of two triangles on a 64x64 target renders to the reference model's memory image.
 
@@ -96,44 +98,49 @@ Targets are the customer's. Each figure names the make target that measured it, 
 | target | measured | make target (test) |
 |---|---|---|
 | coverage, depth and Gouraud color bit for bit against the model | every memory image of every test matches | `make test` |
-| every tile within 64 + 6 per primitive + 1 per covered quad | met on every tile of every test (worst margin 4 cycles, 167 of 171) | `make test` |
-| a frame time that can be computed: the gap before every window and every render phase within the specification's bound | met on every complete pass (worst margin 60 cycles, 333 of 393) and before every window (worst margin 5 cycles, 19 of 24, the first window of a pass whose first tile is empty) | `make test` (`test_rast_feat.test_feat_empty_first_tile`, `test_feat_empty_first_tile_color_load`, `test_rast_phase`, `test_rast_sig_fault.test_sig_record_time`) |
+| every tile within 64 + 6 per primitive + 1 per covered quad | met on every tile of every test (worst margin 4 cycles, 167 of 171), with the quads of dropped blocks counted where hierarchical depth is on | `make test` |
+| the window of an empty tile behind a shading stall within the same bound | at most 40 of 64 cycles over 19 cases, with the first or last quad of a dense tile held for up to 400 cycles | `make test` (`test_rast_pass.test_pass_stall_empty_tiles`) |
+| a frame time that can be computed: the gap before every window and every render phase within the specification's bound | met on every complete pass (worst margin 60 cycles, 342 of 402) and before every window (worst margin 5 cycles, 19 of 24, the first window of a pass whose first tile is empty) | `make test` (`test_rast_feat.test_feat_empty_first_tile`, `test_feat_empty_first_tile_color_load`, `test_rast_phase`, `test_rast_sig_fault.test_sig_record_time`) |
 | perspective-correct attributes within the specification's tolerance | met on every test but pixels on the edge between two vertices whose 1/w lie far below the third, where binary32 planes themselves miss it: up to 6.1 times the tolerance at the top level and 10.5 times in the interpolator's bench (listed in the known issues); every value stays within the vertex range | `make test` (`test_rast_persp`, `test_rast_feat.test_feat_perspective_range`, `test_interp_persp.test_spread_two_small`) |
 | 0.9 quads per clock, 4x, depth test and blending, from the first window open to the last color write | 0.984 at depth complexity 3 and 0.973 at depth complexity 1 with Gouraud bypass | `make test` (`test_rast_sys.test_sys_quads_per_clock`, `test_sys_quads_per_clock_depth1`) |
 | the same with external shading at 16 cycles | 0.971 at depth complexity 3 and 0.958 at depth complexity 1 | `make test` (`test_rast_sys.test_sys_quads_per_clock_shaded`, `test_sys_quads_per_clock_shaded_depth1`) |
-| the same on 120 random 4x triangles with external shading, which do not cover their tiles | 0.842 (no target: the triangles leave most quads of a tile empty) | `make test` (`test_rast_flow.test_dense_msaa_blend`) |
+| the same on 120 random 4x triangles with external shading, which do not cover their tiles | 0.841 (no target: the triangles leave most quads of a tile empty) | `make test` (`test_rast_flow.test_dense_msaa_blend`) |
 | a tile store that keeps pace with the render | 16 full tiles stored in 4361 cycles against 16 x 256 beats and a stated drain of 288 | `make test` (`test_tile_buf.test_store_keeps_pace`) |
 | a triangle every 4 cycles into the binner | 3.99 cycles on a strip of constant-color triangles inside one tile; missed with longer records, 5.27 cycles on a Gouraud strip, whose 5-beat records the write port carries at one beat a cycle (listed in the known issues) | `make test` (`test_rast_sys.test_sys_setup_rate_strip`, `test_sys_setup_rate_gouraud`) |
 | the same on scattered tiles | 3.97 cycles on indexed strips of three triangles on scattered tiles, with index and vertex fetch running ahead across restarts and draws (6.26 in release 1.0), and 3.96 cycles in the binner's own testbench when every record misses its cache | `make test` (`test_rast_sys.test_sys_setup_rate_scattered`, `test_binner.test_rate_scattered_misses`) |
 | anti-aliased line coverage within 1/16 of the exact area | largest error 0.0118 | `make test` (`test_raster.test_smooth_lines`) |
-| 90 % of lines and branches, every cover point of the test plan | 93.0 % of lines, 96.8 % of branches, all 16 cover points hit (the signature's region over a tile edge, partial beat at the target edge, mismatch and abort among them) | `make coverage` |
-| proofs of ordering and bin-chain integrity, and of the signature unit's intake | 14 of 14 pass: five unbounded proofs (the signature unit takes every stored beat exactly once and in order, and its CRC matrices equal a bit-serial CRC-32, among them), five bounded (depths in `formal/README.rst`, the rasterizer's token order at 18 cycles, listed in the known issues) and four cover checks | `make formal` |
-| 30 mutants caught | 41 of 46 killed (30 drawn for release 1.0 and 16 over the lines changed since); of the 5 survivors, 4 are proved equivalent by eqy and 1 is waived by argument against a limit of two (listed in the known issues) | `make mutants` |
-| 80 MHz at the slow corner, with 1 ns left for layout | the clock is met, with 0.92 ns of the 1 ns held back for layout left (1,480,897 cells, 138,398 registers); the full 1 ns is missed by 0.08 ns (listed in the known issues) | `make synth` |
-| 80 MHz after layout, slow and fast corners, every net routed, no router DRC violation | met by all fourteen units, each laid out at the product configuration (thinnest setup slack 0.039 ns, hold 0.016 ns) | `make pnr` |
+| 90 % of lines and branches, every cover point of the test plan | 93.1 % of lines, 97.0 % of branches, all 26 cover points hit (a drop under each depth function, a layer narrowed by a second primitive, a layer emptied without a range change, an anti-aliased line kept out of a layer and two blocks of one tile block in a row among them) | `make coverage` |
+| proofs of ordering and bin-chain integrity, of the signature unit's intake and of the hierarchical-depth stage | 15 of 15 pass: six unbounded proofs (the hierarchical-depth stage passes every token exactly once and in order and drops only blocks, the signature unit takes every stored beat exactly once and in order, and its CRC matrices equal a bit-serial CRC-32, among them), five bounded (depths in `formal/README.rst`, the rasterizer's token order at 18 cycles, listed in the known issues) and four cover checks | `make formal` |
+| 30 mutants caught | 50 of 59 killed (30 drawn for release 1.0, 16 over the lines changed for release 1.1 and 13 over those changed since); of the 9 survivors, 7 are proved equivalent by eqy and 2 are waived by argument against a limit of two (listed in the known issues) | `make mutants` |
+| 80 MHz at the slow corner, with 1 ns left for layout | met with the full 1 ns held back and 0.02 ns to spare (1,543,627 cells, 149,020 registers) | `make synth` |
+| 80 MHz after layout, slow and fast corners, every net routed, no router DRC violation | met by all fourteen units, each laid out at the product configuration (thinnest setup slack 0.039 ns, hold 0.20 ns) | `make pnr` |
 | routed netlists equal to their RTL | 14 of 14 proved | `make pnr` |
-| netlist from unknown start values: control outputs known, one frame | every control output known, the frame matches the model (fence at cycle 1708, 0 mismatching words) | `make gate` |
+| netlist from unknown start values: control outputs known, one frame | every control output known, the frame matches the model (fence at cycle 1712, 0 mismatching words) | `make gate` |
 | region signatures of the stored bytes | every record of every test equals zlib's crc32 of the block's own memory image in walk order, and bit-exact content also the model's record; a bit flipped in a tile-buffer SRAM word and a bit stuck in one half on two tiles of a region change the signature and raise the mismatch interrupt | `make test` (`test_rast_sig`, `test_rast_sig_fault.test_sig_bit_flip`, `test_sig_stuck_bit`) |
 | the record written and the pass ended within the specification's 60 cycles of the last store response | record response at 55 cycles, pass-end interrupt at 60 | `make test` (`test_rast_sig_fault.test_sig_record_time`) |
 | status of a signature pass fixed at the end of its render phase | a host abort whose write completes up to 3 cycles after the last store response still aborts the pass, later ones are ignored, and record, registers, fence and interrupts agree on every cycle of the sweep | `make test` (`test_rast_sig_fault.test_sig_abort_sweep`) |
+| hierarchical depth: every image the same with the flag set, every dropped block predicted | every memory image of every test matches the model with the flag drawn at random per pass, and `HIZ_DROPPED` of every completed pass equals the model's count and the test's own | `make test` (`test_rast_hiz`, `test_rast_hiz_edge` and every other top-level test) |
+| hierarchical depth on hidden layers: an opaque panel in front of 12 screen-sized triangles and triangles that never pass against the clear depth, 4 tiles | tile windows 16,982 cycles with the flag clear and 2,262 with it set, 6,144 quads on `sh_out` and none, worst margin to the bound 64 and 3,733 cycles | `make test` (`test_rast_hiz.test_hiz_effect`) |
+| 0.9 quads per clock with the flag set | 0.984, 0.973, 0.971 and 0.958 on the four quad-rate scenes, as with the flag clear | `make test` (`test_rast_hiz.test_hiz_quads_per_clock` and its three variants) |
+| a fence write error charged to its own pass | the pass behind the fence completes at every response delay of the sweep around its start, and `ERR_ADDR`, `ERR_INFO` and the interrupt show the fence's error | `make test` (`test_rast_pass.test_pass_fence_error`, `test_pass_fence_error_held`) |
 
 The top-level test `test_rast_feat` drives every blend factor, equation and logic operation, every depth and stencil function and operation, eight clip rectangles, outline stipple, lines and points at tile, target and guard-band edges, targets from 1x1 to 4096 pixels wide, passes without a store, a ring that wraps, a full draw-state table and read errors on every read client, each against the model.
 
-`make synth` ends its log with the cells, registers and area of each unit, counting each logic cell to the unit whose registers, macros or ports it feeds. The figures below are from that table. The register slices between units and at the ports hold another 9,089 registers.
+`make synth` ends its log with the cells, registers and area of each unit, counting each logic cell to the unit whose registers, macros or ports it feeds. The figures below are from that table. The register slices between units and at the ports hold another 9,298 registers.
 
 | unit | cells | registers | SRAM macros | share of area | where the registers are |
 |---|---|---|---|---|---|
-| `u_tile_buf` | 142,451 | 14,997 | 136 | 24.1 % | the write buffers of the color plane, a write register for each depth-plane bank, the store's staging and prefetch registers, and the three stages and eight CRC states of the region signatures |
-| `u_interp` | 359,905 | 20,538 | 32 | 15.9 % | nine perspective planes for one quad a clock with eight attributes, two record buffers of up to 14 beats, the depth and Gouraud stages and the attribute output queue |
-| `u_binner` | 91,784 | 16,841 | 8 | 14.9 % | the open tail blocks of the bin cache and the tile walk of each record |
-| `u_tri_setup` | 235,963 | 15,233 | 31 | 11.9 % | the difference ring and plane inputs of the perspective engine, its numerator and gradient products over two cycles each, and two record output registers |
-| `u_line_setup` | 134,455 | 6,738 | 23 | 7.4 % | per-line and per-slot files waiting for the reciprocal, and the record output registers |
-| `u_raster` | 182,077 | 9,535 | 0 | 5.8 % | the payload table, the edge and block queues and the anti-aliasing stages |
-| `u_color` | 110,977 | 11,276 | 6 | 4.9 % | the send queue of attributes for `sh_out`, the order queue, the held entry of the in-order queue and the blend and write stages |
-| `u_depth` | 53,527 | 10,774 | 16 | 4.7 % | the per-quad late counts (512 x 4 bits), two lanes of read-modify-write stages and the held entry of the late queue |
-| `u_prim_asm` | 49,709 | 10,683 | 4 | 2.9 % | the vertex slot store, the table of eight draws, the index beat buffer and the order queue of the fetch run-ahead |
-| `u_tile_sched` | 18,129 | 4,037 | 8 | 2.0 % | |
-| `u_cmd_proc` | 27,430 | 6,323 | 0 | 1.4 % | the signature configuration (rectangles and expected values) and the signatures of the last pass |
-| `u_mem_arb` | 13,288 | 2,301 | 0 | 0.6 % | |
-| whole block | 1,480,897 | 138,398 | 268 | 100 % | |
+| `u_tile_buf` | 144,606 | 14,997 | 136 | 23.5 % | the write buffers of the color plane, a write register for each depth-plane bank, the store's staging and prefetch registers, and the three stages and eight CRC states of the region signatures |
+| `u_interp` | 370,476 | 21,568 | 32 | 15.8 % | nine perspective planes for one quad a clock with eight attributes, two record buffers of up to 14 beats, the depth and Gouraud stages and the attribute output queue |
+| `u_binner` | 91,398 | 16,841 | 8 | 14.4 % | the open tail blocks of the bin cache and the tile walk of each record |
+| `u_tri_setup` | 237,881 | 15,233 | 31 | 11.6 % | the difference ring and plane inputs of the perspective engine, its numerator and gradient products over two cycles each, and two record output registers |
+| `u_raster` | 230,358 | 18,583 | 0 | 7.7 % | the payload table, the edge and block queues, the anti-aliasing stages, and the depth ranges and 256-sample layers of the sixteen blocks of hierarchical depth |
+| `u_line_setup` | 130,942 | 6,921 | 23 | 7.1 % | per-line and per-slot files waiting for the reciprocal, and the record output registers |
+| `u_color` | 112,050 | 11,284 | 6 | 4.7 % | the send queue of attributes for `sh_out`, the order queue, the held entry of the in-order queue and the blend and write stages |
+| `u_depth` | 54,261 | 10,774 | 16 | 4.6 % | the per-quad late counts (512 x 4 bits), two lanes of read-modify-write stages and the held entry of the late queue |
+| `u_prim_asm` | 49,560 | 10,683 | 4 | 2.8 % | the vertex slot store, the table of eight draws, the index beat buffer and the order queue of the fetch run-ahead |
+| `u_tile_sched` | 19,247 | 4,373 | 10 | 2.3 % | |
+| `u_cmd_proc` | 27,051 | 6,132 | 0 | 1.3 % | the signature configuration (rectangles and expected values) and the signatures of the last pass |
+| `u_mem_arb` | 13,295 | 2,301 | 0 | 0.6 % | |
+| whole block | 1,543,627 | 149,020 | 270 | 100 % | |
 
