@@ -12,7 +12,7 @@ from ring import TOPO_LINE_STRIP, TOPO_LINES, TOPO_POINTS, TOPO_TRIS, DrawState,
 from stimulus import color  # noqa: E402
 from test_rast_hiz import (ALWAYS, CORNERS, EQUAL, FUNC_NAMES, GEQUAL, GREATER, INCR, INVERT, KEEP,  # noqa: E402
                            LEQUAL, LESS, NEVER, NOTEQUAL, POS4, Z_MAX, HizTest, block_range,
-                           check_dropped, rect, state)
+                           rect, state)
 
 HALF = 1 << 15
 MID = 1 << 23
@@ -111,12 +111,6 @@ def half_fraction(points, xb, yb, which):
     return plane_value(plane, *corner_of(plane, xb, yb, which)) % 65536 == HALF
 
 
-# DROPPED BLOCKS BY THE RULES OF THE SPECIFICATION
-
-async def check_pass(env, info, expect, tag):
-    await check_dropped(env, info, True, True if expect else None, tag)
-
-
 # PROBE PASSES
 
 class Probes:
@@ -160,18 +154,6 @@ class Probes:
 
 class EdgeTest(HizTest):
     width, height = 64, 32
-
-    async def run_pass(self, env, body, hiz=True, expect=True, layout=None, tag=""):
-        sc = self.scene
-        layout = layout or self.layout()
-        sc.begin_pass(layout, hiz=True)
-        body(sc)
-        sc.end_pass()
-        sc.fence(0x4E00 + self.index)
-        passes = await env.run_frame(sc)
-        if passes:
-            await check_pass(env, passes[-1], expect, tag)
-        return passes
 
     async def probe_pass(self, env, build, layout, tag, expect=True):
         holder = {}
