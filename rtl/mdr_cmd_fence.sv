@@ -4,7 +4,7 @@ module mdr_cmd_fence
 #(
   parameter type         wr_req_t = mdr_wr_req_t,
   parameter type         wr_rsp_t = mdr_wr_rsp_t,
-  parameter int unsigned Depth    = 4
+  parameter int unsigned Depth    = 16   // fences of one pass
 ) (
   input  logic                clk_i,
   input  logic                rst_ni,
@@ -169,12 +169,23 @@ module mdr_cmd_fence
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic unused_signals;
-  assign unused_signals = ^count ^ fence_rsp.b_err;
+  assign unused_signals = fence_rsp.b_err;
 
   a_report_owed : assert property (@(posedge clk_i) disable iff (!rst_ni)
     report_i |-> owed_q);
   a_push_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
     push_i |-> push_ready);
+
+  // A pass starts with nothing queued or in flight and nothing leaves the queue until it ends,
+  // so the queue holds exactly the fences of the running pass
+  a_pass_start_empty : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $fell(go_i) |-> !head_valid && (state_q == FenceIdle) && !owed_q);
+  a_pass_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !go_i |-> (state_q == FenceIdle) && !pop);
+  a_count_limit : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(count) <= Depth);
+  c_queue_full : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    !go_i && full_o);
   a_aw_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
     wr_req_o.aw_valid && !wr_rsp_i.aw_ready |=> wr_req_o.aw_valid && $stable(wr_req_o.aw_addr));
   a_w_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)

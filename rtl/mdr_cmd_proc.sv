@@ -56,7 +56,8 @@ module mdr_cmd_proc
   output logic                irq_o
 );
 
-  localparam int unsigned IrqFence = 0;
+  localparam int unsigned IrqFence   = 0;
+  localparam int unsigned PassFences = 16;
 
   logic                enable;
   logic                host_abort;
@@ -255,7 +256,8 @@ module mdr_cmd_proc
 
   mdr_cmd_fence #(
     .wr_req_t(wr_req_t),
-    .wr_rsp_t(wr_rsp_t)
+    .wr_rsp_t(wr_rsp_t),
+    .Depth   (PassFences)
   ) u_fence (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -338,6 +340,8 @@ module mdr_cmd_proc
     !fence_wr_req_o.aw_valid && !fence_wr_req_o.w_valid && !draw_valid_o);
   a_fence_report_between : assert property (@(posedge clk_i) disable iff (!rst_ni)
     fence_report |-> !pass_active);
+  a_fence_start_empty : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pass_start_o |-> fence_idle);
   a_arm_not_abort : assert property (@(posedge clk_i) disable iff (!rst_ni)
     pool_arm_o |-> !abort_o);
 `endif

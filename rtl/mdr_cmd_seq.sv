@@ -135,6 +135,7 @@ module mdr_cmd_seq
   logic [7:0]           hdr_len;
   logic                 hdr_bad;
   logic                 cmd_err;
+  logic                 fence_overflow;
   logic                 ring_err;
   logic                 retire;
   logic                 halt;
@@ -194,6 +195,7 @@ module mdr_cmd_seq
   logic [AddrW-1:0]     fence_addr_q;
   logic [31:0]          fence_value_q;
   logic                 fence_push;
+  logic                 word_take;
 
   logic [5:0]           irq_set_q;
   logic                 err_set_q;
@@ -237,16 +239,23 @@ module mdr_cmd_seq
   assign state_changed = (state_cur_q != snap_q);
   assign slot_overflow = !first_draw_q && state_changed && (slots_used_q == MaxSlots);
 
+  // A FENCE inside a pass finds the queue holding only the fences of this pass, since BEGIN_PASS
+  // waits until every earlier fence is written, so a full queue means the pass has too many
+  assign fence_overflow = (state_q == SeqExec) && (opcode_q == OpFence) && pass_active_q &&
+                          !skip_q && !abort_q && fence_full_i;
+
   assign cmd_err = (take && header && !beat_err_i && hdr_bad) ||
                    ((state_q == SeqExec) && (opcode_q == OpDraw) && !skip_q && !abort_q &&
-                    slot_overflow);
+                    slot_overflow) ||
+                   fence_overflow;
   assign halt    = cmd_err || ring_err;
 
   assign rptr_take = rptr_wr_i && (!enable_i || ring_halt_q) &&
                      ((state_q == SeqHeader) || (state_q == SeqBody) || (state_q == SeqHalt));
   assign flush_o   = rptr_take;
 
-  assign fence_push = (state_q == SeqExec) && (opcode_q == OpFence) && !fence_full_i;
+  // A FENCE in the skipped rest of an aborted pass is skipped like every other command there
+  assign fence_push = (state_q == SeqExec) && (opcode_q == OpFence) && !skip_q && !fence_full_i;
 
   // COMMAND FLOW
   always_comb begin
@@ -258,7 +267,7 @@ module mdr_cmd_seq
           OpBeginPass:       retire = skip_q || (fence_idle_i && !abort_q);
           OpDraw:            retire = skip_q || abort_q;
           OpEndPass:         retire = skip_q || !pass_active_q;
-          OpFence:           retire = fence_push && pass_active_q;
+          OpFence:           retire = skip_q || (fence_push && pass_active_q);
           default:           retire = 1'b1;
         endcase
       end
@@ -266,6 +275,7 @@ module mdr_cmd_seq
       SeqRender:    retire = !abort_q && (sig_on_q ? sig_record_done_i : plain_end);
       SeqPassEnd:   retire = !pass_active_q;
       SeqFenceWait: retire = fence_idle_i;
+      SeqHeader, SeqBody, SeqEopSend, SeqGeom, SeqHalt: retire = 1'b0;
       default:      retire = 1'b0;
     endcase
     if (halt) begin
@@ -356,6 +366,7 @@ module mdr_cmd_seq
             state_q <= SeqPassEnd;
           end
         end
+        SeqPassEnd, SeqFenceWait, SeqHalt: ;
         default: ;
       endcase
 
@@ -399,8 +410,14 @@ module mdr_cmd_seq
   end
 
   // A command refused at its header writes none of its words
-  always_ff @(posedge clk_i) begin
-    if (take && !beat_err_i && !(header && hdr_bad)) begin
+  assign word_take = take && !beat_err_i && !(header && hdr_bad);
+
+  // Draw state and pass layout, both zero after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_cur_q <= '0;
+      pass_q      <= '0;
+    end else if (word_take) begin
       for (int w = 0; w < 4; w++) begin
         unique case (beat_opcode)
           OpSetState: begin
@@ -444,6 +461,17 @@ module mdr_cmd_seq
               endcase
             end
           end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Words of DRAW and FENCE, read only behind draw_valid_q and fence_push
+  always_ff @(posedge clk_i) begin
+    if (word_take) begin
+      for (int w = 0; w < 4; w++) begin
+        unique case (beat_opcode)
           OpDraw: begin
             if (!skip_q) begin
               unique case (word_idx[w])
@@ -733,6 +761,17 @@ module mdr_cmd_seq
     bus_err_i && bus_err_client_i[3] |-> bus_err_pending_i);
   a_fix_after_errors : assert property (@(posedge clk_i) disable iff (!rst_ni)
     sig_take_o || (normal_end && !sig_on_q) |-> !bus_err_pending_i);
+
+  // A fence is held only where the queue drains: outside a pass, or in an aborted pass, which
+  // ends without the ring. Inside a running pass it is queued or refused at once.
+  a_fence_no_hang : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == SeqExec) && (opcode_q == OpFence) && !fence_push && !halt |->
+    !pass_active_q || abort_q || skip_q);
+  a_fence_push_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fence_push_o |-> !fence_full_i);
+  a_fence_overflow_halts : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fence_overflow |-> abort_start && !retire);
+  c_fence_overflow : cover property (@(posedge clk_i) disable iff (!rst_ni) fence_overflow);
 `endif
 
 endmodule

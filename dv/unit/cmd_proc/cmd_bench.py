@@ -81,7 +81,7 @@ def random_state(rng):
 # REFERENCE MODEL of the draw path, from the interface description
 class Reference:
     def __init__(self):
-        self.state = None
+        self.state = [0] * 8
         self.snap = None
         self.first = True
         self.used = 0

@@ -1695,3 +1695,205 @@ async def test_hiz_dropped_reset(dut):
     assert await bench.read(HIZ_DROPPED) == hiz_dropped(bench.drop_counts[0], True)
     assert await bench.read(PASS_COUNT) == 1
     check_hiz_edges(bench)
+
+
+# FENCES INSIDE A PASS
+def fence_pass(rng, first, count, tail=True):
+    """A pass with a DRAW and a FENCE count times, then END_PASS and one more FENCE."""
+    cmds = [begin_pass(layout_with(rng)), set_state(random_state(rng))]
+    for k in range(first, first + count):
+        cmds += [draw(count=3), fence(FENCE_BASE + 16 * k, k)]
+    cmds.append(end_pass())
+    if tail:
+        cmds.append(fence(FENCE_BASE + 16 * (first + count), first + count))
+    return cmds
+
+
+def fence_list(values, status):
+    return [(FENCE_BASE + 16 * k, [k, status, 0, 0]) for k in values]
+
+
+@cocotb.test()
+async def test_fences_in_pass(dut):
+    """Five and sixteen FENCEs inside a pass are written in ring order with status 0 once the pass
+    has ended, also while the fences of the pass before still wait at its BEGIN_PASS."""
+    bench = Bench(dut, seed=70)
+    await bench.start()
+    await bench.setup_ring(base=0x30000, size=4096)
+    rng = bench.rng
+    await bench.submit(fence_pass(rng, 0, 5))
+    await wait_fences(bench, 6)
+    await bench.wait_idle()
+    assert fence_records(bench) == fence_list(range(6), DONE)
+    assert await bench.read(RING_RPTR) == bench.wptr
+    assert await bench.read(PASS_COUNT) == 1
+
+    # slow responses keep the sixteen fences of one pass queued behind the next BEGIN_PASS
+    bench.b_latency = 150
+    await bench.submit(fence_pass(rng, 6, 16, tail=False) + fence_pass(rng, 22, 16))
+    await wait_fences(bench, 39, limit=40000)
+    await bench.wait_idle()
+    assert fence_records(bench) == fence_list(range(39), DONE)
+    third = event_cycles(bench, "pass_start")[2]
+    assert third > bench.b_cycles[21][0], "BEGIN_PASS did not wait for the fences before it"
+    assert await bench.read(PASS_COUNT) == 3
+    assert not (await bench.read(IRQ_STATUS)) & IRQ_CMD
+    assert await bench.read(RING_RPTR) == bench.wptr
+
+
+@cocotb.test()
+async def test_fence_overflow(dut):
+    """The seventeenth FENCE inside a pass is a command error: the ring halts at it and the
+    sixteen before it are written with status 1 after the pass end."""
+    bench = Bench(dut, seed=71)
+    await bench.start()
+    await bench.write(IRQ_ENABLE, IRQ_CMD)
+    await bench.setup_ring(base=0x30000, size=4096)
+    rng = bench.rng
+    cmds = fence_pass(rng, 0, 17)
+    offsets = await bench.submit(cmds)
+    bad = offsets[2 + 2 * 16 + 1]
+    await wait_halt(bench)
+    await bench.wait_for(lambda: len(bench.fence_writes) >= 16 and not bench.fence_b,
+                         text="16 fences")
+    await ClockCycles(dut.clk_i, 50)
+    status = await bench.read(STATUS)
+    assert status & 0x8 and not status & 0x2, f"status {status:#x}"
+    assert await bench.read(RING_RPTR) == bad
+    assert await bench.read(ERR_ADDR) == bad
+    assert await bench.read(ERR_INFO) == CMD_ERROR
+    assert await bench.read(IRQ_STATUS) & IRQ_CMD
+    assert fence_records(bench) == fence_list(range(16), CMD_ERROR)
+    assert len([d for d in bench.draws if not d["eop"]]) == 17
+    assert await bench.read(PASS_COUNT) == 1
+
+    # resumed behind the refused FENCE, the END_PASS is outside a pass and the last fence
+    # reports the aborted pass
+    await bench.write(RING_RPTR, offsets[-2])
+    await wait_fences(bench, 17)
+    assert fence_records(bench) == fence_list(range(16), CMD_ERROR) + fence_list([17], CMD_ERROR)
+    assert not (await bench.read(STATUS)) & 0x8
+
+
+@cocotb.test()
+async def test_fences_in_aborted_pass(dut):
+    """FENCEs taken before a host abort are written with its status after the pass end. Those in
+    the skipped rest of the pass are skipped and do not count, so twenty in the pass are no
+    command error."""
+    bench = Bench(dut, seed=72)
+    await bench.start()
+    await bench.setup_ring(base=0x30000, size=4096)
+    rng = bench.rng
+    bench.draw_ready_rate = 0.0
+    bench.idle_hold = 300
+    cmds = [begin_pass(layout_with(rng)), set_state(random_state(rng))]
+    cmds += [fence(FENCE_BASE + 16 * k, k) for k in range(12)] + [draw()]
+    cmds += [fence(FENCE_BASE + 16 * k, k) for k in range(12, 20)]
+    cmds += [end_pass(), fence(FENCE_BASE + 16 * 20, 20)]
+    offsets = await bench.submit(cmds)
+    await bench.wait_for(lambda: val(dut.draw_valid) == 1, text="draw")
+    await ClockCycles(dut.clk_i, 20)
+    await bench.write(CTRL, 3)
+    bench.draw_ready_rate = 1.0
+    await bench.wait_for(lambda: val(dut.abort) == 1, text="abort")
+    await ClockCycles(dut.clk_i, 100)
+    assert val(dut.abort) == 1
+    assert await bench.read(RING_RPTR) == offsets[-1], "last FENCE not waiting for the pass end"
+    await wait_fences(bench, 13)
+    await bench.wait_idle()
+    assert fence_records(bench) == fence_list(list(range(12)) + [20], HOST_ABORT)
+    assert not (await bench.read(STATUS)) & 0x8
+    assert not (await bench.read(IRQ_STATUS)) & IRQ_CMD
+    assert await bench.read(RING_RPTR) == bench.wptr
+
+
+# DRAW STATE AFTER RESET
+def draw_state_seen(dut):
+    value = dut.draw_state.value
+    return int(value) if value.is_resolvable else None
+
+
+@cocotb.test()
+async def test_draw_before_state(dut):
+    """A DRAW before any SET_STATE since reset uses the all-zero draw state, after power-up and
+    after a reset that follows a pass with its own state."""
+    bench = Bench(dut, seed=73)
+    bench.draw_ready_rate = 1.0
+    await bench.start()
+    rng = bench.rng
+    ring = [begin_pass(layout_with(rng)), draw(stride=48), end_pass(), fence(FENCE_BASE, 1)]
+    ref = Reference()
+    for words in ring:
+        ref.run(words)
+    assert ref.slots == [(0, [0] * 8)]
+
+    async def run_ring():
+        states = []
+        bench.draws.clear()
+        bench.slot_writes.clear()
+        bench.fence_writes.clear()
+        await bench.setup_ring(base=0x30000, size=1024)
+        await bench.submit(ring)
+        await bench.wait_for(lambda: val(dut.draw_valid) == 1, text="draw")
+        await ReadOnly()
+        states.append(draw_state_seen(dut))
+        await wait_fences(bench, 1)
+        check_draws(bench, ref)
+        assert fence_records(bench) == [(FENCE_BASE, [1, DONE, 0, 0])]
+        return states
+
+    assert await run_ring() == [0], "draw state after power-up"
+
+    # a pass with a state of its own, then a reset between passes
+    await bench.submit([begin_pass(layout_with(rng)), set_state(random_state(rng)), draw(),
+                        end_pass(), fence(FENCE_BASE + 16, 2)])
+    await wait_fences(bench, 2)
+    await bench.wait_idle()
+    assert any(bench.slot_writes[-1][1]), "the state of the second pass is zero"
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
+    await ClockCycles(dut.clk_i, 3)
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    assert await run_ring() == [0], "draw state after reset"
+
+
+# SIGNATURE RECORD BEATS
+@cocotb.test()
+async def test_record_beats_registered(dut):
+    """The record's write beats come from the beat register of the signature unit, with the
+    record's AW and first W two cycles after render done and its four beats back to back."""
+    bench = await start_sig_bench(dut, seed=74)
+    rng = bench.rng
+    sig = dut.u_dut.u_sig
+    beats = []
+    mismatched = []
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk_i)
+            await ReadOnly()
+            if val(sig.record_open_o) and val(dut.fence_w_valid):
+                if val(dut.fence_w_data) != val(sig.w_data_q):
+                    mismatched.append(bench.cycle)
+                beats.append((bench.cycle, val(dut.fence_w_ready)))
+
+    watcher = cocotb.start_soon(watch())
+    cfg = SigConfig.random(rng, base=RECORD_BASE, slots=4, enable=0xFF, compare=0x3C)
+    await bench.submit([cfg.command(rng)])
+    for k, store in enumerate((True, False, True)):
+        values = random_values(rng)
+        set_values(bench, values)
+        beats.clear()
+        await bench.submit(sig_pass_cmds(rng, store=store, fence_value=k))
+        await wait_fences(bench, k + 1)
+        assert bench.record_writes[-1][1:] == (cfg.address(k),
+                                               sig_record(cfg, k + 1, DONE, store, values))
+        done = event_cycles(bench, "render_done")[-1]
+        aw = [c for c, kind, addr in bench.events if kind == "aw_valid" and addr == cfg.address(k)]
+        assert aw[-1] == done + 2, f"pass {k}: AW valid {aw[-1] - done} cycles after render done"
+        cycles = [c for c, _ in beats]
+        assert cycles[0] == done + 2 and cycles == list(range(cycles[0], cycles[0] + len(cycles)))
+        assert sum(ready for _, ready in beats) == 4
+    watcher.cancel()
+    assert mismatched == [], f"write data not from the beat register in cycles {mismatched}"
