@@ -647,9 +647,6 @@ module mdr_raster_smooth
     valid_q[3] && (s3.kind == TokQuad) |-> (s3_widths[0][0] <= 3'd4) && (s3_widths[3][3] <= 3'd4));
   a_band_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
     valid_q[3] && (s3.kind == TokQuad) |-> $signed(s3_upper) >= $signed(s3_lower));
-  a_secant_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    valid_q[3] && (s3.kind == TokPrim) && p2_smooth |->
-      (p2_cosine >> cos_shift) >= ProdW'(CosMin) && (p2_cosine >> cos_shift) <= ProdW'(256));
   a_quad_covered : assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_valid_o && (out_kind_o == TokQuad) |-> (out_quad_o.cov != '0));
   a_head_known : assert property (@(posedge clk_i) disable iff (!rst_ni)

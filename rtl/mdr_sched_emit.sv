@@ -350,8 +350,10 @@ module mdr_sched_emit
     (emit_begin || abort_begin || emit_draw || emit_prim || emit_end) |-> slot_free);
   a_tile_starts_with_begin : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (!abort_i && (state_q == EmitIdle) && cmd_valid_i) |-> (cmd_kind == CmdBegin));
+  // The record fetch gives the header the entry's length, whatever the record held
   a_prim_length : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    emit_prim |=> (shown_hdr.len == $past(cmd_len)));
+    emit_prim |=> (shown_hdr.len == $past(cmd_len)) && (shown_hdr.len >= RecLenW'(3)) &&
+                  (shown_hdr.len <= RecLenW'(MaxRecBeats)));
   a_lead_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
     lead_valid_i |-> (lead_count_o < LeadCountW'(LeadDepth)));
   a_lead_regs : assert property (@(posedge clk_i) disable iff (!rst_ni)

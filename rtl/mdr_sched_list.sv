@@ -85,6 +85,17 @@ module mdr_sched_list
   logic                start_block;
   logic [Addr64W-1:0]  block_addr64;
   logic                block_first;
+  logic                next_tail;
+  logic                next_loop;
+
+  // LOOP GUARD
+  // A legal list never comes back to a block it has passed, but a link that a
+  // store overwrote can. The walk keeps one block it passed, moved forward
+  // after 1, 2, 4 ... links, and a link back to it goes to the tail block
+  // instead, so that a cycle of links ends the list.
+  logic [Addr64W-1:0]  mark_q;
+  logic [Addr64W:0]    mark_steps_q;    // links followed since the mark moved
+  logic [Addr64W:0]    mark_span_q;     // links after which it moves again
 
   assign ar_fire      = ar_valid_q && rd_rsp_i.ar_ready;
   assign ar_free      = !ar_valid_q || ar_fire;
@@ -97,6 +108,8 @@ module mdr_sched_list
   assign link_addr64  = rd_rsp_i.r_data[96+:Addr64W];
   assign next_valid   = link_valid || link_seen_q;
   assign next_addr64  = link_seen_q ? link_q : link_addr64;
+  assign next_tail    = (next_addr64 == tile_state_i.tail64);
+  assign next_loop    = (next_addr64 == mark_q);
 
   // BLOCK REQUESTS
   always_comb begin
@@ -112,11 +125,11 @@ module mdr_sched_list
         end
       end
       ListLink: begin
-        block_addr64 = next_addr64;
+        block_addr64 = next_loop ? tile_state_i.tail64 : next_addr64;
         block_first  = 1'b0;
         if (next_valid && ar_free && room && !abort_i) begin
           start_block  = 1'b1;
-          tile_ready_o = (next_addr64 == tile_state_i.tail64);
+          tile_ready_o = next_tail || next_loop;
         end
       end
       ListEmpty: begin
@@ -133,7 +146,8 @@ module mdr_sched_list
     tag_in.first = block_first;
     tag_in.index = tile_i.index;
     tag_in.count = tile_state_i.count;
-    tag_in.tail  = (block_addr64 == tile_state_i.tail64);
+    tag_in.tail  = (state_q == ListLink) ? (next_tail || next_loop) :
+                   (first_addr64 == tile_state_i.tail64);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -190,7 +204,24 @@ module mdr_sched_list
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_steps_q <= '0;
+      mark_span_q  <= '0;
+    end else if (start_block) begin
+      if (block_first || (mark_steps_q == mark_span_q)) begin
+        mark_steps_q <= (Addr64W + 1)'(1);
+        mark_span_q  <= block_first ? (Addr64W + 1)'(1) : {mark_span_q[Addr64W-1:0], 1'b0};
+      end else begin
+        mark_steps_q <= mark_steps_q + 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
+    if (start_block && (block_first || (mark_steps_q == mark_span_q))) begin
+      mark_q <= block_addr64;
+    end
     if (start_block) begin
       ar_addr64_q <= block_addr64;
     end

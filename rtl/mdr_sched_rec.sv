@@ -56,6 +56,8 @@ module mdr_sched_rec
   localparam int unsigned LenDepth = 32;
   localparam int unsigned LenCountW = $clog2(LenDepth + 1);
   localparam int unsigned CmdCountW = $clog2(CmdDepth + 1);
+  localparam int unsigned RecLenMin = 3;     // header, geometry and depth plane
+  localparam int unsigned PageBeats = 256;   // 16-byte beats in a 4 KB page
 
   // ITEM
   logic [DataW-1:0] item_data;
@@ -85,6 +87,30 @@ module mdr_sched_rec
   end
 
   assign entry = item_data[32*entry_slot+:32];
+
+  // RECORD OF AN ENTRY
+  // The entry's length alone sets how many beats the record has on every
+  // stream, and the header the record takes on carries it. An entry that a
+  // store overwrote is taken up to the shortest or down to the longest record,
+  // and moved down to end on its page where it would cross one, so that it
+  // gives wrong values for its own primitive only.
+  logic [RecLenW-1:0] rec_len;
+  logic [27:0]        rec_addr16;
+  logic [8:0]         rec_page_end;
+
+  always_comb begin
+    rec_len = entry.len;
+    if (entry.len < RecLenW'(RecLenMin)) begin
+      rec_len = RecLenW'(RecLenMin);
+    end else if (entry.len > RecLenW'(MaxRecBeats)) begin
+      rec_len = RecLenW'(MaxRecBeats);
+    end
+    rec_page_end = {1'b0, entry.addr16[7:0]} + 9'(rec_len);
+    rec_addr16   = entry.addr16;
+    if (rec_page_end > 9'(PageBeats)) begin
+      rec_addr16[7:0] = 8'(9'(PageBeats) - 9'(rec_len));
+    end
+  end
 
   // PENDING BURST
   logic        pend_valid_q;
@@ -126,9 +152,9 @@ module mdr_sched_rec
   assign ar_free     = !ar_valid_q || rd_rsp_i.ar_ready;
   assign pend_end16  = pend_addr16_q + 28'(pend_beats_q);
   assign pend_planes = pend_beats_q - {pend_recs_q, 1'b0};
-  assign mergeable   = pend_valid_q && (entry.addr16 == pend_end16) &&
-                       (pend_beats_q + 5'(entry.len) <= 5'(BurstMax)) &&
-                       (entry.addr16[27:8] == pend_addr16_q[27:8]);
+  assign mergeable   = pend_valid_q && (rec_addr16 == pend_end16) &&
+                       (pend_beats_q + 5'(rec_len) <= 5'(BurstMax)) &&
+                       (rec_addr16[27:8] == pend_addr16_q[27:8]);
   assign can_issue   = pend_valid_q && ar_free &&
                        ((TokCountW + 1)'(tok_count_i) + tok_reserved_q +
                         (TokCountW + 1)'(pend_recs_q) <= (TokCountW + 1)'(TokDepth)) &&
@@ -187,7 +213,7 @@ module mdr_sched_rec
     end else if (push_end) begin
       cmd_in = {CmdEnd, 1'b0, 4'd0};
     end else begin
-      cmd_in = {CmdRec, 1'b1, entry.len};
+      cmd_in = {CmdRec, 1'b1, rec_len};
     end
   end
 
@@ -242,11 +268,11 @@ module mdr_sched_rec
       ar_len_q  <= 4'(pend_beats_q - 1'b1);
     end
     if (start_pend) begin
-      pend_addr16_q <= entry.addr16;
-      pend_beats_q  <= 5'(entry.len);
+      pend_addr16_q <= rec_addr16;
+      pend_beats_q  <= 5'(rec_len);
       pend_recs_q   <= 4'd1;
     end else if (extend_pend) begin
-      pend_beats_q <= pend_beats_q + 5'(entry.len);
+      pend_beats_q <= pend_beats_q + 5'(rec_len);
       pend_recs_q  <= pend_recs_q + 1'b1;
     end
   end
@@ -281,7 +307,7 @@ module mdr_sched_rec
     .flush_i    (flush_i),
     .in_valid_i (len_push),
     .in_ready_o (len_in_ready),
-    .in_data_i  ({fresh_q, entry.len}),
+    .in_data_i  ({fresh_q, rec_len}),
     .out_valid_o(len_out_valid),
     .out_ready_i(len_pop),
     .out_data_o ({len_out_first, len_out}),
@@ -301,6 +327,22 @@ module mdr_sched_rec
   // verilator lint_on UNUSEDSIGNAL
 
   assign hdr = mdr_rec_hdr_t'(hdr_q);
+
+  // The held header takes the entry's length, and the fields that the units
+  // behind count or select by are brought into range: at most a 1/w plane and
+  // one plane per attribute, and a perspective reference that the kind has.
+  mdr_rec_hdr_t r_hdr;
+
+  always_comb begin
+    r_hdr     = mdr_rec_hdr_t'(rd_rsp_i.r_data);
+    r_hdr.len = len_out;
+    if (r_hdr.nplanes > 4'(MaxAttrs + 1)) begin
+      r_hdr.nplanes = 4'(MaxAttrs + 1);
+    end
+    if ((r_hdr.persp_ref == 2'd3) || ((r_hdr.persp_ref == 2'd2) && (r_hdr.kind != RecTri))) begin
+      r_hdr.persp_ref = 2'd0;
+    end
+  end
 
   assign rec_last_beat = (rbeat_q == len_out - 1'b1);
   assign len_pop       = rd_rsp_i.r_valid && rec_last_beat;
@@ -325,7 +367,7 @@ module mdr_sched_rec
 
   always_ff @(posedge clk_i) begin
     if (rd_rsp_i.r_valid && (rbeat_q == '0)) begin
-      hdr_q <= rd_rsp_i.r_data;
+      hdr_q <= r_hdr;
     end
     if (rd_rsp_i.r_valid && (rbeat_q == RecLenW'(1))) begin
       geom_q <= rd_rsp_i.r_data;

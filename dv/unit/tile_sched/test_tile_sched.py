@@ -27,11 +27,30 @@ def header(length, slot, seq, rng):
     return value | (length << 9) | (slot << 13) | (seq << 21)
 
 
+def fetched(addr16, length):
+    """Record address and length that the scheduler reads for a bin entry."""
+    length = min(max(length, 3), 14)
+    if addr16 % 256 + length > 256:
+        addr16 = addr16 - addr16 % 256 + 256 - length
+    return addr16, length
+
+
+def forwarded(hdr, length):
+    """Header of a primitive token: the fetched length, at most nine planes, a reference the kind has."""
+    kind = hdr & 3
+    nplanes = min((hdr >> 5) & 0xF, 9)
+    ref = (hdr >> 85) & 3
+    if ref == 3 or (ref == 2 and kind != 0):
+        ref = 0
+    hdr &= ~(0xF << 9) & ~(0xF << 5) & ~(3 << 85)
+    return hdr | (length << 9) | (nplanes << 5) | (ref << 85)
+
+
 class Scene:
     """Records in the pool and bin lists in the bin table and overflow blocks, as the binner writes them."""
 
     def __init__(self, rng, width, height, nrec, lens=(3, 5), gap_prob=0.1, slot_runs=6,
-                 span=3, empty_prob=0.2):
+                 span=3, empty_prob=0.2, entry_of=None):
         assert min(lens) >= 3, "a record holds at least its header, geometry and depth plane"
         self.rng = rng
         self.width = width
@@ -40,6 +59,7 @@ class Scene:
         self.tiles_y = (height + 31) // 32
         self.mem = bytearray(MEM_SIZE)
         self.records = []
+        self.entries = []   # (addr16, len) of each record's bin entries
         self.lists = [[] for _ in range(self.tiles_x * self.tiles_y)]
         self.draw = [rng.getrandbits(256) for _ in range(256)]
         empty = {t for t in range(len(self.lists)) if rng.random() < empty_prob}
@@ -57,6 +77,7 @@ class Scene:
             for i, beat in enumerate(beats):
                 self.mem[16 * (ptr + i):16 * (ptr + i + 1)] = beat.to_bytes(16, "little")
             self.records.append((ptr, length, slot, beats))
+            self.entries.append(entry_of(seq, ptr, length) if entry_of else (ptr, length))
             tx0 = rng.randrange(self.tiles_x)
             ty0 = rng.randrange(self.tiles_y)
             for ty in range(ty0, min(self.tiles_y, ty0 + rng.randrange(1, span + 1))):
@@ -74,7 +95,7 @@ class Scene:
             block = BIN_BASE + 64 * t
             for start in range(0, len(entries), ENTRIES):
                 chunk = entries[start:start + ENTRIES]
-                words = [(self.records[r][1] << 28) | self.records[r][0] for r in chunk]
+                words = [(self.entries[r][1] << 28) | self.entries[r][0] for r in chunk]
                 words += [rng.getrandbits(32) for _ in range(16 - len(words))]
                 more = start + ENTRIES < len(entries)
                 nxt = None
@@ -90,6 +111,39 @@ class Scene:
                 else:
                     block = nxt
         assert block_ptr > self.pool_low
+
+    def word(self, addr):
+        return int.from_bytes(self.mem[addr:addr + 4], "little")
+
+    def walk(self, t):
+        """Entry words of tile t as read from memory: links up to the tail block, where a link
+        back to the kept block (moved after 1, 2, 4 ... links) goes to the tail block."""
+        state = self.states[t]
+        if not state & 1:
+            return []
+        tail = state >> 5
+        count = (state >> 1) & 0xF
+        block = BIN_BASE // 64 + t
+        mark, steps, span = block, 1, 1
+        words = []
+        while block != tail:
+            words += [self.word(64 * block + 4 * i) for i in range(ENTRIES)]
+            nxt = self.word(64 * block + 60) & ((1 << 26) - 1)
+            if nxt == mark:
+                nxt = tail
+            if steps == span:
+                mark, steps, span = nxt, 1, 2 * span
+            else:
+                steps += 1
+            block = nxt
+        return words + [self.word(64 * block + 4 * i) for i in range(count)]
+
+    def chain(self, t):
+        """Block addresses of tile t's list in 64-byte units, as the binner wrote it."""
+        blocks = [BIN_BASE // 64 + t]
+        while blocks[-1] != self.states[t] >> 5:
+            blocks.append(self.word(64 * blocks[-1] + 60))
+        return blocks
 
     def meets(self, tx, ty, regions):
         """Whether the tile holds a target pixel of an enabled region."""
@@ -119,12 +173,16 @@ class Scene:
             info = (t, tx, ty, n & 1, int(n == len(tiles) - 1))
             toks.append((TOK_BEGIN, info, None, None, None, None))
             slot = None
-            for r in self.lists[t]:
-                _, length, rslot, beats = self.records[r]
+            for word in self.walk(t):
+                addr16, length = fetched(word & 0xFFFFFFF, word >> 28)
+                beats = [int.from_bytes(self.mem[16 * (addr16 + i):16 * (addr16 + i + 1)], "little")
+                         for i in range(length)]
+                rslot = (beats[0] >> 13) & 0xFF
                 if rslot != slot:
                     toks.append((TOK_DRAW, info, self.draw[rslot], None, None, None))
                     slot = rslot
-                toks.append((TOK_PRIM, info, self.draw[slot], beats[0], beats[1], beats[2]))
+                toks.append((TOK_PRIM, info, self.draw[slot], forwarded(beats[0], length), beats[1],
+                             beats[2]))
                 for i in range(2, length):
                     planes.append((beats[i], int(i == length - 1)))
             toks.append((TOK_END, info, None, None, None, None))
@@ -607,3 +665,59 @@ async def test_region_random(dut):
         skipped += sum(1 for t in empty if t not in begun)
     dut._log.info(f"empty tiles: {met} loaded for a region, {skipped} skipped")
     assert met and skipped
+
+
+@cocotb.test()
+async def test_entry_length_mismatch(dut):
+    """Bin entries whose length disagrees with the record header keep the plane stream in step."""
+    bench = await setup(dut, 10, ready_prob=0.7, tok_prob=0.6, plane_prob=0.7, begin_prob=0.5)
+    modes = []
+
+    def entry_of(seq, ptr, length):
+        mode = bench.rng.choice(("good", "good", "long", "short", "tiny", "page"))
+        modes.append(mode)
+        if mode == "long":
+            return ptr, bench.rng.randrange(length + 1, 16)
+        if mode == "short":
+            return ptr, bench.rng.randrange(3, length) if length > 3 else 2
+        if mode == "tiny":
+            return ptr, bench.rng.randrange(3)
+        if mode == "page":
+            return ptr - ptr % 256 + bench.rng.randrange(243, 256), bench.rng.randrange(3, 16)
+        return ptr, length
+
+    scene = Scene(bench.rng, 96, 64, 90, lens=(3, 4, 5, 7, 9, 12, 14), gap_prob=0.2,
+                  empty_prob=0.0, entry_of=entry_of)
+    for mode in ("good", "long", "short", "tiny", "page"):
+        assert mode in modes, f"no {mode} entry"
+    await bench.run_pass(scene, limit=40000)
+    compare(bench, scene, 0)
+
+    # a pass of good entries after it, without a reset
+    bench.toks, bench.planes, bench.begins, bench.cleared = [], [], [], []
+    scene = Scene(bench.rng, 64, 64, 40, lens=(3, 5, 9, 14))
+    await bench.run_pass(scene)
+    compare(bench, scene, 0)
+
+
+@cocotb.test()
+async def test_link_loop(dut):
+    """A link back to a block already read ends the list at its tail block, and the next pass is exact."""
+    bench = await setup(dut, 11, ready_prob=0.8, tok_prob=0.7, plane_prob=0.8)
+    scene = Scene(bench.rng, 96, 32, 150, lens=(3, 4, 6), span=3, empty_prob=0.0)
+    chains = [scene.chain(t) for t in range(3)]
+    assert all(len(c) >= 4 for c in chains), [len(c) for c in chains]
+    # a block linked to itself, a link back to the first block, a link back two blocks
+    links = ((0, 0, 0), (1, 2, 0), (2, 3, 1))
+    for t, src, dst in links:
+        block = chains[t][src]
+        scene.mem[64 * block + 60:64 * block + 64] = chains[t][dst].to_bytes(4, "little")
+    for t, _, _ in links:
+        assert len(scene.walk(t)) != len(scene.lists[t])
+    await bench.run_pass(scene)
+    compare(bench, scene, 0)
+
+    bench.toks, bench.planes, bench.begins, bench.cleared = [], [], [], []
+    scene = Scene(bench.rng, 64, 64, 40, lens=(3, 5, 9, 14))
+    await bench.run_pass(scene)
+    compare(bench, scene, 0)
