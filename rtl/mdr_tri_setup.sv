@@ -162,9 +162,9 @@ module mdr_tri_setup
     return 8'(rounded >> shift);
   endfunction
 
-  // Biased exponent of the largest rhw 4 or more above that of the second
-  // smallest. The exponents of positive normal values order as the values.
-  function automatic logic wide_spread(input mdr_vertex_t [2:0] verts);
+  // Biased exponent of the largest rhw less that of the second smallest. The
+  // exponents of positive normal values order as the values.
+  function automatic logic [7:0] rhw_spread(input mdr_vertex_t [2:0] verts);
     logic [9:0] exp0;
     logic [9:0] exp1;
     logic [9:0] exp2;
@@ -179,7 +179,7 @@ module mdr_tri_setup
     low    = (exp0 < exp1) ? exp0 : exp1;
     low    = (exp2 < low) ? exp2 : low;
     middle = exp0 + exp1 + exp2 - high - low;
-    return (high - middle) >= 10'd4;
+    return 8'(high - middle);
   endfunction
 
   // Positions, guard band and draw state at offset 0
@@ -192,7 +192,7 @@ module mdr_tri_setup
   logic                front_cw_q;
   logic [1:0]          cull_q;
   logic [3:0]          attr_count_q;
-  logic                ranges_q;
+  logic [7:0]          spread_q;
   logic [DrawIdxW-1:0] draw_idx_q;
 
   // Loaded in every cycle in which no triangle still reads them, so also at
@@ -216,7 +216,7 @@ module mdr_tri_setup
       cull_q         <= prim_i.state.cull;
       attr_count_q   <= (prim_i.state.attr_count > 4'(MaxAttrs)) ? 4'(MaxAttrs) :
                         prim_i.state.attr_count;
-      ranges_q       <= prim_i.state.shade_ext && wide_spread(prim_i.v);
+      spread_q       <= rhw_spread(prim_i.v);
       draw_idx_q     <= prim_i.draw_idx;
     end
   end
@@ -294,6 +294,8 @@ module mdr_tri_setup
   logic [BoxW-1:0] ymin_q;
   logic [BoxW-1:0] ymax_q;
   logic            box_empty_q;
+  logic [SubW-1:0] extent_x_q;   // of the snapped vertices
+  logic [SubW-1:0] extent_y_q;
 
   always_ff @(posedge clk_i) begin
     if (tok[TDiff]) begin
@@ -301,6 +303,8 @@ module mdr_tri_setup
       pix_t x_high;
       pix_t y_low;
       pix_t y_high;
+      extent_x_q <= SubW'(DiffW'(max3(x_q[0], x_q[1], x_q[2])) - DiffW'(min3(x_q[0], x_q[1], x_q[2])));
+      extent_y_q <= SubW'(DiffW'(max3(y_q[0], y_q[1], y_q[2])) - DiffW'(min3(y_q[0], y_q[1], y_q[2])));
       dx1_q <= DiffW'(x_q[1]) - DiffW'(x_q[0]);
       dy1_q <= DiffW'(y_q[1]) - DiffW'(y_q[0]);
       dx2_q <= DiffW'(x_q[2]) - DiffW'(x_q[0]);
@@ -351,6 +355,38 @@ module mdr_tri_setup
       flat_q     <= (color_q[0] == color_q[1]) && (color_q[0] == color_q[2]);
     end
   end
+
+  // ATTRIBUTE RANGES
+  // The record carries the vertex range wherever the interpolator, reading
+  // the vertex values back from the planes, could miss them by a quarter of
+  // the tolerance. That error grows with extent_x * extent_y / area2 and with
+  // the largest rhw over the second smallest.
+  localparam int unsigned SumW       = 10;
+  localparam int unsigned RangeLimit = 6;
+
+  function automatic logic [5:0] bit_length(input logic [47:0] value);
+    logic [5:0] length;
+    length = '0;
+    for (int bit_idx = 0; bit_idx < 48; bit_idx++) begin
+      if (value[bit_idx]) begin
+        length = 6'(bit_idx + 1);
+      end
+    end
+    return length;
+  endfunction
+
+  logic [SumW-1:0] extent_sum_q;   // bit lengths of both extents and the rhw spread
+  logic            ranges;
+
+  always_ff @(posedge clk_i) begin
+    if (tok[TArea]) begin
+      extent_sum_q <= SumW'(bit_length(48'(extent_x_q))) + SumW'(bit_length(48'(extent_y_q))) +
+                      SumW'(spread_q);
+    end
+  end
+
+  assign ranges = shade_ext_q &&
+                  (extent_sum_q >= SumW'(bit_length(area_abs_q)) + SumW'(RangeLimit));
 
   // Counter pulses
   logic reject_q;
@@ -607,7 +643,7 @@ module mdr_tri_setup
     .shade_ext_i   (shade_ext_q),
     .flat_i        (flat_q),
     .attr_count_i  (attr_count_q),
-    .ranges_i      (ranges_q),
+    .ranges_i      (ranges),
     .persp_grad_i  (persp_grad),
     .zgrad_i       (zgrad),
     .cgrad_i       (cgrad),

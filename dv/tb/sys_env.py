@@ -255,7 +255,11 @@ def record_ranges(rec):
     if None in exponents:
         return None
     exponents.sort()
-    return exponents[2] - exponents[1] >= 4
+    X = [v.X for v in rec.verts]
+    Y = [v.Y for v in rec.verts]
+    area2 = (X[1] - X[0]) * (Y[2] - Y[0]) - (X[2] - X[0]) * (Y[1] - Y[0])
+    extents = (max(X) - min(X)).bit_length() + (max(Y) - min(Y)).bit_length()
+    return extents - abs(area2).bit_length() + exponents[2] - exponents[1] >= 6
 
 
 def record_beats(rec):

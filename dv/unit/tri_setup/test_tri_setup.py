@@ -1,3 +1,4 @@
+import math
 import random
 from fractions import Fraction
 
@@ -319,6 +320,7 @@ async def test_persp(dut):
     rng = random.Random(99)
     prims = [rand_tri(rng, span=300 * 256, shade_ext=True, cull=0) for _ in range(80)]
     await bench.run(prims)
+    check_read_back(dut, prims, bench.records)
 
 
 @cocotb.test()
@@ -398,16 +400,20 @@ def after_swap(order, index):
     return {0: 0, 1: 2, 2: 1}[index] if swapped else index
 
 
+# The positions of spread_tri have extents of 12 bits each and an area2 of 23 bits
+SPREAD_TRI_EXTENTS = 12 + 12 - 23
+
+
 @cocotb.test()
 async def test_range_spread_steps(dut):
-    """Largest rhw exponent 3, 4 and 5 above the second smallest, one and two small vertices at every place."""
+    """Largest rhw exponent 4, 5 and 6 above the second smallest, one and two small vertices at every place."""
     bench = Bench(dut, seed=61)
     await bench.start()
     rng = random.Random(61)
     prims = []
     wants = []
     count = 0
-    for spread in (3, 4, 5):
+    for spread in (4, 5, 6):
         for big, small in ((1.0, 1.0), (1.5, 1.9), (1.99, 1.0)):
             for where in range(3):
                 for two_small in (False, True):
@@ -420,12 +426,13 @@ async def test_range_spread_steps(dut):
                     count = count % 8 + 1
                     prims.append(spread_tri(rhws, count, rng, order=order))
                     exps = [(f32_bits(r) >> 23) & 0xFF for r in sorted(rhws)]
-                    wants.append((int(exps[2] - exps[1] >= 4), count, after_swap(order, smallest)))
+                    wants.append((int(SPREAD_TRI_EXTENTS + exps[2] - exps[1] >= 6), count,
+                                  after_swap(order, smallest)))
     # The same at small and large exponents, and ties of the smallest rhw
     for scale in (2.0**-100, 2.0**60):
-        for spread in (3, 4):
+        for spread in (4, 5):
             prims.append(spread_tri([scale, scale * 2.0**-spread, scale * 2.0**-spread], 3, rng))
-            wants.append((int(spread >= 4), 3, 1))
+            wants.append((int(spread >= 5), 3, 1))
     for order in ((0, 1, 2), (0, 2, 1)):
         prims.append(spread_tri([0.5, 0.25, 0.25], 2, rng, order=order))
         wants.append((0, 2, 1))
@@ -496,6 +503,8 @@ async def test_range_random(dut):
             v["rhw"] = f32_bits(rng.uniform(1.0, 2.0) * 2.0 ** rng.randint(-24, 8))
         prims.append(prim)
     await bench.run(prims)
+    check_read_back(dut, [p for p in prims if p["state"]["shade_ext"]],
+                    [raw for p, raw in zip(prims, bench.records) if p["state"]["shade_ext"]])
 
 
 def record_geometry(raw):
@@ -583,3 +592,116 @@ async def test_range_spread_cases(dut):
             dut._log.info("case %d at (%d, %d) attribute %d: planes give %r, exact %r, %.3f of the bound",
                           index, x, y, attr, float(got), float(want_value), ratio)
             assert ratio <= 1.0, f"case {index}: the planes alone miss the bound at ({x}, {y})"
+
+
+# A quarter of the tolerance for the rounding of the gradients and 2^-10 of it for the vertex
+# products and differences
+READ_BACK_BUDGET = 0.25 + 2.0**-10
+
+
+def read_back_ratio(prim, raw):
+    """Largest error of the vertex values read back from the record's planes, in tolerances."""
+    rec = unpack_rec(raw)
+    bits = 0
+    for b in range(3, MAX_BEATS):
+        bits |= rec["beats"][b] << (128 * (b - 3))
+    count = header(raw)["nplanes"] - 1
+    worst = 0.0
+    for attr in range(count):
+        values = [bits_f32(v["attr"][attr]) for v in prim["v"]]
+        tol = Fraction(2.0**-12 * max(1.0, max(abs(v) for v in values)))
+        for v, value in zip(prim["v"], values):
+            x, y = (to_signed(v["x"], 32) + 8) >> 4, (to_signed(v["y"], 32) + 8) >> 4
+            got = plane_value(raw, bits, attr + 1, x, y) / plane_value(raw, bits, 0, x, y)
+            worst = max(worst, float(abs(got - Fraction(value)) / tol))
+    return worst
+
+
+def check_read_back(dut, prims, records):
+    """Wherever ranges is clear, the planes give every vertex value within the budget."""
+    worst = 0.0
+    for index, (prim, raw) in enumerate(zip(prims, records)):
+        if not unpack_rec(raw)["present"] or header(raw)["ranges"]:
+            continue
+        ratio = read_back_ratio(prim, raw)
+        worst = max(worst, ratio)
+        assert ratio <= READ_BACK_BUDGET, f"prim {index}: vertex value read back {ratio:.3f} tolerances off"
+    dut._log.info("largest read-back error without ranges: %.4f tolerances", worst)
+
+
+def sliver(rng, length, offset, attr_count, rhw=(0.5, 2.0)):
+    """A triangle of two vertices length subpixels apart at a random angle and a third offset from
+    the line between them, in the input order that the random winding gives."""
+    angle = rng.uniform(0.0, 2.0 * math.pi)
+    x0, y0 = rng.randint(2000, 20000), rng.randint(2000, 12000)
+    x1, y1 = x0 + round(length * math.cos(angle)), y0 + round(length * math.sin(angle))
+    t = rng.random()
+    x2 = round(x0 + t * (x1 - x0) - offset * math.sin(angle))
+    y2 = round(y0 + t * (y1 - y0) + offset * math.cos(angle))
+    vs = []
+    for x, y in ((x0, y0), (x1, y1), (x2, y2)):
+        attr = [rng.uniform(-4.0, 4.0) for _ in range(8)]
+        vs.append(vertex(16 * x, 16 * y, rng.randrange(1 << 24), rng.uniform(*rhw), attr))
+    if rng.random() < 0.5:
+        vs[1], vs[2] = vs[2], vs[1]
+    return tri(vs, draw_idx=rng.randrange(256), shade_ext=1, attr_count=attr_count, cull=0,
+               fill=rng.choice([0, 1]))
+
+
+@cocotb.test()
+async def test_range_issue_sliver(dut):
+    """A conservative sliver of area2 41 whose planes read its largest vertex value back 1.7 tolerances high."""
+    bench = Bench(dut, seed=66)
+    await bench.start(64, 32)
+    vs = [vertex(36 * 16, -665 * 16, 0, 1.82614541, [0.409380972]),
+          vertex(760 * 16, 288 * 16, 0, 1.7675029, [0.677589715]),
+          vertex(235 * 16, -403 * 16, 0, 1.42837858, [0.0])]
+    prims = [tri(vs, shade_ext=1, attr_count=1, cull=0, fill=1)]
+    await bench.run(prims, 64, 32)
+    check_flags(bench, [(1, 1, 2)])
+    low, high = [bits_f32(field(unpack_rec(bench.records[0])["beats"][4], 64 + 32 * k, 32)) for k in (0, 1)]
+    assert (low, high) == (0.0, bits_f32(f32_bits(0.677589715))), f"range {low}, {high}"
+
+
+@cocotb.test()
+async def test_range_slivers(dut):
+    """Slivers at random angles with one to eight attributes: ranges as the rule gives, and planes
+    within the budget where it is clear."""
+    bench = Bench(dut, ready_rate=0.7, valid_rate=0.8, seed=67)
+    await bench.start()
+    rng = random.Random(67)
+    prims = []
+    for n in range(160):
+        length = rng.choice([40, 200, 700, 3000, 12000])
+        offset = rng.choice([0.5, 1.0, 3.0, 10.0, length / 40])
+        prims.append(sliver(rng, length, offset, n % 8 + 1))
+    await bench.run(prims)
+    flags = [header(raw)["ranges"] for raw, prim in zip(bench.records, prims) if unpack_rec(raw)["present"]]
+    assert 20 <= sum(flags) <= len(flags) - 20, f"{sum(flags)} of {len(flags)} slivers with ranges"
+    check_read_back(dut, prims, bench.records)
+
+
+@cocotb.test()
+async def test_range_normal(dut):
+    """Triangles of fair shape with rhw within a factor of four stay without ranges."""
+    bench = Bench(dut, seed=68)
+    await bench.start()
+    rng = random.Random(68)
+    prims = []
+    while len(prims) < 80:
+        size = rng.choice([24, 100, 800, 6000, 60000])
+        x0, y0 = rng.randint(-size, 30000), rng.randint(-size, 17000)
+        X = [x0 + rng.randint(0, size) for _ in range(3)]
+        Y = [y0 + rng.randint(0, size) for _ in range(3)]
+        area2 = abs((X[1] - X[0]) * (Y[2] - Y[0]) - (X[2] - X[0]) * (Y[1] - Y[0]))
+        if 4 * area2 < (max(X) - min(X)) * (max(Y) - min(Y)):
+            continue
+        base = 2.0 ** rng.randint(-30, 10)
+        vs = [vertex(16 * x, 16 * y, 0, base * rng.uniform(1.0, 4.0), [rng.uniform(-50.0, 50.0) for _ in range(8)])
+              for x, y in zip(X, Y)]
+        prim = tri(vs, shade_ext=1, attr_count=len(prims) % 8 + 1, cull=0)
+        if setup(prim, WIDTH, HEIGHT)[0]["present"]:
+            prims.append(prim)
+    await bench.run(prims)
+    check_flags(bench, [(0, prim["state"]["attr_count"], None) for prim in prims])
+    check_read_back(dut, prims, bench.records)

@@ -121,10 +121,15 @@ def snap(coord):
     return (coord + 8) >> 4
 
 
-def rhw_spread(vs):
-    """Biased exponent of the largest rhw 4 or more above that of the second smallest."""
+RANGE_LIMIT = 6
+
+
+def needs_ranges(vs, X, Y, area2):
+    """bitlen(W) + bitlen(H) - bitlen(|area2|) + E_max - E_mid >= 6, from the snapped positions and rhw."""
+    extents = (max(X) - min(X)).bit_length() + (max(Y) - min(Y)).bit_length()
     by_value = sorted(vs, key=lambda v: bits_f32(v["rhw"]))
-    return ((by_value[2]["rhw"] >> 23) & 0xFF) - ((by_value[1]["rhw"] >> 23) & 0xFF) >= 4
+    spread = ((by_value[2]["rhw"] >> 23) & 0xFF) - ((by_value[1]["rhw"] >> 23) & 0xFF)
+    return extents - abs(area2).bit_length() + spread >= RANGE_LIMIT
 
 
 def persp_reference(vs):
@@ -194,7 +199,7 @@ def setup(prim, width, height):
     flat = (not shade_ext) and colors[0] == colors[1] == colors[2]
 
     # header
-    ranges = bool(shade_ext) and rhw_spread(vs)
+    ranges = bool(shade_ext) and needs_ranges(vs, X, Y, area2)
     persp_ref = persp_reference(vs) if shade_ext else 0
     if shade_ext:
         nplanes = attr_count + 1
