@@ -202,7 +202,7 @@ module mdr_interp_persp
   function automatic seed_table_t seed_table();
     seed_table_t table_value;
     for (int index = 0; index < 128; index++) begin
-      table_value[index] = 15'(((2 ** 24) / (257 + 2 * index) + 1) >> 1);
+      table_value[index] = 15'(((2 ** 24) / (257 + 2 * index) + 1) >>> 1);
     end
     return table_value;
   endfunction

@@ -36,7 +36,7 @@ module mdr_line_rsqrt #(
     seed_table_t table_value;
     for (int index = 0; index < Seeds; index++) begin
       real centre;
-      centre             = (2.0 * ((index < First) ? First : index) + 1.0) / 256.0;
+      centre             = (2.0 * real'((index < First) ? First : index) + 1.0) / 256.0;
       table_value[index] = SeedW'($rtoi(65536.0 / $sqrt(centre) + 0.5));
     end
     return table_value;

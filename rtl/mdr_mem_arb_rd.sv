@@ -79,7 +79,7 @@ module mdr_mem_arb_rd
     end else begin
       cand = req & LowGroup;
     end
-    cand_after = cand & ~((NumRdClients'(2) << last_q) - NumRdClients'(1));
+    cand_after = cand & ~((NumRdClients'(2'd2) << last_q) - NumRdClients'(1'b1));
     pick = '0;
     for (int i = NumRdClients - 1; i >= 0; i--) begin
       if (cand[i]) begin

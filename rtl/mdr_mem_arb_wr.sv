@@ -77,7 +77,7 @@ module mdr_mem_arb_wr
     for (int i = 0; i < NumWrClients; i++) begin
       req[i] = wr_req_i[i].aw_valid;
     end
-    req_after = req & ~((NumWrClients'(2) << last_q) - NumWrClients'(1));
+    req_after = req & ~((NumWrClients'(2'd2) << last_q) - NumWrClients'(1'b1));
     pick = '0;
     for (int i = NumWrClients - 1; i >= 0; i--) begin
       if (req[i]) begin

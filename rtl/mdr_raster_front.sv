@@ -184,8 +184,8 @@ module mdr_raster_front
       for (int e = 0; e < 3; e++) begin
         // Top-left rule, dropped in conservative mode
         d_bias[e] = !conservative &&
-                    !(!d_a[e][CoefW-1] && (d_a[e] != '0) ||
-                      (d_a[e] == '0) && !d_b[e][CoefW-1] && (d_b[e] != '0));
+                    !((!d_a[e][CoefW-1] && (d_a[e] != '0)) ||
+                      ((d_a[e] == '0) && !d_b[e][CoefW-1] && (d_b[e] != '0)));
       end
     end else if (line_geom.point) begin
       // Point square: left, right, top, bottom

@@ -236,6 +236,7 @@ module mdr_raster_hiz
       CmpGreater: fails = (s1_pmax_q <= zlo);
       CmpGequal:  fails = (s1_pmax_q < zlo);
       CmpEqual:   fails = (s1_pmax_q < zlo) || (s1_pmin_q > zhi);
+      CmpNotequal, CmpAlways: fails = 1'b0;
       default:    fails = 1'b0;
     endcase
     drop = tested && fails;

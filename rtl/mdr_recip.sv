@@ -28,7 +28,7 @@ module mdr_recip #(
   function automatic seed_table_t seed_table();
     seed_table_t table_value;
     for (int index = 0; index < 128; index++) begin
-      table_value[index] = SeedW'(((2 ** 24) / (257 + 2 * index) + 1) >> 1);
+      table_value[index] = SeedW'(((2 ** 24) / (257 + 2 * index) + 1) >>> 1);
     end
     return table_value;
   endfunction
@@ -173,7 +173,7 @@ module mdr_recip #(
   a_input_nonzero : assert property (@(posedge clk_i) disable iff (!rst_ni)
     valid_i && !stall_i |-> a_i != '0);
   a_input_fixed : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    valid_i && !stall_i && !Search |-> (a_i >> FixedMsb) == InW'(1));
+    valid_i && !stall_i && !Search |-> ({1'b0, a_i} >> FixedMsb) == (InW + 1)'(1));
   a_output_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
     valid_o |-> !$isunknown({r_o, e_o}));
   // From the second edge in reset, since a random start without a reset edge clears at the first clock

@@ -101,7 +101,7 @@ module mdr_tile_store
     job_in.rows      = rows;
     job_in.last_beat = BeatW'((width - 1'b1) >> 2);
     for (int i = 0; i < 4; i++) begin
-      job_in.last_strb[4*i+:4] = (PixelW'(i) <= ((width - 1'b1) & PixelW'(3))) ? 4'hf : 4'h0;
+      job_in.last_strb[4*i+:4] = (PixelW'(i) <= ((width - 1'b1) & PixelW'(2'd3))) ? 4'hf : 4'h0;
     end
   end
 
