@@ -12,6 +12,7 @@ from sig import REGIONS, clipped, record_words, region_signatures, status_word, 
 
 GUARD = 16384 * 256
 TILE = 32
+PASS_FENCES = 16           # fences a pass can hold, the next one inside it is a command error
 Z_MAX = (1 << 24) - 1
 BLOCK = 8                 # pixels on a side of a hierarchical-depth block
 BLOCKS = TILE // BLOCK
@@ -83,6 +84,13 @@ def in_guard(v):
     return -GUARD <= v.x <= GUARD and -GUARD <= v.y <= GUARD
 
 
+def rhw_exponent(rhw):
+    """Biased exponent of a positive normal binary32, or None for any other value."""
+    bits = struct.unpack("<I", struct.pack("<f", rhw))[0]
+    exponent = bits >> 23 & 0xFF
+    return exponent if (bits >> 31) == 0 and 0 < exponent < 0xFF else None
+
+
 # PRIMITIVES
 
 
@@ -138,13 +146,21 @@ def _mul255(a, b):
     return (t + 128 + ((t + 128) >> 8)) >> 8
 
 
+def _counter32(name):
+    """A counter that wraps modulo 2^32, as its register does."""
+    return property(lambda self: getattr(self, name), lambda self, value: setattr(self, name, value & 0xFFFFFFFF))
+
+
 class Model:
     """Transaction-level model of the rasterizer, kept across rings until reset."""
+
+    cnt_reject = _counter32("_cnt_reject")
+    cnt_cull = _counter32("_cnt_cull")
 
     def __init__(self, mem, shade_seed=1, kill_rate=0):
         self.mem = bytearray(mem)
         self.shade_seed, self.kill_rate = shade_seed, kill_rate
-        self.state = DrawState()
+        self.state = DrawState.from_words([0] * 8)
         self.cnt_reject = self.cnt_cull = 0
         self.last_tile = 0
         self.pass_count = 0
@@ -214,7 +230,8 @@ class Model:
             bad = op not in CMD_BEATS or beats != CMD_BEATS[op]
             bad = bad or (op in (OP_SET_STATE, OP_DRAW) and not in_pass) \
                 or (op in (OP_BEGIN_PASS, OP_SIGNATURE) and in_pass) \
-                or (op == OP_SIGNATURE and SigConfig.from_words(words[1:28]).error())
+                or (op == OP_SIGNATURE and SigConfig.from_words(words[1:28]).error()) \
+                or (op == OP_FENCE and in_pass and len(pass_info["fences"]) >= PASS_FENCES)
             self.sig_seen = self.sig_seen or op == OP_SIGNATURE
             if bad:
                 self.cmd_errors.append(self.rptr)
@@ -270,6 +287,8 @@ class Model:
             self.last_status = status
             self.last_binned = len(info["records"])
             self._end_pass(info, status)
+            for fence in info["fences"]:
+                self._fence(*fence)
 
     def _end_aborted(self, info):
         # an aborted pass renders into a copy, and settle_abort() later keeps the tiles the block stored
@@ -282,6 +301,8 @@ class Model:
         self.passes.append(info)
         self.last_status = info["abort"]
         self._end_pass(info, info["abort"])
+        for fence in info["fences"]:
+            self._fence(*fence)
 
     def _end_pass(self, info, status):
         self.pass_count += 1
@@ -583,7 +604,7 @@ class Model:
             return None
         x_major = abs(dx) >= abs(dy)
         smooth = st.line_mode == 2
-        h = 8 if st.line_mode == 0 else max(1, st.line_width >> 1)
+        h = 8 if st.line_mode == 0 else min(max(1, st.line_width >> 1), 4095)
         s0 = self._s0
         count = abs((b.X >> 4) - (a.X >> 4)) if x_major else abs((b.Y >> 4) - (a.Y >> 4))
         self._s0 = s0 + count
@@ -613,7 +634,7 @@ class Model:
         if not in_guard(a):
             self.cnt_reject += 1
             return None
-        s = max(1, st.point_size >> 1)
+        s = min(max(1, st.point_size >> 1), 4095)
         box = self._box(a.X - s, a.X + s, a.Y - s, a.Y + s, info["layout"])
         if box is None:
             self.cnt_cull += 1
@@ -664,6 +685,86 @@ class Model:
                     t = ty * info["tiles_x"] + tx
                     info["bins"][t].append(rec)
                     rec.tiles.append(t)
+
+    # RECORD LENGTH AND COARSE BLOCKS
+
+    @staticmethod
+    def record_ranges(rec):
+        """Whether a record carries attribute ranges. An rhw that is not a positive normal binary32 leaves the
+        flag open, and such a record counts as carrying them."""
+        if rec.kind != "tri" or not rec.state.shade_ext:
+            return False
+        exponents = [rhw_exponent(v.rhw) for v in rec.verts]
+        if None in exponents:
+            return True
+        exponents.sort()
+        xs, ys = [v.X for v in rec.verts], [v.Y for v in rec.verts]
+        area2 = (xs[1] - xs[0]) * (ys[2] - ys[0]) - (xs[2] - xs[0]) * (ys[1] - ys[0])
+        extents = (max(xs) - min(xs)).bit_length() + (max(ys) - min(ys)).bit_length()
+        return extents - abs(area2).bit_length() + exponents[2] - exponents[1] >= 6
+
+    @classmethod
+    def record_beats(cls, rec):
+        st = rec.state
+        if st.shade_ext:
+            n = st.attr_count
+            if cls.record_ranges(rec):
+                return 3 + -(-32 * (5 * n + 3) // 128)
+            return 3 + -(-96 * (n + 1) // 128)
+        colors = {tuple(unorm8(v.attr_bits[ch]) if ch < len(v.attr_bits) else 0 for ch in range(4))
+                  for v in rec.verts}
+        return 3 if len(colors) == 1 else 5
+
+    @staticmethod
+    def _clip_issues(st, layout, left, top):
+        """False for a block inside one enabled exclusive clip rectangle, or outside every enabled inclusive one."""
+        inclusive = met = False
+        for r in range(8):
+            if not st.clip_en >> r & 1:
+                continue
+            x0, y0, x1, y1 = layout.clip[r]
+            if st.clip_excl >> r & 1:
+                if x0 <= left and left + BLOCK <= x1 and y0 <= top and top + BLOCK <= y1:
+                    return False
+            else:
+                inclusive = True
+                met = met or (x0 < left + BLOCK and left < x1 and y0 < top + BLOCK and top < y1)
+        return met or not inclusive
+
+    def coarse_blocks(self, info, rec, tx, ty):
+        """Blocks of a tile that pass the corner test for a primitive, and how many of them hold no covered
+        sample in their fine mask."""
+        st, layout = rec.state, info["layout"]
+        x0, x1, y0, y1 = rec.box
+        edges = self._edges(rec)
+        issued = []
+        for by in range(BLOCKS):
+            for bx in range(BLOCKS):
+                left, top = TILE * tx + BLOCK * bx, TILE * ty + BLOCK * by
+                if x0 >= left + BLOCK or x1 < left or y0 >= top + BLOCK or y1 < top:
+                    continue
+                if not self._clip_issues(st, layout, left, top):
+                    continue
+                cx, cy = (16 * left, 16 * left + 16 * BLOCK), (16 * top, 16 * top + 16 * BLOCK)
+                if all(max(ea * x + eb * y + ec for x in cx for y in cy) >= 0 for ea, eb, ec in edges):
+                    issued.append((left, top))
+        if not issued:
+            return 0, 0
+
+        # fine masks over the box inside the tile
+        px = np.arange(max(x0, TILE * tx), min(x1, TILE * tx + TILE - 1) + 1)
+        py = np.arange(max(y0, TILE * ty), min(y1, TILE * ty + TILE - 1) + 1)
+        if rec.kind == "smooth":
+            fine = self._band_mask(rec, px, py)
+        else:
+            fine, _ = self.coverage(rec, px, py)
+        pixels = fine.any(axis=2) & self._clip_mask(st, layout, px, py)
+        empty = 0
+        for left, top in issued:
+            i0, j0 = max(left - int(px[0]), 0), max(top - int(py[0]), 0)
+            if not pixels[j0:top + BLOCK - int(py[0]), i0:left + BLOCK - int(px[0])].any():
+                empty += 1
+        return len(issued), empty
 
     # RASTERIZATION
 
@@ -762,6 +863,7 @@ class Model:
         layout = info["layout"]
         tiles_x, tiles_y = info["tiles_x"], info["tiles_y"]
         info["tile_pq"] = [[len(info["bins"][t]), 0] for t in range(tiles_x * tiles_y)]
+        info["tile_costs"] = [[] for _ in range(tiles_x * tiles_y)]  # (record beats, blocks, empty blocks)
         info["tolerance"] = {}
         self.last_binned = len(info["records"])
         in_region = self._region_tiles(info)
@@ -783,6 +885,7 @@ class Model:
             buf = dict(color=color, depth=depth, stencil=stencil, hiz=hiz_tile(layout.clear_depth))
             for rec in bins:
                 info["tile_pq"][t][1] += self._prim_tile(info, rec, t, tx, ty, buf)
+                info["tile_costs"][t].append((self.record_beats(rec), *self.coarse_blocks(info, rec, tx, ty)))
             if layout.store:
                 self._store(info, tx, ty, color)
                 self.last_tile = t

@@ -166,7 +166,7 @@ def conservative_cover(rec, px, py):
 def line_cover(rec, X, Y):
     state = rec.state
     (x0, y0), (x1, y1) = [(v.X, v.Y) for v in rec.verts]
-    half = 8 if state.line_mode == 0 else max(1, state.line_width >> 1)
+    half = 8 if state.line_mode == 0 else min(max(1, state.line_width >> 1), 4095)
     dx, dy = x1 - x0, y1 - y0
     if abs(dx) < abs(dy):
         x0, y0, x1, y1, dx, dy, X, Y = y0, x0, y1, x1, dy, dx, Y, X
@@ -178,7 +178,7 @@ def line_cover(rec, X, Y):
 
 def point_cover(rec, X, Y):
     x0, y0 = rec.verts[0].X, rec.verts[0].Y
-    s = max(1, rec.state.point_size >> 1)
+    s = min(max(1, rec.state.point_size >> 1), 4095)
     return (x0 - s <= X) & (X < x0 + s) & (y0 - s <= Y) & (Y < y0 + s)
 
 

@@ -8,7 +8,7 @@ import pytest
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from mdr_model import Model, Vertex, clip_box, gradient, mul255, polygon_area, recip, unorm8  # noqa: E402
-from ring import (TARGET_BASE, TOPO_LINE_STRIP, TOPO_LINES, TOPO_TRI_FAN, TOPO_TRI_STRIP, TOPO_TRIS,  # noqa: E402
+from ring import (TARGET_BASE, TOPO_LINE_STRIP, TOPO_LINES, TOPO_POINTS, TOPO_TRI_FAN, TOPO_TRI_STRIP, TOPO_TRIS,  # noqa: E402
                   DrawState, PassLayout, Scene, Vtx, f32_bits, target_image)
 from sig import region_bytes, region_signatures  # noqa: E402
 
@@ -200,6 +200,42 @@ def test_guard_band_reject():
     assert not info["records"] and m.cnt_reject == 1
     m, info = records_of(DrawState(), TOPO_TRIS, [Vtx(1, 1), Vtx(16384, 5), Vtx(9, 20)])
     assert len(info["records"]) == 1
+    # lines and points outside the guard band count in CNT_REJECT too
+    m, info = records_of(DrawState(), TOPO_LINES, [Vtx(1, 1), Vtx(-16385, 5)])
+    assert not info["records"] and m.cnt_reject == 1
+    m, info = records_of(DrawState(), TOPO_POINTS, [Vtx(5, 16385), Vtx(5, 5)])
+    assert len(info["records"]) == 1 and m.cnt_reject == 1
+
+
+def test_counters_wrap():
+    sc = Scene()
+    sc.begin_pass(PassLayout(width=64, height=64))
+    sc.set_state(DrawState())
+    sc.draw(TOPO_TRIS, [Vtx(1, 1), Vtx(5, 5), Vtx(9, 9), Vtx(1, 1), Vtx(16385, 5), Vtx(9, 20)])
+    sc.end_pass()
+    wptr = sc.finish()
+    m = Model(sc.mem)
+    m.cnt_cull = m.cnt_reject = 0xFFFFFFFF
+    m.run(sc.ring_base, sc.ring_size, 0, wptr)
+    assert m.cnt_cull == 0 and m.cnt_reject == 0
+
+
+def test_half_width_and_size_limits():
+    m, info = records_of(DrawState(line_mode=1, line_width=0xFFFF), TOPO_LINES, [Vtx(4, 4), Vtx(40, 8)])
+    assert info["records"][0].half == 4095
+    m, info = records_of(DrawState(point_size=0xFFFF), TOPO_POINTS, [Vtx(32, 32)])
+    assert info["records"][0].half == 4095
+    m, info = records_of(DrawState(line_mode=1, line_width=1, point_size=1), TOPO_POINTS, [Vtx(32, 32)])
+    assert info["records"][0].half == 1
+
+
+def test_outline_stipple_count_skips_clear_edges():
+    st = DrawState(fill=2, stipple_en=1)
+    tri = [Vtx(4.5, 4.5, edge=0), Vtx(40.5, 4.5), Vtx(4.5, 30.5)]
+    m, info = records_of(st, TOPO_TRIS, tri)
+    s0 = [(rec.s0, rec.x_major) for rec in info["records"]]
+    # the edge (v0, v1) is skipped, then (v1, v2) counts its 36 columns before (v2, v0)
+    assert s0 == [(0, True), (36, False)]
 
 
 # ASSEMBLY
@@ -813,3 +849,44 @@ def test_failed_record_slot_not_compared():
     # the slot of pass 1 holds the record of pass 3, written after it
     assert (RECORDS + 64, RECORDS + 128) in m.compare_regions()
     assert not any(lo <= RECORDS < hi for lo, hi in m.compare_regions())
+
+
+# RECORD LENGTH AND COARSE BLOCKS
+
+def test_record_beats_follow_the_record_layout():
+    tri = [(4, 4), (20, 6), (8, 22)]
+    cases = [(DrawState(), [(1, 0, 0, 1)] * 3, 3), (DrawState(), [(1, 0, 0, 1), (0, 1, 0, 1), (0, 0, 1, 1)], 5)]
+    cases += [(DrawState(shade_ext=1, attr_count=n), [(0.5,) * n] * 3, beats)
+              for n, beats in ((0, 4), (1, 5), (3, 6), (4, 7), (8, 10))]
+    for state, attrs, beats in cases:
+        m, info = records_of(state, TOPO_TRIS, [Vtx(x, y, attrs=a) for (x, y), a in zip(tri, attrs)])
+        assert m.record_beats(info["records"][0]) == beats
+
+    # a spread rhw on a thin triangle sets ranges
+    sliver = [(0, 0), (31, 1), (0, 0.5)]
+    for n, beats in ((1, 5), (3, 8), (8, 14)):
+        verts = [Vtx(x, y, rhw=w, attrs=(0.5,) * n) for (x, y), w in zip(sliver, (64.0, 1.0, 1.0))]
+        m, info = records_of(DrawState(shade_ext=1, attr_count=n), TOPO_TRIS, verts)
+        assert m.record_ranges(info["records"][0]) and m.record_beats(info["records"][0]) == beats
+
+
+def test_coarse_blocks_of_a_sliver_and_a_covering_triangle():
+    sliver = [Vtx(0, 0, raw_xy=(16 * x, 16 * y)) for x, y in ((0, 3), (512, 515), (0, 12))]
+    m, info = records_of(DrawState(), TOPO_TRIS, sliver, size=32)
+    assert m.coarse_blocks(info, info["records"][0], 0, 0) == (7, 7)
+    assert info["tile_costs"][0] == [(3, 7, 7)] and info["tile_pq"][0] == [1, 0]
+
+    cover = [Vtx(-1, -1), Vtx(70, -1), Vtx(-1, 70)]
+    m, info = records_of(DrawState(), TOPO_TRIS, cover, size=32)
+    assert info["tile_costs"][0] == [(3, 16, 0)]
+
+    # blocks inside an exclusive clip rectangle are not issued
+    layout = PassLayout(width=32, height=32, clip=[(0, 0, 16, 32)] + [(0, 0, 0, 0)] * 7)
+    sc = Scene()
+    sc.begin_pass(layout)
+    sc.set_state(DrawState(clip_en=1, clip_excl=1))
+    sc.draw(TOPO_TRIS, cover)
+    sc.end_pass()
+    sc.fence(1)
+    m = run(sc)
+    assert m.passes[0]["tile_costs"][0] == [(3, 8, 0)]
