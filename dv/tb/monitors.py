@@ -6,8 +6,8 @@ from cocotb.triggers import RisingEdge
 from cocotb.utils import get_sim_time
 
 from axi_mem import sig_int
-from known_bound import KNOWN_OVER_BOUND
-from phase_bound import BLOCK_BEATS, HANDOVER, ISSUE, MEMORY_LATENCY, RECORD_BEATS_MAX, render_phase_bound
+from phase_bound import (BLOCK_BEATS, BLOCK_ENTRIES, HANDOVER, ISSUE, MEMORY_LATENCY, RECORD_BEATS_MAX,
+                         render_phase_bound)
 
 TILE = 32
 
@@ -19,6 +19,17 @@ Window = namedtuple("Window", "pass_index tile cycles allowance p q stall start"
 
 def tile_allowance(p, q):
     return 64 + 6 * p + q
+
+
+def primitive_cost(beats, empty):
+    """Cycles of one binned primitive in fifteenths of a cycle: 6, its record with its share of a bin block on
+    the read port, or its token and empty blocks in the coarse stage, whichever is most."""
+    return max(6 * BLOCK_ENTRIES, beats * BLOCK_ENTRIES + BLOCK_BEATS, (empty + 1) * BLOCK_ENTRIES)
+
+
+def stated_allowance(costs, q):
+    """The bound of a tile whose primitives have these (record beats, blocks, empty blocks)."""
+    return 64 + q + sum(primitive_cost(beats, empty) for beats, _, empty in costs) // BLOCK_ENTRIES
 
 
 def gap_bound(p):
@@ -263,15 +274,18 @@ class TileBoundMonitor:
         backlog = self.backlog_at(start)
         shading = self._shading_stalls(start, close) + backlog
         stall = memory + shading
-        allowance = tile_allowance(p, q) + stall
+        plain = tile_allowance(p, q)
+        costs = w["info"].get("tile_costs") if w["info"] else None
+        stated = stated_allowance(costs[idx], q) if costs and len(costs[idx]) == p else plain
+        allowance = stated + stall
         self.results.append(Window(pidx, idx, cycles, allowance, p, q, stall, start))
-        self.windows.append(dict(w, memory=memory, shading=shading, backlog=backlog))
+        self.windows.append(dict(w, memory=memory, shading=shading, backlog=backlog, plain=plain, stated=stated))
+        text = (f"tile {idx} pass {pidx}: window {cycles} cycles, plain bound {plain + stall}, stated bound "
+                f"{allowance} (p {p} q {q} stall {stall})")
         if cycles > allowance:
-            msg = f"tile {idx} pass {pidx}: window {cycles} cycles > {allowance} (p {p} q {q} stall {stall})"
-            if (self.test_name, idx) in KNOWN_OVER_BOUND or (self.test_name, None) in KNOWN_OVER_BOUND:
-                self.log.warning("known: " + msg)
-            else:
-                self.errors.append(msg)
+            self.errors.append(text)
+        elif cycles > plain + stall:
+            self.log.info(f"over the plain bound: {text}")
 
     # GAPS AND RENDER PHASES
 
@@ -353,7 +367,7 @@ class TileBoundMonitor:
             end = max(responses)
         else:
             end = max(w["close"] for w in wins)
-        terms = [(tile_allowance(w["p"], w["q"]) + w["shading"], gap_bound(w["p"]),
+        terms = [(w["stated"] + w["shading"], gap_bound(w["p"]),
                   store_beats(layout, tiles_x, w["tile"]), w["p"]) for w in wins]
         stall = self._memory_stalls(start, end)
         bound = render_phase_bound(terms, layout.store, layout.color_load) + stall
@@ -363,6 +377,13 @@ class TileBoundMonitor:
                       f"bound {bound} (memory stall {stall})")
         if end - start > bound:
             self.errors.append(f"{name}: {end - start} cycles, bound {bound}")
+
+    def worst_over_plain(self):
+        """The window furthest over, or least under, the plain bound, as (window, cycles over it)."""
+        if not self.windows:
+            return None, None
+        w = max(self.windows, key=lambda w: w["close"] - w["open"] - w["plain"] - w["memory"] - w["shading"])
+        return w, w["close"] - w["open"] - w["plain"] - w["memory"] - w["shading"]
 
     def summary(self):
         if not self.results:

@@ -463,10 +463,66 @@ class test_setup_rate(RastTest):
         return sc
 
 
+# RENDER-TIME BOUND OF LONG RECORDS AND EMPTY BLOCKS
+
+class WindowFigureTest(RastTest):
+    """Runs the scene and logs its worst tile window against the plain and the stated bound. Where a test sets
+    primitives, tile 0 must hold that many and no quad, each with at least min_beats record beats and exactly
+    empty_blocks blocks, none of them with a covered sample."""
+
+    primitives = None
+    min_beats = 0
+    empty_blocks = None
+
+    async def scenario(self, env):
+        await env.run_frame(self.scene, max_cycles=self.max_cycles)
+        info = env.model.passes[0]
+        (p, q), costs = info["tile_pq"][0], info["tile_costs"][0]
+        if self.primitives is not None:
+            shapes = sorted(set(costs))
+            beats_ok = all(beats >= self.min_beats for beats, _, _ in costs)
+            blocks_ok = all(blocks == empty == self.empty_blocks for _, blocks, empty in costs)
+            if (p, q) != (self.primitives, 0) or not beats_ok or not blocks_ok:
+                env._fail(f"tile 0 has p {p} q {q} and (record beats, blocks, empty blocks) {shapes}, the case "
+                          f"needs p {self.primitives}, q 0, {self.min_beats} beats or more and "
+                          f"{self.empty_blocks} empty blocks")
+        env.bound.finish()
+        w, over = env.bound.worst_over_plain()
+        if w is None:
+            env._fail("no tile window measured")
+            return
+        stall = w["memory"] + w["shading"]
+        side = f"{over} cycles over" if over > 0 else f"{-over} cycles within"
+        env.figure("worst_window", w["close"] - w["open"], "cycles", w["stated"] + stall,
+                   f"tile {w['tile']}, p {w['p']} q {w['q']}, plain bound {w['plain'] + stall} ({side} it), stated "
+                   f"bound {w['stated'] + stall}")
+
+
+def sliver_scene(count, attr_count, points=False):
+    """One 32x32 tile of externally shaded triangles 0.2 pixel wide, or points of size 1, between pixel
+    centres, each inside one 8x8 block."""
+    rng = random.Random(812 + attr_count)
+    sc = Scene()
+    sc.begin_pass(PassLayout(width=32, height=32, clear_color=0xFF101010))
+    sc.set_state(DrawState(shade_ext=1, attr_count=attr_count, point_size=1))
+    verts = []
+    for k in range(count):
+        x, y = rng.randrange(32) + 0.6, 8 * rng.randrange(4) + rng.uniform(1, 3)
+        if points:
+            pts = [(x + 0.15, y + 0.15)]
+        else:
+            pts = [(x, y), (x + 0.2, y), (x, y + rng.uniform(1, 4))]
+        verts += [Vtx(px, py, attrs=tuple(rng.uniform(-4, 4) for _ in range(attr_count))) for px, py in pts]
+    sc.draw(TOPO_POINTS if points else TOPO_TRIS, verts)
+    sc.end_pass()
+    sc.fence(0xF1)
+    return sc
+
+
 @pyuvm.test()
-class test_attr_eight_small(RastTest):
+class test_attr_eight_small(WindowFigureTest):
     def make_scene(self):
-        # small triangles with eight attributes: records of 9 beats, over 6 cycles a primitive by the spec
+        # small triangles with eight attributes, records of 10 beats
         rng = random.Random(808)
         sc = Scene()
         sc.begin_pass(PassLayout(width=64, height=64))
@@ -478,6 +534,51 @@ class test_attr_eight_small(RastTest):
         sc.draw(TOPO_TRIS, verts)
         sc.end_pass()
         sc.fence(0xF0)
+        return sc
+
+
+@pyuvm.test()
+class test_bound_slivers_four_attrs(WindowFigureTest):
+    primitives, min_beats, empty_blocks = 300, 7, 1
+
+    def make_scene(self):
+        return sliver_scene(300, 4)
+
+
+@pyuvm.test()
+class test_bound_points_four_attrs(WindowFigureTest):
+    primitives, min_beats, empty_blocks = 300, 7, 1
+
+    def make_scene(self):
+        return sliver_scene(300, 4, points=True)
+
+
+@pyuvm.test()
+class test_bound_slivers_three_attrs(WindowFigureTest):
+    primitives, min_beats, empty_blocks = 300, 6, 1
+
+    def make_scene(self):
+        return sliver_scene(300, 3)
+
+
+@pyuvm.test()
+class test_bound_diagonal_blocks(WindowFigureTest):
+    # slivers along the tile's diagonal between y - x = 1 and 15 subpixels, over seven blocks and no sample
+    primitives, min_beats, empty_blocks = 100, 3, 7
+
+    def make_scene(self):
+        rng = random.Random(813)
+        sc = Scene()
+        sc.begin_pass(PassLayout(width=32, height=32, clear_color=0xFF101010))
+        sc.set_state(DrawState())
+        verts = []
+        for k in range(100):
+            low, high = rng.randint(1, 6), rng.randint(10, 15)
+            verts += [Vtx(0, 0, raw_xy=(16 * x, 16 * y), attrs=color(k))
+                      for x, y in ((0, low), (512, 512 + low), (0, high))]
+        sc.draw(TOPO_TRIS, verts)
+        sc.end_pass()
+        sc.fence(0xF2)
         return sc
 
 
