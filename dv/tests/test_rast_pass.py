@@ -5,17 +5,19 @@ import sys
 
 import cocotb
 import pyuvm
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge
 from cocotb.utils import get_sim_time
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
 from axi_mem import sig_int  # noqa: E402
+from mdr_model import PASS_FENCES, Model  # noqa: E402
 from regs import (REG_CTRL, REG_ERR_ADDR, REG_ERR_INFO, REG_IRQ_STATUS, REG_LAST_TILE, REG_RING_RPTR,  # noqa: E402
                   REG_CNT_CULL, REG_CNT_REJECT, REG_STATUS)
-from ring import TARGET_BASE, TOPO_TRIS, DrawState, PassLayout, Scene, Vtx  # noqa: E402
-from sys_env import (IRQ_BUS, IRQ_CMD, IRQ_FENCE, IRQ_PASS, IRQ_TIME, PASS_BUS_ERROR, PASS_HOST_ABORT,  # noqa: E402
-                     ST_IDLE, ST_RING_HALT, SysTest, command_offset, fill_background)
+from ring import BIN_BASE, POOL_BASE, TARGET_BASE, TOPO_TRIS, DrawState, PassLayout, Scene, Vtx  # noqa: E402
+from scoreboard import QuadScoreboard  # noqa: E402
+from sys_env import (IRQ_BUS, IRQ_CMD, IRQ_FENCE, IRQ_PASS, IRQ_TIME, PASS_BUS_ERROR, PASS_CMD_ERROR,  # noqa: E402
+                     PASS_HOST_ABORT, ST_IDLE, ST_RING_HALT, SysTest, command_offset, fill_background)
 from test_rast_feat import POS4, check_behind, ext_vertex, inside_triangles, rgba  # noqa: E402
 from test_rast_flow import StallProbe  # noqa: E402
 
@@ -733,6 +735,7 @@ class SkipTest(PassTest):
         layout = self.layout_a()
         sc.begin_pass(layout)
         sc.set_state(KEPT_STATE)
+        self.early(sc)
         draws = []
         for _ in range(self.draws):
             draws.append(command_offset(sc, len(sc.cmds)))
@@ -780,6 +783,9 @@ class SkipTest(PassTest):
         await check_behind(env, info, (fence_a, fence_b), last_tile, since, PASS_HOST_ABORT, 0, tag, render=False)
 
     def before(self, sc):
+        pass
+
+    def early(self, sc):
         pass
 
     async def check_block(self, env):
@@ -837,3 +843,458 @@ class test_pass_skipped_signature(SkipTest):
                       f"{aborted[0] + 1}, valid, with regions 0x3")
         if any(other):
             env._fail("the skipped SIGNATURE's record slot was written")
+
+
+# 5. FENCES INSIDE A PASS
+
+def one_triangle(rng, layout):
+    return inside_triangles(rng, 1, layout.width, layout.height, 8.0)
+
+
+def fence_order(env, fences, since):
+    """Indices of the fences in the order of their first write beat since a cycle."""
+    index = {addr: k for k, (addr, _) in enumerate(fences)}
+    order = []
+    for cycle, wid, addr in env.beats:
+        if cycle >= since and wid == FENCE_ID and addr in index and index[addr] not in order:
+            order.append(index[addr])
+    return order
+
+
+class FenceTest(PassTest):
+    """Passes whose DRAWs are each followed by FENCEs, with more FENCEs behind the END_PASS."""
+
+    def make_scene(self):
+        self.rng = random.Random(self.seed)
+        return Scene()
+
+    def fence_pass(self, sc, layout, plan, behind, value):
+        """Adds a pass with one DRAW for each entry of plan, followed by that many FENCEs, then END_PASS and
+        behind FENCEs. Returns the fences in ring order and the ring offset of each."""
+        fences, offsets = [], []
+
+        def fence():
+            offsets.append(command_offset(sc, len(sc.cmds)))
+            fences.append((sc.fence_ptr, value + len(fences)))
+            sc.fence(fences[-1][1])
+
+        sc.begin_pass(layout)
+        sc.set_state(DrawState())
+        for count in plan:
+            sc.draw(TOPO_TRIS, one_triangle(self.rng, layout))
+            for _ in range(count):
+                fence()
+        sc.end_pass()
+        for _ in range(behind):
+            fence()
+        return fences, offsets
+
+    async def run_fences(self, env, fences, tag, max_cycles=FRAME_CYCLES):
+        """Runs the ring up to the last fence, and checks that every fence is written in ring order with status
+        0 and the frame against the model."""
+        since = env.memory.cycle
+        await env.start_frame(self.scene)
+        if not await env.wait_fence(*fences[-1], max_cycles):
+            written = [k for k, (addr, value) in enumerate(fences) if env.fence_record(addr)[0] == value]
+            env._fail(f"{tag}: last fence not written within {max_cycles} cycles; STATUS {await env.rd(REG_STATUS):#x}, "
+                      f"RING_RPTR {await env.rd(REG_RING_RPTR):#x}, fences {written} of {len(fences)} written")
+            return False
+        order = fence_order(env, fences, since)
+        if order != list(range(len(fences))):
+            env._fail(f"{tag}: fences written in the order {order}, expected ring order")
+        statuses = [env.fence_record(addr)[1] for addr, _ in fences]
+        if any(statuses):
+            env._fail(f"{tag}: fence statuses {statuses}, expected 0")
+        env.log.info(f"{tag}: {len(fences)} fences written in ring order with status 0")
+        await env.check_frame()
+        return True
+
+
+@pyuvm.test()
+class test_pass_fences_five(FenceTest):
+    # The ring of a 32x32 pass with five DRAW and FENCE pairs inside it and one FENCE behind it. The pass ends
+    # and all six fences are written in ring order with status 0.
+    seed = 3107
+
+    async def scenario(self, env):
+        layout = PassLayout(width=32, height=32, clear_color=0xFF102030)
+        fences, _ = self.fence_pass(self.scene, layout, [1] * 5, 1, 0x3700)
+        await self.run_fences(env, fences, "five fences in a pass", max_cycles=40_000)
+
+
+@pyuvm.test()
+class test_pass_fences_sixteen(FenceTest):
+    # Sixteen FENCEs inside one pass, in pairs behind its DRAWs, and one behind it. None is an error and all
+    # are written in ring order with status 0.
+    seed = 3108
+
+    async def scenario(self, env):
+        layout = PassLayout(width=64, height=32, clear_color=0xFF203040)
+        fences, _ = self.fence_pass(self.scene, layout, [2] * (PASS_FENCES // 2), 1, 0x3710)
+        await self.run_fences(env, fences, "sixteen fences in a pass", max_cycles=40_000)
+
+
+@pyuvm.test()
+class test_pass_fences_slow(FenceTest):
+    # Fences inside and behind three passes while the memory is slow, reorders and holds off handshakes, so
+    # that the render phases are long and the fences queue: sixteen inside the first pass, five inside the
+    # second and none inside the third, with two behind each. All are written in ring order with status 0.
+    seed = 3109
+
+    def configure(self, env):
+        super().configure(env)
+        env.memory.reorder = True
+        env.memory.extra_latency = 60
+        env.memory.ar_stall = env.memory.aw_stall = env.memory.w_stall = 0.3
+
+    async def scenario(self, env):
+        sc, fences = self.scene, []
+        plans = ([2] * (PASS_FENCES // 2), [0, 3, 0, 2], [0] * 4)
+        for k, plan in enumerate(plans):
+            layout = PassLayout(width=96, height=64, target_base=TARGET_BASE + 0x8000 * k,
+                                clear_color=0xFF000000 + 0x30201 * (k + 1))
+            more, _ = self.fence_pass(sc, layout, plan, 2, 0x3720 + 0x20 * k)
+            fences += more
+        await self.run_fences(env, fences, "fences of three passes on slow memory")
+
+
+@pyuvm.test()
+class test_pass_fence_seventeenth(FenceTest):
+    # A 17th FENCE inside one pass is a command error. The pass aborts with status 1, the ring halts at that
+    # FENCE, and the sixteen fences taken before it are written in ring order with status 1. The host
+    # restarts the ring at the FENCE behind the pass's END_PASS, which reports the aborted pass, and the pass
+    # behind completes.
+    seed = 3110
+
+    def make_scene(self):
+        sc = super().make_scene()
+        fill_background(sc.mem, self.layout_a(), self.seed)
+        return sc
+
+    @staticmethod
+    def layout_a():
+        return PassLayout(width=64, height=64, clear_color=0xFF304050)
+
+    async def scenario(self, env):
+        sc, tag = self.scene, "17th fence in a pass"
+        taken, offsets = self.fence_pass(sc, self.layout_a(), [1] * (PASS_FENCES + 1), 1, 0x3780)
+        extra, behind = taken[PASS_FENCES:], offsets[PASS_FENCES:]
+        taken = taken[:PASS_FENCES]
+        layout = PassLayout(width=64, height=64, target_base=TARGET_BASE + 0x10000, clear_color=0xFF506070)
+        sc.begin_pass(layout)
+        sc.set_state(DrawState(msaa4=1, sample_pos=POS4))
+        sc.draw(TOPO_TRIS, inside_triangles(self.rng, 6, layout.width, layout.height, 12.0))
+        sc.end_pass()
+        last = (sc.fence_ptr, 0x37F0)
+        sc.fence(last[1])
+
+        since = env.memory.cycle
+        await env.start_frame(sc)
+        if behind[0] not in env.model.cmd_errors:
+            env._fail(f"model: no command error at the 17th fence at {behind[0]:#x}")
+        if not await env.wait_fence_or_fail(*taken[-1], 40_000, tag):
+            return
+        status = await env.wait_status(0x7F, ST_IDLE | ST_RING_HALT, 4000)
+        rptr = await env.rd(REG_RING_RPTR)
+        if status is None or rptr != behind[0]:
+            env._fail(f"{tag}: STATUS {await env.rd(REG_STATUS):#x}, RING_RPTR {rptr:#x}, expected idle with the ring "
+                      f"halted at the 17th fence at {behind[0]:#x}")
+        err_addr, err_info = await env.rd(REG_ERR_ADDR), await env.rd(REG_ERR_INFO)
+        if err_addr != behind[0] or err_info & 7 != PASS_CMD_ERROR:
+            env._fail(f"{tag}: ERR_ADDR {err_addr:#x} ERR_INFO {err_info:#x}, expected {behind[0]:#x} and status "
+                      f"{PASS_CMD_ERROR}")
+        order = fence_order(env, taken + extra, since)
+        if order != list(range(PASS_FENCES)):
+            env._fail(f"{tag}: fences written in the order {order}, expected the first {PASS_FENCES} in ring order "
+                      f"and no other")
+
+        # the fences report the aborted pass and the sequence numbers it used
+        words = [env.fence_record(addr) for addr, _ in taken]
+        last_tile = await env.rd(REG_LAST_TILE)
+        used = words[0][3]
+        binned = len(env.model.pass_info["records"])
+        wrong = [k for k, (addr, value) in enumerate(taken)
+                 if words[k] != (value, PASS_CMD_ERROR, last_tile, used)]
+        if wrong or used > binned:
+            env._fail(f"{tag}: fences {wrong} differ from value, status {PASS_CMD_ERROR}, LAST_TILE {last_tile} and "
+                      f"{used} sequence numbers of the first; {used} against at most {binned}; first "
+                      f"{[hex(w) for w in words[0]]}")
+        env.log.info(f"{tag}: halted at {rptr:#x}, ERR_ADDR {err_addr:#x} ERR_INFO {err_info:#x}, fences "
+                     f"{[hex(w) for w in words[0]]}")
+        env.model.last_binned = used
+        for addr, _ in taken:
+            env.model.patch_fence(addr, env.model.last_tile, used)
+        await env.check_image()
+        await env.check_irq(IRQ_FENCE | IRQ_CMD | IRQ_PASS)
+
+        # restart behind the aborted pass
+        env.bound.resync()
+        await env.resume(sc, behind[1])
+        if not await env.wait_fence_or_fail(*last, FRAME_CYCLES, f"{tag}, after the restart"):
+            return
+        words = env.fence_record(extra[1][0])
+        if words[:2] != (extra[1][1], PASS_CMD_ERROR):
+            env._fail(f"{tag}: fence behind the aborted pass {[hex(w) for w in words]}, expected status "
+                      f"{PASS_CMD_ERROR}")
+        await env.check_frame()
+
+
+# 6. DRAW STATE AFTER RESET
+
+ZERO_STATE_VERTICES = ((3.5, 2.25), (60.75, 9.5), (18.25, 61.5))
+ZERO_STATE_ATTRS = (0.9, 0.2, 0.5, 1.0, 0.3, 0.7, 0.1, 0.6)
+ZERO_STATE_STRIDE = 48
+
+
+@pyuvm.test()
+class test_pass_draw_state_reset(PassTest):
+    # A 64x64 pass with one DRAW and no SET_STATE since reset renders with the all-zero draw state, the same
+    # after the random power-up state, after a reset behind a pass that set another state, and after a reset
+    # while such a pass renders with quads at the shading stage.
+    seed = 3111
+
+    def make_scene(self):
+        self.rng = random.Random(self.seed)
+        return self.zero_state_ring()
+
+    @staticmethod
+    def layout():
+        return PassLayout(width=64, height=64, clear_color=0xFF405060)
+
+    def zero_state_ring(self):
+        sc = Scene()
+        sc.begin_pass(self.layout(), hiz=False)
+        # eight attributes a vertex in memory, of which a draw with attr_count 0 reads none
+        sc.state = DrawState(attr_count=8)
+        sc.draw(TOPO_TRIS, [Vtx(x, y, z=0x400000, attrs=ZERO_STATE_ATTRS) for x, y in ZERO_STATE_VERTICES],
+                stride=ZERO_STATE_STRIDE)
+        sc.end_pass()
+        sc.fence(0x3800)
+        return sc
+
+    def stateful_ring(self, k):
+        sc = Scene()
+        layout = PassLayout(width=64, height=64, target_base=TARGET_BASE + 0x10000 * (k + 1), clear_color=0xFF102030)
+        sc.begin_pass(layout, hiz=False)
+        sc.set_state(DrawState(shade_ext=1, attr_count=4))
+        for _ in range(12):
+            cx, cy = self.rng.uniform(16, 48), self.rng.uniform(16, 48)
+            sc.draw(TOPO_TRIS, [ext_vertex(self.rng, cx + dx, cy + dy, 4)
+                                for dx, dy in ((-15, -14), (16, -12), (-10, 15))])
+        sc.set_state(DrawState(msaa4=1, sample_pos=POS4, fill=k, attr_count=4))
+        sc.draw(TOPO_TRIS, [Vtx(x, y, attrs=rgba(self.rng, 1.0)) for x, y in ZERO_STATE_VERTICES])
+        sc.end_pass()
+        sc.fence(0x3810 + k)
+        return sc
+
+    def result(self, env):
+        layout = self.layout()
+        mem = env.memory.mem
+        return bytes(mem[layout.target_base:layout.target_base + layout.stride * layout.height]), \
+            env.fence_record(self.scene.fences[0][0])
+
+    async def fresh(self, env):
+        """Reset of the block with its memory and shading stage, and a new model."""
+        env.rst.value = 0
+        await ClockCycles(env.clk, 4)
+        env.model = Model(env.memory.mem, env.shade_seed, env.kill_rate)
+        env.wptr, env.started = 0, False
+        env.quads.passes, env.bound.passes = [], []
+        env.quads.drop_partial()
+        env.records.reset()
+        env.rst.value = 1
+        await ClockCycles(env.clk, 3)
+
+    async def zero_state_run(self, env, first, tag):
+        sc = self.zero_state_ring()
+        fence = sc.fences[0]
+        await env.start_frame(sc)
+        if not await env.wait_fence_or_fail(*fence, 40_000, tag):
+            env.log.info(f"{tag}: RING_RPTR {await env.rd(REG_RING_RPTR):#x}")
+            return None
+        want = struct.unpack_from("<4I", env.model.mem, fence[0])
+        got = env.fence_record(fence[0])
+        if got != want:
+            env._fail(f"{tag}: fence {[hex(w) for w in got]}, model {[hex(w) for w in want]}")
+        await env.check_frame()
+        result = self.result(env)
+        if first is not None and result != first:
+            diff = sum(a != b for a, b in zip(result[0], first[0]))
+            env._fail(f"{tag}: {diff} target bytes and fence {[hex(w) for w in result[1]]} against "
+                      f"{[hex(w) for w in first[1]]} after power-up")
+        env.log.info(f"{tag}: fence {[hex(w) for w in got]}")
+        return result
+
+    async def scenario(self, env):
+        first = await self.zero_state_run(env, None, "after power-up")
+
+        # a pass that sets the draw state, then reset
+        for k in range(2):
+            await self.fresh(env)
+            await env.run_frame(self.stateful_ring(k), max_cycles=FRAME_CYCLES)
+            await self.fresh(env)
+            await self.zero_state_run(env, first, f"after reset behind a SET_STATE of fill {k}")
+
+        # reset while a pass with its own draw state has quads at the shading stage
+        await self.fresh(env)
+        await env.start_frame(self.stateful_ring(2))
+        for _ in range(40_000):
+            await RisingEdge(env.clk)
+            if sig_int(env.dut.sh_out_valid) and env.shader.accepted > env.shader.returned + 4:
+                break
+        else:
+            env._fail("no quads at the shading stage to reset under")
+        env.log.info(f"reset {env.memory.cycle - env.doorbell} cycles after the doorbell, "
+                     f"{env.shader.accepted - env.shader.returned} quads in flight")
+        await self.fresh(env)
+        await self.zero_state_run(env, first, "after reset in mid-pass")
+
+
+# 7. PASSES BEHIND A PASS WITH OVERLAPPING BUFFERS
+
+class OverlapTest(PassTest):
+    """A 64x64 pass whose target overlaps its pool or bin table, with Gouraud and externally shaded
+    triangles, so that its tile stores overwrite records or bin lists that later tiles read. Its image and
+    quads are left open, but it completes and writes its fence. The passes behind it on separate buffers, with
+    no reset between, are exact."""
+
+    clear = 0xFF5A3C1E
+    top = 0.0            # least y of a vertex in the overlapping pass
+    rounds = 4           # of two Gouraud and one externally shaded triangle over every tile
+    behind = 2
+
+    def make_scene(self):
+        self.rng = random.Random(self.seed)
+        sc = Scene()
+        for k in range(self.behind):
+            fill_background(sc.mem, self.clean_layout(k), self.seed + k)
+        return sc
+
+    @staticmethod
+    def clean_layout(k):
+        return PassLayout(width=64, height=64, target_base=TARGET_BASE + 0x10000 * k, clear_color=0xFF000000 + k)
+
+    def big_triangle(self, attrs):
+        rng, top = self.rng, self.top
+        points = ((rng.uniform(-4, 8), rng.uniform(top, top + 8)), (rng.uniform(56, 68), rng.uniform(top, 30)),
+                  (rng.uniform(10, 54), rng.uniform(56, 68)))
+        return [Vtx(x, y, z=rng.randrange(1 << 24), rhw=rng.uniform(0.3, 1.5), attrs=attrs()) for x, y in points]
+
+    def overlapping_pass(self, sc, layout):
+        rng = self.rng
+        sc.begin_pass(layout, hiz=False)
+        for _ in range(self.rounds):
+            sc.set_state(DrawState(attr_count=4))
+            sc.draw(TOPO_TRIS, self.big_triangle(lambda: rgba(rng)) + self.big_triangle(lambda: rgba(rng)))
+            sc.set_state(DrawState(shade_ext=1, attr_count=4))
+            sc.draw(TOPO_TRIS, self.big_triangle(lambda: tuple(rng.uniform(-4, 4) for _ in range(4))))
+        sc.end_pass()
+
+    def clean_pass(self, sc, layout):
+        rng = self.rng
+        sc.begin_pass(layout, hiz=False)
+        sc.set_state(DrawState(attr_count=4))
+        sc.draw(TOPO_TRIS, [Vtx(x, y, z=rng.randrange(1 << 24), attrs=rgba(rng))
+                            for x, y in ((2.5, 3.25), (61.5, 12.75), (20.25, 60.5))])
+        sc.set_state(DrawState(shade_ext=1, attr_count=4))
+        sc.draw(TOPO_TRIS, [ext_vertex(rng, x, y, 4) for x, y in ((8.5, 40.25), (58.75, 6.5), (50.25, 62.5))])
+        sc.end_pass()
+
+    def layout(self):
+        raise NotImplementedError
+
+    async def scenario(self, env):
+        sc, tag = self.scene, type(self).__name__
+        layout = self.layout()
+        self.overlapping_pass(sc, layout)
+        fence = (sc.fence_ptr, 0x3900)
+        sc.fence(fence[1])
+
+        # the overlapping pass's quads go to a board of their own, which takes them unchecked
+        board, errors = env.scoreboard.board, len(env.bound.errors)
+        loose = QuadScoreboard(env.log)
+        loose.check = lambda quad: None
+        env.scoreboard.board = loose
+        key = (env.bound.epoch, len(env.bound.passes))
+        await env.start_frame(sc)
+        done = await env.wait_fence_or_fail(*fence, FRAME_CYCLES, f"{tag}: overlapping pass")
+        if done:
+            await env.wait_quiet()
+        env.scoreboard.board = board
+        if not done:
+            env.log.info(f"{tag}: RING_RPTR {await env.rd(REG_RING_RPTR):#x}")
+            return
+        skipped = env.bound.errors[errors:]
+        del env.bound.errors[errors:]
+        env.bound.windows = [w for w in env.bound.windows if (w["epoch"], w["pass_index"]) != key]
+        env.bound.resync()
+        env.log.info(f"{tag}: overlapping pass done, {len(skipped)} window findings not checked")
+
+        # its fence against the model, then its target as the block left it
+        want = struct.unpack_from("<4I", env.model.mem, fence[0])
+        got = env.fence_record(fence[0])
+        if got != want:
+            env._fail(f"{tag}: fence of the overlapping pass {[hex(w) for w in got]}, model {[hex(w) for w in want]}")
+        self.settle_failed(env, layout, fence[0])
+        await env.check_irq(IRQ_FENCE | IRQ_PASS)
+
+        for k in range(self.behind):
+            self.clean_pass(sc, self.clean_layout(k))
+            sc.fence(0x3910 + k)
+            await env.run_frame(sc, max_cycles=FRAME_CYCLES)
+
+
+@pyuvm.test()
+class test_pass_overlap_pool(OverlapTest):
+    # The target of the overlapping pass starts at its pool base, so that stores overwrite records.
+    seed = 3112
+
+    def layout(self):
+        return PassLayout(width=64, height=64, target_base=POOL_BASE, clear_color=self.clear)
+
+
+@pyuvm.test()
+class test_pass_overlap_bins(OverlapTest):
+    # The target of the overlapping pass starts at its bin-table base, so that stores overwrite bin lists.
+    # Row 0 holds the bin table and stays at the clear color. As an entry it is a record of two beats in the
+    # vertex data, and as a link it points back at the bin table. Lists of 48 entries take the links of the
+    # first blocks after the first stores.
+    seed = 3113
+    clear = 2 << 28 | BIN_BASE >> 6
+    top = 1.5
+    rounds = 16
+
+    def layout(self):
+        return PassLayout(width=64, height=64, target_base=BIN_BASE, clear_color=self.clear)
+
+
+@pyuvm.test()
+class test_pass_skipped_fence(SkipTest):
+    # Two FENCEs read before the abort wait for the end of the aborted pass and are then written in ring
+    # order with its status, like the FENCE behind it. A FENCE in the skipped part is not written.
+    seed = 3114
+
+    def early(self, sc):
+        self.taken = []
+        for k in range(2):
+            self.taken.append((sc.fence_ptr, 0x3A00 + k))
+            sc.fence(self.taken[-1][1])
+
+    def skipped(self, sc):
+        self.dropped = (sc.fence_ptr, 0x3A08)
+        sc.fence(self.dropped[1])
+
+    async def check_block(self, env):
+        await super().check_block(env)
+        behind = env.fence_record(self.dropped[0] + 16)
+        fences = self.taken + [(self.dropped[0] + 16, behind[0])]
+        order = fence_order(env, fences + [self.dropped], env.doorbell)
+        if order != [0, 1, 2]:
+            env._fail(f"fences written in the order {order}, expected the two inside the aborted pass and then "
+                      f"the one behind it")
+        for addr, value in self.taken:
+            words = env.fence_record(addr)
+            if words != (value,) + behind[1:]:
+                env._fail(f"fence inside the aborted pass {[hex(w) for w in words]}, expected value {value:#x} and "
+                          f"the words of the fence behind it {[hex(w) for w in behind]}")
+            env.model.mem[addr:addr + 16] = env.memory.mem[addr:addr + 16]
