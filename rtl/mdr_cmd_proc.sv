@@ -17,6 +17,8 @@ module mdr_cmd_proc
   // verilator lint_on SYNCASYNCNET
   input  lite_req_t           lite_req_i,
   output lite_rsp_t           lite_rsp_o,
+  input  logic                lite_aw_fire_i, // AW handshake at the block's port
+  input  logic                lite_w_fire_i,  // W handshake at the block's port
   output rd_req_t             ring_rd_req_o,
   input  rd_rsp_t             ring_rd_rsp_i,
   output wr_req_t             fence_wr_req_o,
@@ -126,6 +128,8 @@ module mdr_cmd_proc
     .rst_ni           (rst_ni),
     .lite_req_i       (lite_req_i),
     .lite_rsp_o       (lite_rsp_o),
+    .lite_aw_fire_i   (lite_aw_fire_i),
+    .lite_w_fire_i    (lite_w_fire_i),
     .enable_o         (enable),
     .abort_wr_o       (host_abort),
     .ring_base_o      (ring_base),

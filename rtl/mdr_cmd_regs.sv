@@ -9,6 +9,8 @@ module mdr_cmd_regs
   input  logic                rst_ni,
   input  lite_req_t           lite_req_i,
   output lite_rsp_t           lite_rsp_o,
+  input  logic                lite_aw_fire_i, // AW handshake at the block's port, a cycle ago
+  input  logic                lite_w_fire_i,  // W handshake at the block's port, a cycle ago
 
   // Control toward the ring and the sequencer
   output logic                enable_o,
@@ -98,6 +100,8 @@ module mdr_cmd_regs
   localparam int unsigned IrqPool      = 3;
   localparam int unsigned IrqTime      = 4;
   localparam int unsigned HizCountW    = 31;
+  localparam int unsigned OpenMax      = 3;  // two in the port slice and one held here
+  localparam int unsigned OpenW        = $clog2(OpenMax + 1);
 
   function automatic logic reg_mapped(input logic [9:0] word);
     return word <= 10'(RegHizDropped);
@@ -128,7 +132,9 @@ module mdr_cmd_regs
   logic                ar_fire;
 
   logic                enable_q;
-  logic [IrqW-1:0]     irq_status_q;
+  logic [IrqW-1:0]     irq_base_q;
+  logic [IrqW-1:0]     irq_base_next;
+  logic [IrqW-1:0]     irq_status;
   logic [IrqW-1:0]     irq_enable_q;
   logic [AddrW-1:0]    ring_base_q;
   logic [31:0]         ring_size_q;
@@ -148,16 +154,36 @@ module mdr_cmd_regs
   mdr_sig_values_t     sig_values_q;
   logic [31:0]         sig_read_pass_q;   // read latch, taken by a SIG_STATUS read
   mdr_sig_values_t     sig_read_values_q;
-  logic [7:0]          sig_mismatch_q;
+  logic [7:0]          sig_base_q;
+  logic [7:0]          sig_base_next;
+  logic [7:0]          sig_mismatch;
   logic [31:0]         sig_first_q;
+  logic [31:0]         sig_first_next;
   logic [7:0]          sig_clear;
-  logic [7:0]          sig_left;
+  logic [7:0]          sig_set;
   logic                sig_miss;
   logic                pool_stall_q;
   logic                irq_q;
   logic [IrqW-1:0]     irq_clear;
   logic [IrqW-1:0]     irq_events;
   logic [31:0]         read_value;
+
+  logic [OpenW-1:0]    aw_open_q;
+  logic [OpenW-1:0]    aw_open_next;
+  logic [OpenW-1:0]    w_open_q;
+  logic [OpenW-1:0]    w_open_next;
+  logic [OpenW-1:0]    open_q;
+  logic [OpenW-1:0]    open_next;
+  logic [IrqW-1:0]     behind_irq_q     [OpenMax];
+  logic [IrqW-1:0]     behind_irq_next  [OpenMax];
+  logic [7:0]          behind_sig_q     [OpenMax];
+  logic [7:0]          behind_sig_next  [OpenMax];
+  logic [31:0]         behind_pass_q    [OpenMax];  // first pass that set a bit behind the write
+  logic [31:0]         behind_pass_next [OpenMax];
+  logic [IrqW-1:0]     irq_pend_q;       // events of the cycle before
+  logic [7:0]          sig_pend_q;
+  logic                miss_pend_q;
+  logic [31:0]         pass_pend_q;
 
   logic [HizCountW-1:0] hiz_count_q;
   logic [HizCountW-1:0] hiz_count_next;
@@ -216,7 +242,7 @@ module mdr_cmd_regs
       RegCtrl:        read_value = {31'd0, enable_q};
       RegStatus:      read_value = {25'd0, phase_i, ring_halt_i, pool_stall_i, pass_active_i,
                                     idle_i};
-      RegIrqStatus:   read_value = 32'(irq_status_q);
+      RegIrqStatus:   read_value = 32'(irq_status);
       RegIrqEnable:   read_value = 32'(irq_enable_q);
       RegRingBase:    read_value = ring_base_q;
       RegRingSize:    read_value = ring_size_q;
@@ -233,7 +259,7 @@ module mdr_cmd_regs
       RegPassCount:   read_value = pass_count_q;
       RegSigStatus:   read_value = sig_status_q;
       RegSigPass:     read_value = sig_read_pass_q;
-      RegSigMismatch: read_value = 32'(sig_mismatch_q);
+      RegSigMismatch: read_value = 32'(sig_mismatch);
       RegSigFirst:    read_value = sig_first_q;
       RegSig0:        read_value = sig_read_values_q[0];
       RegSig1:        read_value = sig_read_values_q[1];
@@ -277,7 +303,7 @@ module mdr_cmd_regs
 
   // WRITE DECODE
   function automatic logic write_to(input logic fire, input logic [9:0] word, input reg_e target);
-    return fire && (word == target);
+    return fire && (word == 10'(target));
   endfunction
 
   assign abort_wr_o    = write_to(wr_fire, aw_word_q, RegCtrl) && w_strb_q[0] && w_data_q[1];
@@ -286,7 +312,6 @@ module mdr_cmd_regs
   assign pool_arm_wr_o = write_to(wr_fire, aw_word_q, RegPoolExtArm);
 
   // INTERRUPTS
-  // A new event wins over a clear of the same bit.
   always_comb begin
     irq_clear = '0;
     if (write_to(wr_fire, aw_word_q, RegIrqStatus) && w_strb_q[0]) begin
@@ -296,11 +321,114 @@ module mdr_cmd_regs
     irq_events[IrqPool] = irq_set_i[IrqPool] || (pool_stall_i && !pool_stall_q);
   end
 
+  // OPEN WRITES
+  // A write is open from the later of its AW and W handshakes at the block's port until it
+  // lands here. Writes pair in order, so the open ones are as many as the fewer of the two.
+  // The handshakes arrive registered, so the events of a cycle are ordered against the
+  // writes one cycle later, and the views below include them in the meantime.
+  assign aw_open_next = aw_open_q + OpenW'(lite_aw_fire_i) - OpenW'(wr_fire);
+  assign w_open_next  = w_open_q + OpenW'(lite_w_fire_i) - OpenW'(wr_fire);
+  assign open_q       = (aw_open_q < w_open_q) ? aw_open_q : w_open_q;
+  assign open_next    = (aw_open_next < w_open_next) ? aw_open_next : w_open_next;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_open_q <= '0;
+      w_open_q  <= '0;
+    end else begin
+      aw_open_q <= aw_open_next;
+      w_open_q  <= w_open_next;
+    end
+  end
+
+  // CLEAR ORDER
+  // A write-one-to-clear may clear only the bits set before its later port handshake, but it
+  // lands here some cycles after that. The base holds the bits that the oldest open write may
+  // clear. An event is queued behind the writes open at the end of its cycle and joins the base
+  // when the last of them lands. A pass that ends behind open writes keeps its number in the
+  // queue and decides SIG_FIRST there, from the base that the write ahead of it leaves.
+  assign sig_set = sig_end_i ? sig_status_i[7:0] : 8'd0;
+
+  always_comb begin
+    irq_base_next    = irq_base_q;
+    sig_base_next    = sig_base_q;
+    behind_irq_next  = behind_irq_q;
+    behind_sig_next  = behind_sig_q;
+    behind_pass_next = behind_pass_q;
+    sig_first_next   = sig_first_q;
+
+    // Landing write
+    if (wr_fire) begin
+      if ((behind_sig_q[0] != '0) && ((sig_base_q & ~sig_clear) == '0)) begin
+        sig_first_next = behind_pass_q[0];
+      end
+      irq_base_next = (irq_base_q & ~irq_clear) | behind_irq_q[0];
+      sig_base_next = (sig_base_q & ~sig_clear) | behind_sig_q[0];
+      for (int unsigned j = 0; j < OpenMax - 1; j++) begin
+        behind_irq_next[j]  = behind_irq_q[j+1];
+        behind_sig_next[j]  = behind_sig_q[j+1];
+        behind_pass_next[j] = behind_pass_q[j+1];
+      end
+      behind_irq_next[OpenMax-1] = '0;
+      behind_sig_next[OpenMax-1] = '0;
+    end
+
+    // New events
+    if (open_next == '0) begin
+      if (miss_pend_q && (sig_base_next == '0)) begin
+        sig_first_next = pass_pend_q;
+      end
+      irq_base_next = irq_base_next | irq_pend_q;
+      sig_base_next = sig_base_next | sig_pend_q;
+    end
+    for (int unsigned j = 0; j < OpenMax; j++) begin
+      if (open_next == OpenW'(j + 1)) begin
+        if (miss_pend_q && (behind_sig_next[j] == '0)) begin
+          behind_pass_next[j] = pass_pend_q;
+        end
+        behind_irq_next[j] = behind_irq_next[j] | irq_pend_q;
+        behind_sig_next[j] = behind_sig_next[j] | sig_pend_q;
+      end
+    end
+  end
+
+  always_comb begin
+    irq_status   = irq_base_q | irq_pend_q;
+    sig_mismatch = sig_base_q | sig_pend_q;
+    for (int unsigned j = 0; j < OpenMax; j++) begin
+      irq_status   = irq_status | behind_irq_q[j];
+      sig_mismatch = sig_mismatch | behind_sig_q[j];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      behind_irq_q <= '{default: '0};
+      behind_sig_q <= '{default: '0};
+      irq_pend_q   <= '0;
+      sig_pend_q   <= '0;
+      miss_pend_q  <= 1'b0;
+    end else begin
+      behind_irq_q <= behind_irq_next;
+      behind_sig_q <= behind_sig_next;
+      irq_pend_q   <= irq_events;
+      sig_pend_q   <= sig_set;
+      miss_pend_q  <= sig_miss;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    behind_pass_q <= behind_pass_next;
+    if (sig_miss) begin
+      pass_pend_q <= pass_next;
+    end
+  end
+
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enable_q        <= 1'b0;
-      irq_status_q    <= '0;
+      irq_base_q      <= '0;
       irq_enable_q    <= '0;
       ring_base_q     <= '0;
       ring_size_q     <= '0;
@@ -318,8 +446,8 @@ module mdr_cmd_regs
       irq_q           <= 1'b0;
     end else begin
       pool_stall_q <= pool_stall_i;
-      irq_status_q <= (irq_status_q & ~irq_clear) | irq_events;
-      irq_q        <= |(irq_status_q & irq_enable_q);
+      irq_base_q   <= irq_base_next;
+      irq_q        <= |(irq_status & irq_enable_q);
 
       if (write_to(wr_fire, aw_word_q, RegCtrl) && w_strb_q[0]) begin
         enable_q <= w_data_q[0];
@@ -347,8 +475,8 @@ module mdr_cmd_regs
       end
 
       // First error since the error interrupts were last all clear
-      if (err_set_i && !(irq_status_q[IrqCmdErr] || irq_status_q[IrqBusErr] ||
-                         irq_status_q[IrqTime])) begin
+      if (err_set_i && !(irq_status[IrqCmdErr] || irq_status[IrqBusErr] ||
+                         irq_status[IrqTime])) begin
         err_addr_q <= err_addr_i;
         err_info_q <= err_info_i;
       end
@@ -395,13 +523,11 @@ module mdr_cmd_regs
   end
 
   // REGION SIGNATURES
-  // A pass end sets its mismatch bits over a clear of the same bits in the same cycle.
   // A SIG_STATUS read latches the values that it sees, so the reads behind it see one pass.
   assign pass_next = pass_count_q + 32'd1;
   assign sig_miss  = sig_end_i && (sig_status_i[7:0] != '0);
   assign sig_clear = (write_to(wr_fire, aw_word_q, RegSigMismatch) && w_strb_q[0]) ?
                      w_data_q[7:0] : '0;
-  assign sig_left  = sig_mismatch_q & ~sig_clear;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -410,7 +536,7 @@ module mdr_cmd_regs
       sig_values_q      <= '0;
       sig_read_pass_q   <= '0;
       sig_read_values_q <= '0;
-      sig_mismatch_q    <= '0;
+      sig_base_q        <= '0;
       sig_first_q       <= '0;
     end else begin
       if (sig_end_i) begin
@@ -422,10 +548,8 @@ module mdr_cmd_regs
         sig_read_pass_q   <= sig_pass_q;
         sig_read_values_q <= sig_values_q;
       end
-      sig_mismatch_q <= sig_left | (sig_end_i ? sig_status_i[7:0] : 8'd0);
-      if (sig_miss && (sig_left == '0)) begin
-        sig_first_q <= pass_next;
-      end
+      sig_base_q  <= sig_base_next;
+      sig_first_q <= sig_first_next;
     end
   end
 
@@ -455,6 +579,22 @@ module mdr_cmd_regs
     sig_end_i |-> pass_end_i);
   c_sig_mismatch : cover property (@(posedge clk_i) disable iff (!rst_ni)
     sig_end_i && (sig_status_i[7:0] != '0));
+
+  // Open writes stay within the port slice and the held write
+  a_aw_open_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (aw_open_q == OpenW'(OpenMax)) |-> !(lite_aw_fire_i && !wr_fire));
+  a_w_open_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (w_open_q == OpenW'(OpenMax)) |-> !(lite_w_fire_i && !wr_fire));
+  a_land_open : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_fire |-> (aw_open_q + OpenW'(lite_aw_fire_i) != '0) && (w_open_q + OpenW'(lite_w_fire_i) != '0));
+  for (genvar j = 0; j < OpenMax; j++) begin : g_behind
+    a_behind_open : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (open_q <= OpenW'(unsigned'(j))) |-> (behind_irq_q[j] == '0) && (behind_sig_q[j] == '0));
+  end
+  c_event_behind_clear : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (irq_clear & behind_irq_q[0]) != '0);
+  c_first_behind : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_fire && (behind_sig_q[0] != '0) && ((sig_base_q & ~sig_clear) == '0));
 `endif
 
 endmodule

@@ -9,10 +9,7 @@ module mdr_rast
 
   // AXI4-Lite subordinate
   input  logic [LiteAddrW-1:0]  s_axil_awaddr,
-  // verilator lint_off UNUSEDSIGNAL
-  // Protection attributes are ignored: every register is open to every master.
   input  logic [2:0]            s_axil_awprot,
-  // verilator lint_on UNUSEDSIGNAL
   input  logic                  s_axil_awvalid,
   output logic                  s_axil_awready,
   input  logic [31:0]           s_axil_wdata,
@@ -23,9 +20,7 @@ module mdr_rast
   output logic                  s_axil_bvalid,
   input  logic                  s_axil_bready,
   input  logic [LiteAddrW-1:0]  s_axil_araddr,
-  // verilator lint_off UNUSEDSIGNAL
   input  logic [2:0]            s_axil_arprot,
-  // verilator lint_on UNUSEDSIGNAL
   input  logic                  s_axil_arvalid,
   output logic                  s_axil_arready,
   output logic [31:0]           s_axil_rdata,
@@ -147,8 +142,21 @@ module mdr_rast
   axi_r_t        m_r;
   lite_w_t       s_w;
   lite_r_t       s_r;
+  lite_w_t       s_w_in;
+  lite_r_t       s_r_in;
+  logic          lite_aw_fire;
+  logic          lite_w_fire;
   logic [8:0]    port_busy;
   logic          ports_idle;
+  axi_addr_t     m_aw_in;
+  axi_w_t        m_w_in;
+  axi_b_t        m_b_in;
+  axi_addr_t     m_ar_in;
+  axi_r_t        m_r_in;
+
+  // Protection attributes are ignored, every register is open to every manager
+  logic unused_prot;
+  assign unused_prot = ^{s_axil_awprot, s_axil_arprot};
 
   mdr_skid #(
     .data_t(logic [LiteAddrW-1:0])
@@ -163,6 +171,11 @@ module mdr_rast
     .out_data_o (lite_req.aw_addr)
   );
 
+  // Slice inputs are assigned first, since a member name in a pattern on a port
+  // connection would be taken for an implicit net
+  assign s_w_in = '{data: s_axil_wdata, strb: s_axil_wstrb};
+  assign s_r_in = '{data: lite_rsp.r_data, resp: lite_rsp.r_resp};
+
   mdr_skid #(
     .data_t(lite_w_t)
   ) u_port_lite_w (
@@ -170,7 +183,7 @@ module mdr_rast
     .rst_ni     (rst_n),
     .in_valid_i (s_axil_wvalid),
     .in_ready_o (s_axil_wready),
-    .in_data_i  ('{data: s_axil_wdata, strb: s_axil_wstrb}),
+    .in_data_i  (s_w_in),
     .out_valid_o(lite_req.w_valid),
     .out_ready_i(lite_rsp.w_ready),
     .out_data_o (s_w)
@@ -178,6 +191,17 @@ module mdr_rast
 
   assign lite_req.w_data = s_w.data;
   assign lite_req.w_strb = s_w.strb;
+
+  // The register file orders its clears by the handshakes at the port, not at its slice output
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      lite_aw_fire <= 1'b0;
+      lite_w_fire  <= 1'b0;
+    end else begin
+      lite_aw_fire <= s_axil_awvalid && s_axil_awready;
+      lite_w_fire  <= s_axil_wvalid && s_axil_wready;
+    end
+  end
 
   mdr_skid #(
     .data_t(logic [1:0])
@@ -212,7 +236,7 @@ module mdr_rast
     .rst_ni     (rst_n),
     .in_valid_i (lite_rsp.r_valid),
     .in_ready_o (lite_req.r_ready),
-    .in_data_i  ('{data: lite_rsp.r_data, resp: lite_rsp.r_resp}),
+    .in_data_i  (s_r_in),
     .out_valid_o(s_axil_rvalid),
     .out_ready_i(s_axil_rready),
     .out_data_o (s_r)
@@ -221,6 +245,12 @@ module mdr_rast
   assign s_axil_rdata = s_r.data;
   assign s_axil_rresp = s_r.resp;
 
+  assign m_aw_in = '{id: axi_req.aw_id, addr: axi_req.aw_addr, len: axi_req.aw_len};
+  assign m_w_in  = '{data: axi_req.w_data, strb: axi_req.w_strb, last: axi_req.w_last};
+  assign m_b_in  = '{id: m_axi_bid, resp: m_axi_bresp};
+  assign m_ar_in = '{id: axi_req.ar_id, addr: axi_req.ar_addr, len: axi_req.ar_len};
+  assign m_r_in  = '{id: m_axi_rid, data: m_axi_rdata, resp: m_axi_rresp, last: m_axi_rlast};
+
   mdr_skid #(
     .data_t(axi_addr_t)
   ) u_port_aw (
@@ -228,7 +258,7 @@ module mdr_rast
     .rst_ni     (rst_n),
     .in_valid_i (axi_req.aw_valid),
     .in_ready_o (axi_rsp.aw_ready),
-    .in_data_i  ('{id: axi_req.aw_id, addr: axi_req.aw_addr, len: axi_req.aw_len}),
+    .in_data_i  (m_aw_in),
     .out_valid_o(m_axi_awvalid),
     .out_ready_i(m_axi_awready),
     .out_data_o (m_aw)
@@ -241,7 +271,7 @@ module mdr_rast
     .rst_ni     (rst_n),
     .in_valid_i (axi_req.w_valid),
     .in_ready_o (axi_rsp.w_ready),
-    .in_data_i  ('{data: axi_req.w_data, strb: axi_req.w_strb, last: axi_req.w_last}),
+    .in_data_i  (m_w_in),
     .out_valid_o(m_axi_wvalid),
     .out_ready_i(m_axi_wready),
     .out_data_o (m_w)
@@ -254,7 +284,7 @@ module mdr_rast
     .rst_ni     (rst_n),
     .in_valid_i (m_axi_bvalid),
     .in_ready_o (m_axi_bready),
-    .in_data_i  ('{id: m_axi_bid, resp: m_axi_bresp}),
+    .in_data_i  (m_b_in),
     .out_valid_o(axi_rsp.b_valid),
     .out_ready_i(axi_req.b_ready),
     .out_data_o (m_b)
@@ -267,7 +297,7 @@ module mdr_rast
     .rst_ni     (rst_n),
     .in_valid_i (axi_req.ar_valid),
     .in_ready_o (axi_rsp.ar_ready),
-    .in_data_i  ('{id: axi_req.ar_id, addr: axi_req.ar_addr, len: axi_req.ar_len}),
+    .in_data_i  (m_ar_in),
     .out_valid_o(m_axi_arvalid),
     .out_ready_i(m_axi_arready),
     .out_data_o (m_ar)
@@ -280,7 +310,7 @@ module mdr_rast
     .rst_ni     (rst_n),
     .in_valid_i (m_axi_rvalid),
     .in_ready_o (m_axi_rready),
-    .in_data_i  ('{id: m_axi_rid, data: m_axi_rdata, resp: m_axi_rresp, last: m_axi_rlast}),
+    .in_data_i  (m_r_in),
     .out_valid_o(axi_rsp.r_valid),
     .out_ready_i(axi_req.r_ready),
     .out_data_o (m_r)
@@ -321,6 +351,7 @@ module mdr_rast
   mdr_sh_ret_t sh_ret_c;
   mdr_sh_out_t sh_out_p;
   mdr_sh_ret_t sh_ret_p;
+  mdr_sh_ret_t sh_ret_in;
 
   mdr_skid #(
     .data_t(mdr_sh_out_t)
@@ -343,6 +374,8 @@ module mdr_rast
   assign sh_out_front = sh_out_p.front;
   assign sh_out_attr  = sh_out_p.attr;
 
+  assign sh_ret_in = '{kill: sh_ret_kill, color: sh_ret_color};
+
   mdr_skid #(
     .data_t(mdr_sh_ret_t)
   ) u_port_sh_ret (
@@ -350,7 +383,7 @@ module mdr_rast
     .rst_ni     (rst_n),
     .in_valid_i (sh_ret_valid),
     .in_ready_o (sh_ret_ready),
-    .in_data_i  ('{kill: sh_ret_kill, color: sh_ret_color}),
+    .in_data_i  (sh_ret_in),
     .out_valid_o(sh_ret_valid_c),
     .out_ready_i(sh_ret_ready_c),
     .out_data_o (sh_ret_p)
@@ -446,6 +479,8 @@ module mdr_rast
     .rst_ni           (rst_n),
     .lite_req_i       (lite_req),
     .lite_rsp_o       (lite_rsp),
+    .lite_aw_fire_i   (lite_aw_fire),
+    .lite_w_fire_i    (lite_w_fire),
     .ring_rd_req_o    (rd_req[RdRing]),
     .ring_rd_rsp_i    (rd_rsp[RdRing]),
     .fence_wr_req_o   (wr_req[WrFence]),

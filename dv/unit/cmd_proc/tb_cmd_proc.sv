@@ -185,6 +185,20 @@ module tb_cmd_proc
   assign sig_enable         = sig_pass.enable;
   assign sig_rect           = sig_pass.rect;
 
+  // Port handshakes, registered as the top level hands them on
+  logic lite_aw_fire_q;
+  logic lite_w_fire_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lite_aw_fire_q <= 1'b0;
+      lite_w_fire_q  <= 1'b0;
+    end else begin
+      lite_aw_fire_q <= s_axil_awvalid && s_axil_awready;
+      lite_w_fire_q  <= s_axil_wvalid && s_axil_wready;
+    end
+  end
+
   mdr_cmd_proc #(
     .Cfg(MdrDefaultCfg)
   ) u_dut (
@@ -192,6 +206,8 @@ module tb_cmd_proc
     .rst_ni           (rst_ni),
     .lite_req_i       (lite_req),
     .lite_rsp_o       (lite_rsp),
+    .lite_aw_fire_i   (lite_aw_fire_q),
+    .lite_w_fire_i    (lite_w_fire_q),
     .ring_rd_req_o    (ring_req),
     .ring_rd_rsp_i    (ring_rsp),
     .fence_wr_req_o   (fence_req),
