@@ -24,6 +24,7 @@ TOP_TESTS := \
   test_rast_mix \
   test_rast_sig \
   test_rast_sig_fault \
+  test_rast_regs \
   test_rast_hiz \
   test_rast_hiz_edge \
   test_rast_pass
@@ -33,10 +34,22 @@ TOP_TESTS := \
 all: lint elab test
 
 # LINT
+# slang stops on every warning except the groups waived here
+SLANG_WAIVE := -Wno-sign-conversion           # implicit conversion, widths checked by Verilator
+SLANG_WAIVE += -Wno-sign-compare              # implicit conversion, widths checked by Verilator
+SLANG_WAIVE += -Wno-arith-op-mismatch         # implicit conversion, widths checked by Verilator
+SLANG_WAIVE += -Wno-packed-array-conv         # equal widths, checked by Verilator
+SLANG_WAIVE += -Wno-case-type                 # enum items against a plain vector
+SLANG_WAIVE += -Wno-case-redundant-default    # a unique case keeps a default for synthesis
+SLANG_WAIVE += -Wno-useless-cast              # casts that spell out a width or sign
+SLANG_WAIVE += -Wno-unused-but-set-variable   # unused_* sinks, signals the testbench reads
+SLANG_WAIVE += -Wno-unused-package-subroutine # mdr_fp_pkg operators used by a unit bench
+SLANG_WAIVE += -Wno-unused-parameter          # an unused Cfg carries a Verilator waiver with its reason
+SLANG_WAIVE += -Wno-unused-port               # an unread port carries a Verilator waiver with its reason
+
 lint:
 	verilator --lint-only -Wall --top-module $(TOP) -F $(FILELIST)
-	slang --top $(TOP) -F $(FILELIST) -Weverything -Wno-unused-but-set-variable -Wno-unused-param \
-	  -Wno-implicit-port-type-mismatch --error-limit 20
+	slang --top $(TOP) -F $(FILELIST) -Weverything -Werror $(SLANG_WAIVE) --error-limit 20
 
 # ELABORATION
 elab:
