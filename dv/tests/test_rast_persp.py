@@ -4,13 +4,15 @@ import random
 import re
 import struct
 import sys
+from fractions import Fraction
 
 import pyuvm
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
 from env import RastTest  # noqa: E402
-from ring import TOPO_LINE_STRIP, TOPO_LINES, TOPO_POINTS, TOPO_TRIS, DrawState, PassLayout, Scene, Vtx  # noqa: E402
+from ring import (TOPO_LINE_STRIP, TOPO_LINES, TOPO_POINTS, TOPO_TRIS, DrawState, PassLayout, Scene, Vtx,  # noqa: E402
+                  bits_f32)
 
 POS4 = ((8, 8), (3, 5), (13, 6), (6, 13))
 CORNERS = ((0, 0), (15, 15), (15, 0), (0, 15))
@@ -171,7 +173,8 @@ class test_persp_spread_orders(PerspTest):
 @pyuvm.test()
 class test_persp_threshold(PerspTest):
     # biased exponents of the largest and the smallest 1/w 7, 8 and 9 apart, then of the largest and the
-    # second smallest 3, 4 and 5 apart around the rule for ranges, at the ends of their binades
+    # second smallest 3, 4 and 5 apart on triangles of 10 to 28 pixels, where the rule for ranges gives
+    # 3 to 8 against its limit of 6, at the ends of their binades
     def make_scene(self):
         sc = one_pass(64, 64, clear_color=0xFF000000)
         edges = (("low", "high"), ("high", "low"), (None, None), ("low", "low"), ("high", "high"))
@@ -365,12 +368,12 @@ class test_persp_lines(PerspTest):
         return close(sc)
 
 
-# 9. A TILE OF SMALL TRIANGLES WITH RANGES
+# 9. A TILE OF SMALL TRIANGLES, WITH AND WITHOUT RANGES
 
 @pyuvm.test()
 class test_persp_small_tile(PerspTest):
-    # 64 triangles of one or two quads with three attributes and one small 1/w in tile 0, and as many
-    # with two small 1/w in tile 1, where every record carries its ranges
+    # 64 triangles of one or two quads with three attributes and one small 1/w in tile 0, whose records
+    # carry no ranges, and as many with two small 1/w in tile 1, where every record carries them
     kill_rate = 0
 
     def make_scene(self):
@@ -547,3 +550,207 @@ class test_persp_two_small_limit(PerspTest):
         sc.draw(TOPO_TRIS, [Vtx(0, 0, raw_xy=xy, rhw=from_bits(w), attrs=tuple(from_bits(a) for a in attrs))
                             for xy, w, attrs in words])
         return close(sc)
+
+
+# 16. THE CLAMP ON SLIVERS WITHOUT A SPREAD OF 1/W
+
+def sent_values(quad, n):
+    """Attribute values of a sh_out quad per covered pixel: (pixel, [n binary32 values])."""
+    out = []
+    for p in range(4):
+        if quad["cov"] >> (4 * p) & 15:
+            out.append((p, [from_bits(quad["attr"] >> (256 * p + 32 * i) & 0xFFFFFFFF) for i in range(n)]))
+    return out
+
+
+def flushed(value):
+    """A binary32 value as the range orders it, with subnormals as zero."""
+    return 0.0 if abs(value) < 2.0 ** -126 else value
+
+
+def sliver(rng, width, height):
+    """Three vertices in 1/16 pixel of a triangle 20 to 75 pixels long with an area2 of 1 to 200, in random
+    order and orientation, whose middle passes through the target."""
+    while True:
+        angle = rng.uniform(0, 2 * math.pi)
+        length = rng.uniform(320, 1200)
+        cx, cy = rng.uniform(0, 16 * width), rng.uniform(0, 16 * height)
+        dx, dy = math.cos(angle) * length, math.sin(angle) * length
+        t = rng.uniform(0.2, 0.8)
+        a = (round(cx - t * dx), round(cy - t * dy))
+        b = (round(cx + (1 - t) * dx), round(cy + (1 - t) * dy))
+        c = (round(cx + rng.uniform(-3, 3)), round(cy + rng.uniform(-3, 3)))
+        area2 = (b[0] - a[0]) * (c[1] - a[1]) - (c[0] - a[0]) * (b[1] - a[1])
+        if 1 <= abs(area2) <= 200:
+            pts = [a, b, c]
+            rng.shuffle(pts)
+            return pts
+
+
+class ClampTest(PerspTest):
+    """Keeps every sh_out quad and checks each value against the vertex range of its primitive, with no
+    tolerance, besides the scoreboard's check against the exact value."""
+
+    kill_rate = 0
+
+    def configure(self, env):
+        self.sent = []
+        check = env.quads.check
+
+        def keep(quad):
+            self.sent.append(quad)
+            check(quad)
+
+        env.quads.check = keep
+
+    def check_ranges(self, env):
+        records = env.model.passes[-1]["records"]
+        outside = {}
+        for quad in self.sent:
+            rec = records[quad["seq"]]
+            n = rec.state.attr_count
+            vertex = [[bits_f32(v.attr_bits[i]) for v in rec.verts] for i in range(n)]
+            for p, values in sent_values(quad, n):
+                for i, got in enumerate(values):
+                    lo = min(vertex[i] + [flushed(a) for a in vertex[i]])
+                    hi = max(vertex[i] + [flushed(a) for a in vertex[i]])
+                    if not lo <= flushed(got) <= hi:
+                        key = (quad["seq"], i)
+                        x, y = quad["x"] + (p & 1), quad["y"] + (p >> 1)
+                        outside.setdefault(key, []).append((x, y, got, lo, hi))
+        for (seq, i), pixels in sorted(outside.items()):
+            x, y, got, lo, hi = max(pixels, key=lambda e: max(e[3] - e[2], e[2] - e[4]))
+            env._fail(f"primitive {seq} attribute {i}: {len(pixels)} covered pixels outside the vertex range "
+                      f"[{lo!r}, {hi!r}], worst ({x}, {y}) = {got!r}")
+        return outside
+
+    async def scenario(self, env):
+        await super().scenario(env)
+        outside = self.check_ranges(env)
+        env.log.info(f"{len(self.sent)} quads checked against the vertex range, "
+                     f"{sum(len(v) for v in outside.values())} pixel values outside it")
+
+
+@pyuvm.test()
+class test_persp_clamp_sliver(ClampTest):
+    # A sliver whose gradients are about 20 per subpixel and whose 1/w lie within a factor of two, in
+    # conservative fill and 4x, so that centres outside the triangle take clamped values far from the
+    # reference vertex. Then random slivers of one to four attributes with 1/w near 1, 1x and 4x.
+    def make_scene(self):
+        sc = one_pass(64, 32, clear_color=0xFF000000)
+        sc.set_state(DrawState(shade_ext=1, attr_count=1, fill=1, msaa4=1))
+        points = ((36, -665), (760, 288), (235, -403))
+        rhw = (1.82614541, 1.7675029, 1.42837858)
+        values = (0.409380972, 0.677589715, 0.0)
+        sc.draw(TOPO_TRIS, [Vtx(0, 0, raw_xy=(16 * x, 16 * y), rhw=f32(w), attrs=(a,))
+                            for (x, y), w, a in zip(points, rhw, values)])
+
+        rng = random.Random(3116)
+        for n in range(1, 5):
+            for st in (DrawState(shade_ext=1, attr_count=n, fill=1, msaa4=1),
+                       DrawState(shade_ext=1, attr_count=n, fill=1),
+                       DrawState(shade_ext=1, attr_count=n, msaa4=1, centroid=1, sample_pos=CORNERS)):
+                sc.set_state(st)
+                verts = []
+                for _ in range(4):
+                    for x, y in sliver(rng, 64, 32):
+                        attrs = tuple(rng.choice((rng.uniform(0, 1), rng.uniform(-4, 4), 0.0)) for _ in range(n))
+                        verts.append(Vtx(0, 0, raw_xy=(16 * x, 16 * y), rhw=f32(10 ** rng.uniform(-0.3, 0.3)),
+                                         attrs=attrs))
+                sc.draw(TOPO_TRIS, verts)
+        return close(sc)
+
+
+# 17. THE LIMIT OF BINARY32 PLANES FAR FROM THE REFERENCE OF A LONG SLIVER
+
+def round32(q):
+    """The binary32 nearest to a rational, ties to even, as a rational (normal range)."""
+    if q == 0:
+        return Fraction(0)
+    sign = -1 if q < 0 else 1
+    q = abs(q)
+    e = q.numerator.bit_length() - q.denominator.bit_length()
+    if q < Fraction(2) ** e:
+        e -= 1
+    m = q / Fraction(2) ** (e - 23)
+    whole = m.numerator // m.denominator
+    rest = m - whole
+    if rest > Fraction(1, 2) or (rest == Fraction(1, 2) and whole & 1):
+        whole += 1
+    return sign * whole * Fraction(2) ** (e - 23)
+
+
+def exact_value(verts, rhw, values, x, y):
+    """Perspective-correct value at a point of a triangle, exactly, clamped to the vertex range."""
+    (x0, y0), (x1, y1), (x2, y2) = verts
+    area2 = (x1 - x0) * (y2 - y0) - (x2 - x0) * (y1 - y0)
+    l1 = Fraction((x - x0) * (y2 - y0) - (x2 - x0) * (y - y0), area2)
+    l2 = Fraction((x1 - x0) * (y - y0) - (x - x0) * (y1 - y0), area2)
+    lam = (1 - l1 - l2, l1, l2)
+    w = sum(lam[k] * rhw[k] for k in range(3))
+    q = sum(lam[k] * rhw[k] * values[k] for k in range(3))
+    return min(max(q / w, min(values)), max(values))
+
+
+def rounded_planes(verts, rhw, values):
+    """Binary32 planes of q and rhw about the vertex of smallest rhw, each word rounded once from the exact
+    plane: (reference, [(value, d/dX, d/dY)] for rhw and q)."""
+    ref = min(range(3), key=lambda k: (rhw[k], k))
+    (x0, y0), (x1, y1), (x2, y2) = verts
+    area2 = (x1 - x0) * (y2 - y0) - (x2 - x0) * (y1 - y0)
+    planes = []
+    for f in (rhw, [rhw[k] * values[k] for k in range(3)]):
+        gx = Fraction((f[1] - f[0]) * (y2 - y0) - (f[2] - f[0]) * (y1 - y0), 1) / area2
+        gy = Fraction((f[2] - f[0]) * (x1 - x0) - (f[1] - f[0]) * (x2 - x0), 1) / area2
+        planes.append((round32(f[ref]), round32(gx), round32(gy)))
+    return ref, planes
+
+
+def plane_value(verts, rhw, values, planes, x, y):
+    """Value of the rounded planes at a point, evaluated exactly and clamped to the vertex range."""
+    ref, ((w0, wx, wy), (q0, qx, qy)) = planes
+    dx, dy = x - verts[ref][0], y - verts[ref][1]
+    w = w0 + wx * dx + wy * dy
+    q = q0 + qx * dx + qy * dy
+    return min(max(q / w, min(values)), max(values))
+
+
+@pyuvm.test()
+class test_persp_long_sliver_limit(ClampTest):
+    # A sliver whose reference vertex lies far out in the guard band, with 1/w within a factor of two. The
+    # test prints the largest error of the block on covered pixels, and that of binary32 planes rounded once
+    # from the exact planes and evaluated exactly, in units of the tolerance, and fails on the first.
+    def make_scene(self):
+        sc = one_pass(32, 32, clear_color=0xFF000000)
+        sc.set_state(DrawState(shade_ext=1, attr_count=2))
+        points = ((-16384, -16384), (4.7701, 11.9117), (6.0896, 13.0264))
+        rhw = (1.0, 1.8598, 1.0048)
+        values = ((0.5, 0.25), (1.0, 0.0), (0.0, 1.0))
+        sc.draw(TOPO_TRIS, [Vtx(x, y, rhw=f32(w), attrs=a) for (x, y), w, a in zip(points, rhw, values)])
+        return close(sc)
+
+    async def scenario(self, env):
+        await super().scenario(env)
+        rec = env.model.passes[-1]["records"][0]
+        verts = [(v.X, v.Y) for v in rec.verts]
+        rhw = [Fraction(v.rhw) for v in rec.verts]
+        n = rec.state.attr_count
+        block = planes = 0.0
+        where = None
+        for i in range(n):
+            values = [Fraction(bits_f32(v.attr_bits[i])) for v in rec.verts]
+            tol = Fraction(2) ** -12 * max(1, max(abs(a) for a in values))
+            rounded = rounded_planes(verts, rhw, values)
+            for quad in self.sent:
+                for p, got in sent_values(quad, n):
+                    x, y = 16 * (quad["x"] + (p & 1)) + 8, 16 * (quad["y"] + (p >> 1)) + 8
+                    exact = exact_value(verts, rhw, values, x, y)
+                    error = float(abs(Fraction(got[i]) - exact) / tol)
+                    if error > block:
+                        block, where = error, (quad["x"] + (p & 1), quad["y"] + (p >> 1), i)
+                    planes = max(planes, float(abs(plane_value(verts, rhw, values, rounded, x, y) - exact) / tol))
+        env.figure("block_error", block, "tolerances", 1.0,
+                   f"largest error of sh_out on covered pixels, at pixel {where[:2]} attribute {where[2]}"
+                   if where else "no covered pixel")
+        env.figure("plane_error", planes, "tolerances", 1.0,
+                   "binary32 planes rounded once from the exact planes and evaluated exactly, same pixels")
