@@ -47,9 +47,10 @@ export CORE_UTILIZATION = 35
 endif
 
 # At 45 % global routing of the triangle setup's netlist left 1,750 gcell edges short of tracks,
-# with 1,182 nets to cross the band between its top macros and the die edge.
+# with 1,182 nets to cross the band between its top macros and the die edge, and at 40 % it
+# left 6,060 short, with 1,353 nets to cross that band.
 ifeq ($(PNR_TOP),mdr_tri_setup)
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION = 35
 endif
 
 # The setup router carries three primitive and three record buses (9,192 port bits) around
