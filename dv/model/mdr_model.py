@@ -690,13 +690,13 @@ class Model:
 
     @staticmethod
     def record_ranges(rec):
-        """Whether a record carries attribute ranges. An rhw that is not a positive normal binary32 leaves the
-        flag open, and such a record counts as carrying them."""
+        """Whether a record carries attribute ranges, or None where an rhw that is not a positive normal binary32
+        leaves the flag open."""
         if rec.kind != "tri" or not rec.state.shade_ext:
             return False
         exponents = [rhw_exponent(v.rhw) for v in rec.verts]
         if None in exponents:
-            return True
+            return None
         exponents.sort()
         xs, ys = [v.X for v in rec.verts], [v.Y for v in rec.verts]
         area2 = (xs[1] - xs[0]) * (ys[2] - ys[0]) - (xs[2] - xs[0]) * (ys[1] - ys[0])
@@ -705,10 +705,11 @@ class Model:
 
     @classmethod
     def record_beats(cls, rec):
+        """Beats of a record, counted with ranges where the flag is open."""
         st = rec.state
         if st.shade_ext:
             n = st.attr_count
-            if cls.record_ranges(rec):
+            if cls.record_ranges(rec) is not False:
                 return 3 + -(-32 * (5 * n + 3) // 128)
             return 3 + -(-96 * (n + 1) // 128)
         colors = {tuple(unorm8(v.attr_bits[ch]) if ch < len(v.attr_bits) else 0 for ch in range(4))

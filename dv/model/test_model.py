@@ -869,6 +869,11 @@ def test_record_beats_follow_the_record_layout():
         m, info = records_of(DrawState(shade_ext=1, attr_count=n), TOPO_TRIS, verts)
         assert m.record_ranges(info["records"][0]) and m.record_beats(info["records"][0]) == beats
 
+    # a zero rhw leaves the flag open, and the record counts with ranges
+    verts = [Vtx(x, y, rhw=w, attrs=(0.5,) * 3) for (x, y), w in zip(tri, (1.0, 0.0, 1.0))]
+    m, info = records_of(DrawState(shade_ext=1, attr_count=3), TOPO_TRIS, verts)
+    assert m.record_ranges(info["records"][0]) is None and m.record_beats(info["records"][0]) == 8
+
 
 def test_coarse_blocks_of_a_sliver_and_a_covering_triangle():
     sliver = [Vtx(0, 0, raw_xy=(16 * x, 16 * y)) for x, y in ((0, 3), (512, 515), (0, 12))]

@@ -5,7 +5,7 @@ from cocotb.triggers import ClockCycles
 from axi_mem import sig_int
 from env import Env, RastTest
 from monitors import rendered_tiles
-from mdr_model import TILE, unorm8
+from mdr_model import TILE, Model
 from regs import (IRQ_SIG, REG_CNT_CULL, REG_CNT_REJECT, REG_IRQ_STATUS, REG_LAST_TILE, REG_PASS_COUNT,
                   REG_RING_RPTR, REG_STATUS)
 from scoreboard import compare_memory
@@ -229,52 +229,15 @@ class SysEnv(Env):
                     problem = f"header length {(header >> 9) & 15}, entry length {length}"
                 elif (raddr & 0xFFF) + 16 * length > 4096:
                     problem = f"record of {length} beats straddles a 4 KB page"
-                elif rec.kind == "tri" and record_beats(rec) not in (None, length):
-                    problem = f"length {length}, expected {record_beats(rec)}"
+                elif rec.kind == "tri" and Model.record_ranges(rec) is not None \
+                        and Model.record_beats(rec) != length:
+                    problem = f"length {length}, expected {Model.record_beats(rec)}"
                 if problem:
                     bad += 1
                     if bad <= 8:
                         self._fail(f"bin list tile {t} entry {k} at {raddr:#x}: {problem}")
                     break
         return bad
-
-
-def rhw_exponent(rhw):
-    """Biased exponent of a positive normal binary32, or None for any other value."""
-    bits = struct.unpack("<I", struct.pack("<f", rhw))[0]
-    exponent = bits >> 23 & 0xFF
-    return exponent if (bits >> 31) == 0 and 0 < exponent < 0xFF else None
-
-
-def record_ranges(rec):
-    """Whether a triangle record carries attribute ranges, or None where the spec leaves it open (an rhw that
-    is not positive normal)."""
-    if not rec.state.shade_ext or rec.kind != "tri":
-        return False
-    exponents = [rhw_exponent(v.rhw) for v in rec.verts]
-    if None in exponents:
-        return None
-    exponents.sort()
-    X = [v.X for v in rec.verts]
-    Y = [v.Y for v in rec.verts]
-    area2 = (X[1] - X[0]) * (Y[2] - Y[0]) - (X[2] - X[0]) * (Y[1] - Y[0])
-    extents = (max(X) - min(X)).bit_length() + (max(Y) - min(Y)).bit_length()
-    return extents - abs(area2).bit_length() + exponents[2] - exponents[1] >= 6
-
-
-def record_beats(rec):
-    """Beats of a triangle record, or None where the spec leaves it open."""
-    st = rec.state
-    if st.shade_ext:
-        n = st.attr_count
-        ranges = record_ranges(rec)
-        if ranges is None:
-            return None
-        if ranges:
-            return 3 + -(-32 * (5 * n + 3) // 128)
-        return 3 + -(-96 * (n + 1) // 128)
-    colors = {tuple(unorm8(b) for b in v.attr_bits[:4]) for v in rec.verts}
-    return 3 if len(colors) == 1 else 5
 
 
 class SysTest(RastTest):

@@ -7,7 +7,7 @@ import pyuvm
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
 from env import RastTest  # noqa: E402
-from monitors import LOAD_ID, gap_bound, rendered_tiles, store_beats, tile_allowance  # noqa: E402
+from monitors import LOAD_ID, gap_bound, rendered_tiles, store_beats  # noqa: E402
 from phase_bound import LOOKAHEAD_TILES, list_beats, render_phase_bound  # noqa: E402
 from ring import TOPO_TRIS, DrawState, PassLayout, Scene, Vtx  # noqa: E402
 from sys_env import fill_background  # noqa: E402
@@ -107,7 +107,7 @@ class PhaseTest(RastTest):
         _, measured, monitor = phases[0]
         start = wins[0]["open"]
         stall = bound._memory_stalls(start, start + measured)
-        terms = [(tile_allowance(w["p"], w["q"]) + w["shading"], gap_bound(w["p"]),
+        terms = [(w["stated"] + w["shading"], gap_bound(w["p"]),
                   store_beats(layout, tiles_x, w["tile"]), w["p"]) for w in wins]
         corrected = render_phase_bound(terms, layout.store, layout.color_load, RECORD_BEATS) + stall
 

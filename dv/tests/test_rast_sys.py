@@ -18,7 +18,7 @@ from ring import (FENCE_BASE, POOL_BASE, RING_BASE, TARGET_BASE, TOPO_LINES, TOP
 from stimulus import color, random_triangle  # noqa: E402
 from sys_env import (IRQ_BUS, IRQ_CMD, IRQ_POOL, IRQ_TIME, PASS_BUS_ERROR, PASS_CMD_ERROR,  # noqa: E402
                      PASS_HOST_ABORT, PASS_RING_ERROR, PASS_TIME_LIMIT, ST_POOL_STALL, ST_RING_HALT, SysTest,
-                     command_offset, fill_background, record_beats, record_ranges)
+                     command_offset, fill_background)
 
 POS4 = ((8, 8), (3, 5), (13, 6), (6, 13))
 EXT_BASE, EXT_END = 0x200000, 0x240000
@@ -797,11 +797,10 @@ def spec_record(rec):
     if st.shade_ext:
         rhw = [v.rhw for v in rec.verts]
         ref = rhw.index(min(rhw))
-        length = record_beats(rec) if rec.kind == "tri" else 3 + -(-96 * (st.attr_count + 1) // 128)
-        if length is None:
+        ranges = Model.record_ranges(rec)
+        if ranges is None:
             return None
-        ranges = int(record_ranges(rec))
-        return kind, st.attr_count + 1, 0, length, ranges, ref
+        return kind, st.attr_count + 1, 0, Model.record_beats(rec), int(ranges), ref
     flat = len({tuple(unorm8(b) for b in v.attr_bits[:4]) for v in rec.verts}) == 1
     return kind, 0, int(flat), 3 if flat else 5, 0, 0
 

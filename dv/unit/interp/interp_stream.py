@@ -71,8 +71,9 @@ class Persp:
             self.w = [self.w[0]] * 3
             self.a = [self.a[0]] * 3
         # Planes are relative to the vertex with the smallest 1/w, the lowest-numbered of equal
-        # ones. A triangle whose second smallest 1/w lies 4 or more exponents below its largest
-        # carries its vertex range.
+        # ones. The stream gives a triangle its vertex range when its second smallest 1/w lies 4 or
+        # more exponents below its largest. This is stimulus only, since the interpolator must take
+        # a record with or without ranges, and it is not the rule by which setup sets the flag.
         self.verts = 3 if kind == "tri" else 2 if kind == "line" else 1
         self.ref = min(range(self.verts), key=lambda k: (self.w[k], k))
         exponents = sorted(biased_exponent(w) for w in self.w[:self.verts])
