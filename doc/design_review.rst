@@ -80,8 +80,8 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - R2-2
      - Blocks with no covered quad still cost a cycle each: a tile inside an exclusive clip rectangle with 20 screen-sized triangles needs 320 cycles against 184.
      - high
-     - The coarse stage also rejects blocks outside the enabled clip rectangles, and the fine stage drops blocks with no covered quad before the quad queue, so such blocks cost no cycle.
-     - ``test_rast_sys.test_sys_excl_clip_bound`` (73 of 184 cycles), ``test_raster.test_tile_window``
+     - The coarse stage also rejects blocks outside the enabled clip rectangles, so a tile inside an exclusive clip rectangle meets ``64 + 6*p + q``. The fine stage drops blocks with no covered quad before the quad queue, but the coarse stage still spends a cycle on each of them, so a primitive with e empty blocks costs ``e + 1`` cycles. Thin primitives with 6 or more empty blocks exceed the plain bound, and the specification states the bound that holds for them (Render-time bound).
+     - ``test_rast_sys.test_sys_excl_clip_bound`` (73 of 184 cycles), ``test_raster.test_tile_window``, ``test_rast_flow.test_bound_diagonal_blocks`` (815 cycles against 664, stated bound 864, listed)
    * - R2-3
      - A draw state carried over from the previous pass keeps its old slot, which a later draw of the new pass overwrites before rendering.
      - high
@@ -110,8 +110,8 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - R3-2
      - A tile of single-quad triangles with eight attributes needs 10 record beats a primitive on the 16-byte read port against 6 cycles of allowance.
      - high
-     - None. The customer's bound stands and the case stays in the known-issues list with its measured figure.
-     - ``test_rast_flow.test_attr_eight_small`` (allowed by name, listed)
+     - None in the design. The specification states the bound that holds for records of 6 beats or more, with ``b + B_block/15`` cycles a primitive on the read port, and the case is in the known-issues list with its measured figures.
+     - ``test_rast_flow.test_attr_eight_small`` (150 of 155 cycles), ``test_rast_flow.test_bound_slivers_four_attrs`` (2,178 cycles against 1,864, stated bound 2,244, listed)
    * - R3-3
      - Setup cannot accept a triangle every 4 cycles when its record is longer than 3 beats, because the write port carries one beat a cycle.
      - high
@@ -175,7 +175,7 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - R4-1
      - Vertex 1/w of 1, 1 and 1e-5 with attributes 0, 1 and 0.5, and a covered pixel centred on the small vertex. Planes about v0 give 0.500747 there for an exact 0.5, 3.06 times the tolerance, and 95 % of such random triangles miss it. Attribute ranges in the record fix the clamp but not these covered pixels.
      - medium
-     - Setup forms the perspective planes about the vertex with the smallest 1/w, which the header names (``persp_ref``), and rounds each gradient once from an exact numerator. Ranges are kept for a triangle whose second smallest 1/w is also small. Near such a second small vertex binary32 planes still miss the tolerance (listed in the known issues).
+     - Setup forms the perspective planes about the vertex with the smallest 1/w, which the header names (``persp_ref``), and rounds each gradient once from an exact numerator. Ranges are kept wherever the planes could read a vertex value back more than a quarter of the tolerance off, which setup judges from the vertex extents against area2 and the exponents of the largest and second smallest 1/w, so a triangle whose second smallest 1/w lies 6 or more exponents below the largest always carries them. Near such a second small vertex binary32 planes still miss the tolerance (listed in the known issues).
      - ``test_rast_persp.test_persp_spread_orders``, ``test_persp_ties``, ``test_persp_mixed``, ``test_persp_two_small_limit`` (listed), ``test_rast_feat.test_feat_perspective_range``, ``test_interp_persp.test_spread_orders``, ``test_spread_random``, ``test_spread_two_small`` (listed)
    * - R4-2
      - A thin triangle (3 square pixels over 60 pixels) whose small 1/w is 7 exponents down gets no ranges and misses the tolerance by 4.87 times. Vertex 1/w of 1e-38, 1e-38 and 1e-43 are subnormal, so their exponents do not measure the spread.

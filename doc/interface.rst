@@ -71,7 +71,7 @@ A quad is sent on ``sh_out`` only for draws with external shading (``shade_ext``
 Registers
 ---------
 
-All registers are 32 bits wide at word addresses. Byte strobes are honoured on RW registers. Reserved bits read as zero.
+All registers are 32 bits wide at word addresses. Address bits 1:0 are ignored. Byte strobes are honoured on RW registers. Reserved bits read as zero.
 
 .. list-table::
    :header-rows: 1
@@ -127,7 +127,7 @@ All registers are 32 bits wide at word addresses. Byte strobes are honoured on R
    * - 0x02C
      - ``ERR_ADDR``
      - RO
-     - bus address of the first bus error, or ring offset of the command that failed for a command error, ring read error or time limit, since the error bits were last cleared
+     - bus address of the first bus error (the start address of its burst), or ring offset of the command that failed for a command error or ring read error, or for a time limit the ring offset of the command that the command processor is executing when the limit fires (the ``END_PASS`` once the geometry phase has ended), since bits 1, 2 and 4 of ``IRQ_STATUS`` were last all clear. ``ERR_ADDR`` and ``ERR_INFO`` keep their values until the next such error.
    * - 0x030
      - ``ERR_INFO``
      - RO
@@ -147,15 +147,15 @@ All registers are 32 bits wide at word addresses. Byte strobes are honoured on R
    * - 0x040
      - ``CNT_REJECT``
      - RW
-     - triangles rejected by the guard band, since written
+     - primitives (triangles, lines and points) rejected by the guard band, since written. It wraps modulo 2^32.
    * - 0x044
      - ``CNT_CULL``
      - RW
-     - primitives dropped as culled, zero area or outside the target, since written
+     - primitives dropped as culled, zero area or outside the target, since written. It wraps modulo 2^32.
    * - 0x048
      - ``LAST_TILE``
      - RO
-     - index of the last tile stored in the current or last pass
+     - index of the last tile stored since reset, 0 before the first. A pass that stores no tile leaves it as it was.
    * - 0x04C
      - ``PASS_COUNT``
      - RO
@@ -189,17 +189,18 @@ A pass with at least one signature region enabled is called a signature pass bel
 
 Concurrent accesses resolve as follows.
 
-* A write to ``IRQ_STATUS`` in the same cycle as a new event of the same bit leaves the bit set: the event wins over the clear.
+* A read returns the values that the registers hold in the cycle after its AR handshake.
+* A write-one-to-clear of ``IRQ_STATUS`` or ``SIG_MISMATCH`` clears only the bits that events set before the later of its AW and W handshakes. A bit that an event sets at the edge of that handshake or after it stays set, however long the write then waits in the block, so the event wins over a clear in its own cycle.
 * A pass end reaches the registers in two steps. Let the pass end at the command processor in cycle b, which for a signature pass is the cycle in which its record's write response arrives there (see the timing in Pass sequence). ``STATUS.PASS_ACTIVE`` reads 0 from cycle b + 1. ``PASS_COUNT``, bits 5 and 6 of ``IRQ_STATUS``, ``HIZ_DROPPED`` and the signature registers change together at the clock edge that ends cycle b + 1, called the pass-end edge in the next two items.
-* A read of ``SIG_STATUS`` whose AR handshake takes place at the pass-end edge returns the status of the pass before and latches that pass's number and signatures, so the read and the reads behind it see the earlier pass. A pass end never changes the latch.
-* A write-one-to-clear of ``SIG_MISMATCH``, or of bit 6 of ``IRQ_STATUS``, whose AW and W handshakes have both taken place by the pass-end edge leaves the bits that the pass sets still set. ``SIG_FIRST`` takes the new pass number when the pass sets a bit and no bit of ``SIG_MISMATCH`` survives the write.
+* A read of ``SIG_STATUS`` whose AR handshake takes place before the pass-end edge returns the status of the pass before and latches that pass's number and signatures, so the read and the reads behind it see the earlier pass. A pass end never changes the latch.
+* A write-one-to-clear of ``SIG_MISMATCH``, or of bit 6 of ``IRQ_STATUS``, whose AW and W handshakes have both taken place by the pass-end edge leaves the bits that the pass sets still set. ``SIG_FIRST`` takes the new pass number when the pass sets a bit and no bit of ``SIG_MISMATCH`` survives the writes whose handshakes took place by the pass-end edge. It changes at the pass-end edge, or, when one of those writes has not yet taken effect there, at the edge at which the last of them takes effect.
 * ``RING_WPTR`` may be written at any time. The command processor compares it with its read pointer each cycle and fetches while they differ. A write of a value equal to the read pointer stops fetching after the current command.
 * ``RING_RPTR`` is read by the host as the command processor's own pointer. A write while the ring is being processed is ignored with an OKAY response.
 * ``POOL_EXT_ARM`` written in the same cycle as ``CTRL.ABORT`` is ignored: the abort wins. Writes to ``POOL_EXT_ARM`` while the binner is not stalled are ignored.
 * ``TIME_LIMIT`` written during a pass takes effect at the next ``BEGIN_PASS``.
 * A counter written in the same cycle as an increment takes the written value.
-* The AXI4-Lite port is never blocked by the pipeline: every access completes within a few cycles whatever the block is doing.
-* The host keeps the ring, fence records, signature records, vertex and index buffers, bin table, pool and render target apart. Where they overlap, the order of the block's reads and writes to the shared bytes is free, so their contents are undefined, but the pass still completes and its fence is written.
+* The AXI4-Lite port is never blocked by the pipeline: an access presented while no other is outstanding has its response within 6 cycles of the later of its AW and W, or of its AR, with the host ready for it, whatever the block is doing.
+* The host keeps the ring, fence records, signature records, vertex and index buffers, bin table, pool and render target apart. Where they overlap, the order of the block's reads and writes to the shared bytes is free, so their contents are undefined, but the pass still ends, its fence is written, and later passes on separate buffers are exact. Its status is 0 unless a read that an overwritten entry or link sends outside the memory gets an error response, which ends it as a bus error.
 * Writes of one client reach memory in the order issued (one AXI ID each). Writes of different clients, for example a tile store and a fence of the same pass, are ordered only by the pass sequence: a fence is written after every store of its pass has its response, and after the pass's signature record has its response.
 
 Command ring
@@ -245,14 +246,18 @@ The ring is a circular buffer of 16-byte beats in memory at ``RING_BASE``. A com
 
 Topologies: 0 point list, 1 line list, 2 line strip, 3 triangle list, 4 triangle strip, 5 triangle fan.
 
-A command with an unknown opcode, a length that does not match its opcode, ``SET_STATE`` or ``DRAW`` outside a pass, or ``BEGIN_PASS`` or ``SIGNATURE`` inside a pass is a command error. Inside a pass means after ``BEGIN_PASS`` and before that pass's ``END_PASS``. A ``DRAW`` whose draw state differs from the last snapshot of the pass when the table already holds 256 snapshots is a command error too, and so is a ``SIGNATURE`` whose record base has any of bits 5:0 set or whose slot count is not a power of two from 1 to 256 (0 included). Like every command error these abort the pass if one is active and set ``RING_HALT``. Every one of these errors but the full draw-state table is found at the command's header beat, which holds words 0 to 3, and a command refused there changes nothing: a refused ``SET_STATE`` leaves the draw state as it was, and a refused ``SIGNATURE`` leaves the signature configuration and its record count n (below) as they were. While the command processor skips the rest of an aborted pass, it checks a ``SIGNATURE`` only for its length, as it does a ``DRAW`` or ``SET_STATE``. A ``BEGIN_PASS`` there is a command error, as inside a pass. ``FENCE`` and ``NOP`` are legal inside and outside a pass. A fence inside a pass waits for the pass to end.
+Each ``DRAW`` uses a snapshot of the draw state in a table of 256 slots. Snapshots take slots from 0 in each pass. The first ``DRAW`` of a pass takes slot 0, and a later ``DRAW`` takes the next slot when its draw state differs from the last snapshot, else that snapshot's slot. ``sh_out_draw`` and the record carry the slot.
+
+A command with an unknown opcode, a length that does not match its opcode, ``SET_STATE`` or ``DRAW`` outside a pass, or ``BEGIN_PASS`` or ``SIGNATURE`` inside a pass is a command error. Inside a pass means after ``BEGIN_PASS`` and before that pass's ``END_PASS``. A ``DRAW`` whose draw state differs from the last snapshot of the pass when the table already holds 256 snapshots is a command error too, and so is a ``SIGNATURE`` whose record base has any of bits 5:0 set or whose slot count is not a power of two from 1 to 256 (0 included), and so is the 17th ``FENCE`` inside one pass (below). Like every command error these abort the pass if one is active and set ``RING_HALT``. Every one of these errors but the full draw-state table is found at the command's header beat, which holds words 0 to 3, and a command refused there changes nothing: a refused ``SET_STATE`` leaves the draw state as it was, and a refused ``SIGNATURE`` leaves the signature configuration and its record count n (below) as they were. While the command processor skips the rest of an aborted pass, it checks a ``SIGNATURE`` only for its length, as it does a ``DRAW`` or ``SET_STATE``. A ``BEGIN_PASS`` there is a command error, as inside a pass. ``FENCE`` and ``NOP`` are legal inside and outside a pass.
+
+A fence inside a pass waits for the pass to end. The fences of a pass are then written in ring order with the pass's status. A pass holds up to 16 ``FENCE`` commands. The 17th ``FENCE`` inside one pass is a command error: it aborts the pass and sets ``RING_HALT`` with ``RING_RPTR`` at that ``FENCE``, and the 16 fences before it are written after the pass end with status 1. ``BEGIN_PASS`` waits until every fence before it has been written, so those fences never count against the 16 of its pass. A ``FENCE`` in the skipped rest of an aborted pass is skipped like the other commands there. It is not written and does not count. A ``FENCE`` outside a pass never causes the error.
 
 Every command behind ``END_PASS`` waits until that pass has ended, and a signature pass ends only after its record is written. A ``SIGNATURE`` behind the ``END_PASS`` of a pass that is still rendering therefore runs after that pass has ended and written its record with the configuration it began with, and an error in any command behind ``END_PASS`` cannot abort the pass before it.
 
 Draw state
 ~~~~~~~~~~
 
-The draw state is eight words, set by ``SET_STATE`` and used by every later ``DRAW``. The state is part of the command processor and survives passes.
+The draw state is eight words, set by ``SET_STATE`` and used by every later ``DRAW``. The state is part of the command processor and survives passes. Reset clears all eight words to zero, and a ``DRAW`` before any ``SET_STATE`` since reset uses that state. It is a legal state that renders: solid fill without culling, one sample at offset (0, 0) in the pixel, Gouraud bypass with no attributes, aliased lines, the smallest points, and depth, stencil, clip rectangles, blending and logic operations off. Its ``color_mask`` of 0 writes no channel, so such a draw leaves the target as the clear or load made it.
 
 .. list-table::
    :header-rows: 1
@@ -262,7 +267,7 @@ The draw state is eight words, set by ``SET_STATE`` and used by every later ``DR
      - field
    * - 0
      - 1:0
-     - ``fill``: 0 solid, 1 conservative, 2 outline
+     - ``fill``: 0 solid, 1 conservative, 2 outline, for triangles. Lines and points ignore it.
    * - 0
      - 3:2
      - ``cull``: 0 none, 1 back faces, 2 front faces
@@ -477,6 +482,12 @@ Bin lists and records
 ~~~~~~~~~~~~~~~~~~~~~
 
 The first bin block of tile ``t`` (row-major, ``t = ty * tiles_x + tx``) is at ``bin_base + 64*t``. A block holds 15 entries in words 0 to 14 and a link in word 15: the address of the next block in 64-byte units, valid only when the block is full and the list goes on. An entry is ``len << 28 | addr16``: the record address in 16-byte units and its length in beats. Entries of a tile are in primitive order. Overflow blocks are allocated downward from the pool end. Setup records are allocated upward from the pool base, contiguous except that no record straddles a 4 KB page. The record format is given in ``spec.rst``. These regions are scratch: their contents after a pass are not part of the result, except that every entry written is reachable from its tile's first block, in order.
+
+The scheduler reads each record by its entry alone. It reads ``len`` beats from ``addr16`` and takes them as the whole record, whatever the header's length field holds. These rules matter only where a store has overwritten an entry, a link or a record (overlapping buffers, above), and there they keep the damage to the primitives of that tile:
+
+* A length below 3 is read as 3 and one above 14 as 14.
+* A record that would cross a 4 KB page is read from the last ``len`` beats of its page instead.
+* The list walk keeps the tile's first block, and then the block it reaches after 1, 2, 4 and so on further links. A link to the kept block is followed to the tile's tail block instead, so a cycle of links ends the list.
 
 When the records and blocks would meet, the pool is exhausted: the binner stalls with ``POOL_STALL`` set and raises the pool interrupt. The host either writes ``POOL_EXT_BASE`` and ``POOL_EXT_END`` and then ``POOL_EXT_ARM``, after which allocation continues in the extension region in the same way, or aborts.
 

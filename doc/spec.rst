@@ -60,7 +60,7 @@ In outline mode (``fill = 2``) a triangle passes the guard band, zero-area and c
 Lines and points
 ----------------
 
-A line from P0 to P1 (snapped) with ``DX = X1 - X0``, ``DY = Y1 - Y0`` is x-major when ``|DX| >= |DY|``. A line with ``DX = DY = 0`` is dropped and counted in ``CNT_CULL``. Lines are never culled for winding and are always front-facing. A line with an end outside the guard band is rejected and counted.
+A line from P0 to P1 (snapped) with ``DX = X1 - X0``, ``DY = Y1 - Y0`` is x-major when ``|DX| >= |DY|``. A line with ``DX = DY = 0`` is dropped and counted in ``CNT_CULL``. Lines are never culled for winding and are always front-facing. A line with an end outside the guard band, or a point outside it, is rejected and counted in ``CNT_REJECT``.
 
 An x-major line covers a sample (X, Y) when both::
 
@@ -72,21 +72,21 @@ A y-major line uses the same with x and y exchanged::
     -H*|DY| <= sign(DY) * (DY*(X - X0) - DX*(Y - Y0)) < H*|DY|
     Y0 <= Y < Y1   when DY > 0,   Y1 < Y <= Y0   when DY < 0
 
-H is the half width in subpixels measured along the minor axis: 8 for aliased lines, ``line_width >> 1`` for wide and anti-aliased lines (at least 1). These are four edge functions: two sides and two caps. An aliased line with the sample at the pixel centre covers exactly one pixel per column (x-major) along its length, the pixel whose centre is nearest the line, and the half-open caps make the joint of two strip segments belong to the second. This is the diamond-exit rule taken as one edge function plus a pixel count, with its end rule made half-open.
+H is the half width in subpixels measured along the minor axis: 8 for aliased lines, ``line_width >> 1`` for wide and anti-aliased lines (at least 1 and at most 4095, which the 12-bit field of the record holds). These are four edge functions: two sides and two caps. An aliased line with the sample at the pixel centre covers exactly one pixel per column (x-major) along its length, the pixel whose centre is nearest the line, and the half-open caps make the joint of two strip segments belong to the second. This is the diamond-exit rule taken as one edge function plus a pixel count, with its end rule made half-open.
 
-A point at (X0, Y0) with ``S = point_size >> 1`` (at least 1) covers the samples with ``X0 - S <= X < X0 + S`` and ``Y0 - S <= Y < Y0 + S``.
+A point at (X0, Y0) with ``S = point_size >> 1`` (at least 1 and at most 4095) covers the samples with ``X0 - S <= X < X0 + S`` and ``Y0 - S <= Y < Y0 + S``.
 
 The bounding box of a line or point is the pixel box of its four corners, computed as for triangles from the minimum and maximum subpixel coordinates of the corners. For an anti-aliased line the box holds its whole widened band (below) with no division: the caps are moved 8 subpixels outward along the major axis, and the corners lie ``H + 24`` either side of the unmoved ends along the minor axis, since at a moved cap the band's minor extent of ``H + 16`` can shift by up to 8 subpixels with the slope.
 
 Stipple
 ~~~~~~~
 
-With ``stipple_en`` the pixel of a line at major-axis index k (``k = 0`` for the pixel column or row holding the start, counting toward the end) is drawn when bit ``((s0 + k) / f) mod 16`` of the pattern is set, with ``f = stipple_factor + 1``. ``s0`` is 0 at the start of each draw and of each line list entry. In a line strip and in outline mode ``s0`` of a line is ``s0`` of the line before plus that line's pixel count along its major axis. A restart index starts the count at 0 again, and a primitive dropped before its box is formed (a rejected line or triangle, a line of zero length, a zero-area or culled triangle, or one with no edge flag set) adds nothing to it. ``s0`` is kept modulo 2^16, the width of its field in the setup record. The division is by a small constant of the draw and is carried out by counting in hardware.
+With ``stipple_en`` the pixel of a line at major-axis index k (``k = 0`` for the pixel column or row holding the start, counting toward the end) is drawn when bit ``((s0 + k) / f) mod 16`` of the pattern is set, with ``f = stipple_factor + 1``. ``s0`` is 0 at the start of each draw and of each line list entry. In a line strip and in outline mode ``s0`` of a line is ``s0`` of the line before plus that line's pixel count along its major axis, ``|(X1 >> 4) - (X0 >> 4)|`` for an x-major line (Y for a y-major one). An outline edge whose flag is clear is not drawn and adds nothing. A restart index starts the count at 0 again, and a primitive dropped before its box is formed (a rejected line or triangle, a line of zero length, a zero-area or culled triangle, or one with no edge flag set) adds nothing to it. ``s0`` is kept modulo 2^16, the width of its field in the setup record. The division is by a small constant of the draw and is carried out by counting in hardware. A pixel of an anti-aliased line before its start column (k < 0) may take any bit of the pattern, since its area inside the ideal band is zero. Points ignore stipple.
 
 Anti-aliased lines
 ~~~~~~~~~~~~~~~~~~
 
-An anti-aliased line is a wide line (half width H) whose pixels get a coverage value instead of sample coverage. Its pixels are those whose square intersects the band of half width ``H + 16`` around the line between the caps extended by 8 subpixels. The coverage of a pixel approximates the area of the pixel square inside the ideal band of width ``line_width`` between the caps, and is given as an 8-bit value (255 full). It must be within 1/16 of the exact area. The coverage multiplies the fragment's alpha before blending: ``a' = mul255(a, cov)``. Only a pixel whose open square passes the three tests of the block test (Hierarchical depth) can get a non-zero coverage, and all four samples of a pixel with non-zero coverage are covered.
+An anti-aliased line is a wide line (half width H) whose pixels get a coverage value instead of sample coverage. Its pixels are those whose square intersects the band of half width ``H + 16`` around the line between the caps extended by 8 subpixels. The coverage of a pixel approximates the area of the pixel square inside the ideal band of width ``line_width``, measured along the minor axis as H is, between the caps, and is given as an 8-bit value (255 full). It must be within 1/16 of the exact area. The coverage multiplies the fragment's alpha before blending: ``a' = mul255(a, cov)``. Only a pixel whose open square passes the three tests of the block test (Hierarchical depth) can get a non-zero coverage, and all four samples of a pixel with non-zero coverage are covered.
 
 Clip rectangles
 ---------------
@@ -146,9 +146,9 @@ Outside the primitive (a conservative pixel whose centre lies outside it) the cl
 Perspective-correct attributes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With external shading, setup forms binary32 planes of ``q_i = a_i * rhw`` and of rhw (the vertex's 1/w) over subpixel positions relative to the perspective reference vertex, the one with the smallest rhw (the lowest-numbered of equal ones), which the header names in ``persp_ref``. A plane is exact only at its reference, so the vertex where both planes are smallest is the one where they cannot cancel. The interpolator evaluates at the pixel centre, or centroid as above, ``a_i = q_i(X, Y) / rhw(X, Y)``, and clamps the result to the range of the primitive's vertex values of ``a_i``. The value sent on ``sh_out`` must lie within ``2^-12 * max(1, max |a_i|)`` of the exact perspective-correct value, computed in double precision from the snapped vertex positions and clamped the same way. Pixels with no covered sample carry any value.
+With external shading, setup forms binary32 planes of ``q_i = a_i * rhw`` and of rhw (the vertex's 1/w) over subpixel positions relative to the perspective reference vertex, the one with the smallest rhw (the lowest-numbered of equal ones), which the header names in ``persp_ref``. A plane is exact only at its reference, so the vertex where both planes are smallest is the one where they cannot cancel. The interpolator evaluates at the pixel centre, or centroid as above, ``a_i = q_i(X, Y) / rhw(X, Y)``, and clamps the result to the range of the primitive's vertex values of ``a_i``. The value sent on ``sh_out`` must lie within ``2^-12 * max(1, max |a_i|)`` of the exact perspective-correct value, computed in double precision from the snapped vertex positions and clamped the same way. Binary32 planes cannot hold this bound far from the reference vertex of a long sliver, where the gradients are large against the values, nor near a second small rhw (below). There the error is that of the planes, and the clamp bounds the value. Pixels with no covered sample carry any value.
 
-The range is ordered as binary32 with both zeros equal, and subnormal values count as zeros. Where vertex values are equal in this order, either of their words can stand in the range. Without ``ranges`` in the header the interpolator takes the vertex values from its own planes. At a vertex other than the reference whose rhw lies far below the largest, the planes of ``q_i`` and rhw both cancel to small values that binary32 gradients cannot hold to the bound, so the range read from them can be wrong there. A triangle with external shading therefore carries its range in the record, with ``ranges`` set, when the biased exponent of its largest rhw exceeds that of its second smallest by 4 or more. A line's reference is the end with the smaller rhw, so a line never needs ``ranges``. Near such a second small vertex the planes also miss the bound on covered pixels, and ``ranges`` only keeps the values within the vertex range. Every rhw must be a positive normal binary32; for a primitive with any other rhw the attributes on ``sh_out`` carry any value, and coverage, depth and color are unaffected.
+The range is ordered as binary32 with both zeros equal, and subnormal values count as zeros. Where vertex values are equal in this order, either of their words can stand in the range. Without ``ranges`` in the header the interpolator takes the vertex values from its own planes at the vertex positions. There the rounding of each binary32 gradient is multiplied by the vertex's offset from the reference, which on a thin triangle, or where the rhw spread widely, can move a value read back by more than the bound. A triangle with external shading therefore carries its range in the record, with ``ranges`` set, when ``bitlen(W) + bitlen(H) - bitlen(|area2|) + E_max - E_mid >= 6``. W and H are the extents of its snapped vertex positions (largest less smallest X and Y, in subpixels), ``bitlen(n)`` is the number of bits of n without leading zeros, and E_max and E_mid are the biased exponents of its largest and its second smallest rhw. The rounding of the gradients moves a value read back by at most ``2^-9 * W*H / |area2| * rhw_max / rhw_mid`` times the bound, with rhw_max and rhw_mid those two rhw, so below the limit it stays under a quarter of the bound. A line's gradients run along it, so at its far end the rounding moves each plane by at most 2^-24 of the difference of its end values, and a line never needs ``ranges``. Near a second rhw far below the largest the planes also miss the bound on covered pixels, and ``ranges`` only keeps the values within the vertex range. Every rhw must be a positive normal binary32; for a primitive with any other rhw the attributes on ``sh_out`` carry any value, and coverage, depth and color are unaffected.
 
 Depth and stencil
 -----------------
@@ -339,7 +339,14 @@ With hierarchical depth on, q still counts the quads of dropped blocks. A droppe
 
 Stall cycles of the memory or shading stage beyond those nominal models are added to the allowance. For the shading stage these are the cycles in which ``sh_out`` is held off and the cycles in which the stage holds a quad past its nominal return time without presenting one. A window is also credited with the quads that a nominal stage would already have returned when the window opens, because the tile must wait for them to drain. These credits count whatever tile the quads belong to. Waits before the window opens and the tile store are outside the window and are bounded below.
 
-A triangle with five to eight external attributes has a record of 8 to 10 beats. The 16-byte read port carries it in 8 to 10 cycles, so a tile of small such triangles can exceed 6 cycles a primitive. The same holds for a triangle with two or more attributes and ``ranges``, whose record is 7 to 14 beats.
+Two kinds of primitive can take more than 6 cycles of a window. The 16-byte read port carries a tile's bin blocks and records at one beat a cycle, and a bin block of ``B_block`` beats holds 15 entries, so a primitive whose record has b beats takes ``b + B_block/15`` cycles of the port. The coarse stage spends a cycle on each primitive and one on each block that passes the corner test, and the fine stage drops a block without a covered sample only behind it. A block with a covered quad also costs a cycle in the quad walk and is paid for in q, but a primitive with e empty blocks takes ``e + 1`` cycles of the coarse stage. The window of a tile is therefore at most::
+
+    A = 64 + q + floor(sum over the p primitives of max(6, b + B_block/15, e + 1))
+
+with the same nominal models and stall credits. This is ``64 + 6*p + q`` when every record has at most 5 beats and every primitive at most 5 empty blocks. b is the record length of Setup records, so a record that carries ``ranges`` counts with its ranges. A block passes the corner test when the primitive's box meets its pixels, it lies neither inside an enabled exclusive clip rectangle nor outside every enabled inclusive one, and every edge of the binning test (Binning) is ``>= 0`` at the corner of the closed subpixel square ``[Xb, Xb + 128] x [Yb, Yb + 128]`` where it is largest. A block is empty when its fine mask (Hierarchical depth) holds no covered sample. The cases that can exceed ``64 + 6*p + q`` are:
+
+* records of 6 beats or more, which every primitive with two or more external attributes has. With 6-beat records a tile can exceed the bound through its bin blocks alone once it holds more than 240 primitives, and with longer records it can exceed it with fewer.
+* thin primitives whose corner test passes in 6 or more blocks without a covered sample, such as slivers along a row or a diagonal of the tile.
 
 Gaps between windows
 ~~~~~~~~~~~~~~~~~~~~
@@ -374,12 +381,12 @@ The scheduler fetches the bin list and records of the tiles ahead while a tile r
      - 4
      - beats of a signature record
 
-This gives 24 cycles for an empty tile and 154 cycles otherwise. A tile that a color-load pass renders only because it meets a signature region has ``p = 0``, so its gap is ``T_hand`` as for any empty tile. A half is free once the store of the tile that used it has its last write response, and in a color-load pass once the load of the new tile has its last read beat. For the first tile of a pass the gap is counted from the last binner write response, which ends the geometry phase. Memory stall cycles inside the gap are added to ``G``.
+This gives 24 cycles for an empty tile and 154 cycles otherwise. A tile that a color-load pass renders only because it meets a signature region has ``p = 0``, so its gap is ``T_hand`` as for any empty tile. A half is free once the store of the tile that used it has its last write response, and in a color-load pass once the load of the new tile has its last read beat. For the first tile of a pass the gap is counted from the later of the last binner write response and, in a color-load pass, the last read beat of its load. Memory stall cycles inside the gap are added to ``G``.
 
 Render phase
 ~~~~~~~~~~~~
 
-The render phase of a pass runs from its first window open to the last write response of its tile stores, or to its last window close with store off. Number the tiles that the pass renders ``i = 0 .. N-1`` in walk order. Tile i has the allowance ``A_i = 64 + 6*p_i + q_i``, the gap bound ``G_i`` and ``S_i`` beats (one for every 4 pixels of a row inside the target, 256 for a whole tile), which its store moves and, in a color-load pass, its load. With ``O_0 = 0``::
+The render phase of a pass runs from its first window open to the last write response of its tile stores, or to its last window close with store off. Number the tiles that the pass renders ``i = 0 .. N-1`` in walk order. Tile i has the allowance ``A_i``, the bound of its window above, the gap bound ``G_i`` and ``S_i`` beats (one for every 4 pixels of a row inside the target, 256 for a whole tile), which its store moves and, in a color-load pass, its load. With ``O_0 = 0``::
 
     C_i = O_i + A_i                                  window close
     H_i = max(C_i, E_(i-1)) + T_hand                 store start (H_i = C_i + T_hand with store off)
@@ -453,6 +460,8 @@ The render units pass a stream of tokens: tile begin, draw state, primitive, qua
      -
 
 The record's plane beats (depth, Gouraud color and perspective planes) keep their own stream from the scheduler to the interpolator in record order, and the interpolator loads them into its plane registers as the primitive token passes. The primitive token from the scheduler also carries the depth plane, which the rasterizer needs for hierarchical depth, and the rasterizer does not pass it on. Attributes end at the shading dispatch. A late quad's depths, address and coverage and its draw's depth and stencil state stay in the depth unit's late queue, which the late requests take in order, so the queues behind ``sh_out`` hold only colors, coverage and addresses.
+
+Both ends of the plane stream count a record's beats from its bin entry (``interface.rst``, Bin lists and records). The scheduler sends beats 2 to ``len - 1`` with the last one marked, and the header that it passes on carries the entry's length in place of the record's own, because the interpolator takes a record's plane beats by the header's length. That header also holds at most nine perspective planes, and a ``persp_ref`` of 3, or of 2 in a line, becomes 0. A record or entry that a store has overwritten therefore gives wrong values for its own primitive only, and every later primitive takes its own planes.
 
 Pipelines that do not stall
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

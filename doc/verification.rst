@@ -1,7 +1,7 @@
 Verification
 ============
 
-We verify the block against one transaction-level reference model (``dv/model``), written from ``spec.rst`` and ``interface.rst`` without reading the RTL. The model takes a command ring and a memory image in and returns the final memory image, the quads expected on ``sh_out``, per tile the binned primitive count and covered quad count that the render-time bound uses, and per pass end the number of blocks that hierarchical depth drops. Expected values come from the model or from a unit testbench's own Python reference, never from the design. Where model and RTL disagreed, the specification decided, and it was settled there where it was open.
+We verify the block against one transaction-level reference model (``dv/model``), written from ``spec.rst`` and ``interface.rst`` without reading the RTL. The model takes a command ring and a memory image in and returns the final memory image, the quads expected on ``sh_out``, per tile the binned primitive count, the covered quad count and each primitive's record beats and blocks without a covered sample, which the render-time bound uses, and per pass end the number of blocks that hierarchical depth drops. Expected values come from the model or from a unit testbench's own Python reference, never from the design. Where model and RTL disagreed, the specification decided, and it was settled there where it was open.
 
 The method follows "Testing Geometric Primitive Shaders" (Dunnett, White, Lister and Grimsdale), section 10.2.4: a model written from the mathematical specification defines the correct pixels, and a catalogue of geometric test classes (section 10.3.5) drives the design, here as random generators on fixed seeds.
 
@@ -12,7 +12,7 @@ The top-level testbench is cocotb with pyuvm and cocotbext-axi. A ``uvm_env`` ho
 
 The hardest units have their own testbenches (rasterizer, tile buffer, binner), and every other unit has one as well, under ``dv/unit``.
 
-A test that aborts a pass tells the model before the frame starts: the pass status of the abort (``abort_plan``) and, for an abort in the geometry phase, the ring offset of the first command that the block skips (``skip_plan``). The model renders an aborted pass into a copy and later keeps only the tiles that the block stored. From the skip point up to the pass's ``END_PASS`` it checks each command's length only, as ``interface.rst`` (Abort) requires. A ``SET_STATE`` there leaves the draw state as it was, a ``SIGNATURE`` there is neither taken nor a command error, and no ``DRAW`` there is set up.
+A test that aborts a pass tells the model before the frame starts: the pass status of the abort (``abort_plan``) and, for an abort in the geometry phase, the ring offset of the first command that the block skips (``skip_plan``). The model renders an aborted pass into a copy and later keeps only the tiles that the block stored. From the skip point up to the pass's ``END_PASS`` it checks each command's length only, as ``interface.rst`` (Abort) requires. A ``SET_STATE`` there leaves the draw state as it was, a ``SIGNATURE`` there is neither taken nor a command error, a ``FENCE`` there is not written, and no ``DRAW`` there is set up.
 
 Hierarchical depth
 ------------------
@@ -26,12 +26,12 @@ The hierarchical-depth monitor samples three nets of ``mdr_rast`` in the middle 
 Render-time checks
 ------------------
 
-The tile-bound monitor reads the tile-window events of ``mdr_rast`` and the transfers on ``m_axi``. It checks each window against its allowance, each gap against ``G`` of the specification and each render phase against the recurrence there, using the model's p and q for every tile. q counts the covered quads with hierarchical depth off, so the quads of dropped blocks are included. A tile's half counts as free at the last write response of the store of the tile two before it, found by the store's burst addresses, and in a color-load pass at the last read beat of the tile's own load. Each of these memory events is stamped with the clock edge at which its handshake takes place, whichever of the memory model and the monitor runs first on that edge. The gap tests check the stamps against a count of edges taken from the ``m_axi`` handshake signals at the falling edge. The memory model and the shading-stage model report each stall to the monitor, which stamps it with the edge it belongs to in the same way, so a window, gap or render phase from edge a to edge b is credited with the stall edges a+1 to b, each edge once. A held-off handshake belongs to its own edge, and a read beat or returned quad later than the nominal model to the edge at which the nominal model would have transferred it. The shading-stage model also runs a nominal stage beside it on the same ``sh_ret_ready``, so that the quads a nominal stage would already have returned when a window opens are known. ``test_rast_flow.test_stall_credit`` counts the stall edges and that backlog from the port signals under memory and shading backpressure and checks them, and every credit of its windows, gaps and render phases, against the monitor's. In a color-load pass the recurrence has a chain of its own for the read port, which ``dv/tb/phase_bound.py`` computes from the same p, q and tile sizes, with b the longest record of the pass or ``B_rec`` where the pass does not fix it. The module ``test_rast_phase`` fills the read port with the loads, bin blocks and records of color-load passes and checks each of them against that chain with the records its draws make, and it checks that no first bin block is read more than three tiles ahead of a load. We do not check the gap before the first window of a pass that wrote no bin list, since no binner response marks the end of its geometry phase, nor the render phase of a pass that was aborted or cut by a reset. The monitor takes a window whose tile index is not above the one before as the start of the next pass. A color-load pass renders only its binned tiles and the tiles that meet an enabled signature region, so when two such passes follow each other the second must render a tile no higher than the last tile of the first, or its windows are counted to the first (``test_feat_target_sizes`` puts a primitive in tile 0 of each for this reason).
+The tile-bound monitor reads the tile-window events of ``mdr_rast`` and the transfers on ``m_axi``. It checks each window against its allowance, each gap against ``G`` of the specification and each render phase against the recurrence there, using the model's figures for every tile. q counts the covered quads with hierarchical depth off, so the quads of dropped blocks are included. A tile's half counts as free at the last write response of the store of the tile two before it, found by the store's burst addresses, and in a color-load pass at the last read beat of the tile's own load. Each of these memory events is stamped with the clock edge at which its handshake takes place, whichever of the memory model and the monitor runs first on that edge. The gap tests check the stamps against a count of edges taken from the ``m_axi`` handshake signals at the falling edge. The memory model and the shading-stage model report each stall to the monitor, which stamps it with the edge it belongs to in the same way, so a window, gap or render phase from edge a to edge b is credited with the stall edges a+1 to b, each edge once. A held-off handshake belongs to its own edge, and a read beat or returned quad later than the nominal model to the edge at which the nominal model would have transferred it. The shading-stage model also runs a nominal stage beside it on the same ``sh_ret_ready``, so that the quads a nominal stage would already have returned when a window opens are known. ``test_rast_flow.test_stall_credit`` counts the stall edges and that backlog from the port signals under memory and shading backpressure and checks them, and every credit of its windows, gaps and render phases, against the monitor's. In a color-load pass the recurrence has a chain of its own for the read port, which ``dv/tb/phase_bound.py`` computes from the same allowances, p and tile sizes, with b the longest record of the pass or ``B_rec`` where the pass does not fix it. The module ``test_rast_phase`` fills the read port with the loads, bin blocks and records of color-load passes and checks each of them against that chain with the records its draws make, and it checks that no first bin block is read more than three tiles ahead of a load. We do not check the gap before the first window of a pass that wrote no bin list, since no binner response marks the end of its geometry phase, nor the render phase of a pass that was aborted or cut by a reset. The monitor takes a window whose tile index is not above the one before as the start of the next pass. A color-load pass renders only its binned tiles and the tiles that meet an enabled signature region, so when two such passes follow each other the second must render a tile no higher than the last tile of the first, or its windows are counted to the first (``test_feat_target_sizes`` puts a primitive in tile 0 of each for this reason).
 
 Frame time
 ----------
 
-The worst-case time of a frame follows from its bin counts and quad counts. For every tile of every pass the model gives p, the primitives binned to it, and q, the quads it covers, and no record is longer than 14 beats. Each tile then has its allowance ``64 + 6*p + q``, its gap bound ``G`` and, when stored, a store of ``S`` beats. The recurrence in the specification's render-phase bound turns these into the longest render phase, and the monitor compares it with the measured phase on every complete pass. Before the first window comes the geometry phase and a gap of at most ``G`` from the last binner write response. The geometry phase is bounded by the setup rate of 4 cycles a triangle for records of at most 3 beats with one tile, by the write port at one beat a cycle for larger records, and by the index and vertex reads. We measure it in the setup-rate tests but no check bounds it on every pass. The sum of the geometry phase, the first gap and the render phase is the frame time, with every memory stall beyond the nominal model added. A pass with a signature region enabled adds its record write, at most 60 cycles after the render phase.
+The worst-case time of a frame follows from the contents of its tiles. For every tile of every pass the model gives p, the primitives binned to it, q, the quads it covers, and the record beats and empty blocks of each primitive, and no record is longer than 14 beats. Each tile then has its allowance, its gap bound ``G`` and, when stored, a store of ``S`` beats. The allowance is the plain bound ``64 + 6*p + q``, and for a tile with a record of 6 beats or more or a primitive with 6 or more empty blocks it is the bound A that the specification states for them (Render-time bound). The monitor checks every window against this allowance and logs a window over the plain bound with both figures. The recurrence in the specification's render-phase bound turns these into the longest render phase, and the monitor compares it with the measured phase on every complete pass. Before the first window comes the geometry phase and a gap of at most ``G`` from the last binner write response. The geometry phase is bounded by the setup rate of 4 cycles a triangle for records of at most 3 beats with one tile, by the write port at one beat a cycle for larger records, and by the index and vertex reads. We measure it in the setup-rate tests but no check bounds it on every pass. The sum of the geometry phase, the first gap and the render phase is the frame time, with every memory stall beyond the nominal model added. A pass with a signature region enabled adds its record write, at most 60 cycles after the render phase.
 
 Signature checks
 ----------------
@@ -83,6 +83,8 @@ Test classes
      - ``test_rast_prim.test_smooth_lines``
    * - external shading, latency and backpressure, memory backpressure, stall credits against the ports
      - ``test_rast_flow.test_shading_nominal``, ``test_shading_latency_backpressure``, ``test_memory_backpressure``, ``test_stall_credit``
+   * - tiles that the stated render-time bound covers: 300 slivers or points with three or four external attributes, 100 slivers along the tile's diagonal with seven empty blocks each, and small triangles with eight attributes, with the worst window of each logged against the plain and the stated bound
+     - ``test_rast_flow.test_bound_slivers_four_attrs``, ``test_bound_points_four_attrs``, ``test_bound_slivers_three_attrs``, ``test_bound_diagonal_blocks``, ``test_attr_eight_small``
    * - 1x and 4x draws mixed with depth and stencil
      - ``test_rast_flow.test_msaa_mix_depth_stencil``
    * - reset in mid-traffic, first access after reset
@@ -113,8 +115,8 @@ Test classes
      - ``test_rast_hiz.test_hiz_effect``, ``test_hiz_quads_per_clock``, ``test_hiz_quads_per_clock_depth1``, ``test_hiz_quads_per_clock_shaded``, ``test_hiz_quads_per_clock_shaded_depth1``
    * - the hierarchical-depth stage alone: random tiles against a per-sample depth and stencil buffer written from the specification (a dropped block must hold no sample that would pass or change its stencil) and against the drop rules, every function, layers front to back, planes on the range edges, late draws with kills, stencil, anti-aliased primitives applied in part, flag clear and depth test off, back-to-back blocks of one tile block, abort
      - ``test_raster_hiz.*`` (``make unit-raster_hiz``)
-   * - a fence error response swept around the ``BEGIN_PASS`` behind it, also with reports held back by read errors, a store error reported after render done in a plain and a signature pass, a shading stall in a dense tile before empty tiles over a sweep of hold lengths and positions, ``SET_STATE`` and ``SIGNATURE`` in the skipped part of an aborted pass
-     - ``test_rast_pass.test_pass_fence_error``, ``test_pass_fence_error_held``, ``test_pass_store_error_held``, ``test_pass_stall_empty_tiles``, ``test_pass_skipped_set_state``, ``test_pass_skipped_signature``
+   * - a fence error response swept around the ``BEGIN_PASS`` behind it, also with reports held back by read errors, a store error reported after render done in a plain and a signature pass, a shading stall in a dense tile before empty tiles over a sweep of hold lengths and positions, ``SET_STATE``, ``SIGNATURE`` and ``FENCE`` in the skipped part of an aborted pass and fences taken before its abort, five and sixteen fences inside a pass, on fast and on slow memory, the 17th fence inside a pass as a command error, a ``DRAW`` with the all-zero draw state after power-up, after a reset between passes and after one in mid-render, and clean passes behind a pass whose target overlaps its pool or its bin table
+     - ``test_rast_pass.test_pass_fence_error``, ``test_pass_fence_error_held``, ``test_pass_store_error_held``, ``test_pass_stall_empty_tiles``, ``test_pass_skipped_set_state``, ``test_pass_skipped_signature``, ``test_pass_skipped_fence``, ``test_pass_fences_five``, ``test_pass_fences_sixteen``, ``test_pass_fences_slow``, ``test_pass_fence_seventeenth``, ``test_pass_draw_state_reset``, ``test_pass_overlap_pool``, ``test_pass_overlap_bins``
    * - the read-ahead queue of the depth and color units: order, count and full, a push and a pop in one cycle, the head leaving every cycle with gaps in the input, held pushes, reset
      - ``test_ahead_queue.*`` (``make unit-ahead_queue``)
    * - anti-aliased lines from guard band to guard band at 30 to 45 degrees, x- and y-major, in the four corner tiles of a 4096x4096 target
@@ -139,8 +141,10 @@ Test classes
      - ``test_rast_feat.test_feat_empty_first_tile_store_off``, ``test_feat_empty_first_tile_msaa``, ``test_feat_empty_first_tile_color_load``, ``test_feat_empty_first_tile_color_load_store_off``, ``test_feat_empty_first_two_tiles``, ``test_feat_empty_pass``, ``test_feat_empty_first_tile_after_stores``, ``test_feat_empty_first_tile_abort``
    * - perspective-correct attributes with vertex 1/w differing by up to 10^4 and 10^6, with and without centroid, and by 10^4 to 10^7 with the smallest 1/w at each vertex in turn
      - ``test_rast_feat.test_feat_perspective_range``, ``test_interp_persp.test_spread_orders``, ``test_spread_random``
-   * - perspective-correct attributes with vertex 1/w spread from 1 to 10^7, small at one vertex or at two, largest and smallest rhw exponents 7, 8 and 9 apart, largest and second smallest 3, 4 and 5 apart around the rule for ``ranges``, an rhw of zero, subnormal, negative, infinite or NaN (attributes unchecked, coverage and image checked), none to eight attributes, one minimum and two maximum vertices and the reverse, conservative mode, thin triangles, aliased, wide and anti-aliased lines, outline edges, points, subnormal and signed-zero attribute values, and a tile of 64 small triangles with one small 1/w beside a tile of 64 with two, whose records all carry ``ranges``, tied smallest 1/w in both windings, 1/w scaled from 2^-100 to 2^110, mixed draws of every attribute count and line mode on a 128x128 target, and apart from them two triangles whose pixels between two small 1/w binary32 planes cannot hold to the bound, 1x and 4x with centroid
+   * - perspective-correct attributes with vertex 1/w spread from 1 to 10^7, small at one vertex or at two, largest and smallest rhw exponents 7, 8 and 9 apart, largest and second smallest 3, 4 and 5 apart on triangles of 10 to 28 pixels, where the left side of the rule for ``ranges`` runs from 3 to 8 around its limit of 6, an rhw of zero, subnormal, negative, infinite or NaN (attributes unchecked, coverage and image checked), none to eight attributes, one minimum and two maximum vertices and the reverse, conservative mode, thin triangles, aliased, wide and anti-aliased lines, outline edges, points, subnormal and signed-zero attribute values, a tile of 64 small triangles with one small 1/w, whose records carry no ``ranges``, beside a tile of 64 with two, whose records all carry them, tied smallest 1/w in both windings, 1/w scaled from 2^-100 to 2^110, mixed draws of every attribute count and line mode on a 128x128 target, and slivers with 1/w within a factor of four, whose records carry ``ranges`` by their shape alone, with every value on ``sh_out`` checked against the vertex range, in conservative mode at 1x and 4x and with centroid at 4x. Apart from them come two triangles whose pixels between two small 1/w binary32 planes cannot hold to the bound, 1x and 4x with centroid, and a long sliver with its reference vertex in the guard band, where the planes miss the bound on pixels far from that vertex
      - ``test_rast_persp``
+   * - the rule for ``ranges`` in setup: the largest rhw exponent 4, 5 and 6 above the second smallest on a shape whose extents and area2 add 1 to the rule, with one and two small vertices at every place, at small and large exponents and with tied smallest rhw, slivers at random angles with one to eight attributes, triangles of fair shape with rhw within a factor of four, and a conservative sliver whose planes read a vertex value back 1.7 tolerances off. Wherever ``ranges`` is clear, every vertex value read back from the record's planes must lie within 0.25 + 2^-10 tolerances of it
+     - ``test_tri_setup.test_range_spread_steps``, ``test_range_slivers``, ``test_range_normal``, ``test_range_conservative_sliver``, ``test_range_random``, ``test_persp`` (``make unit-tri_setup``)
    * - perspective planes relative to the vertex with the smallest 1/w and records with attribute ranges: two vertices with a small 1/w in every order, one vertex 1/w exponent 7, 8 and 9 below the others and the second smallest exactly 3, 4 and 5 below the largest on thin and wide triangles, lines with either end as the reference, primitives with and without ranges back to back with 1 to 8 attributes, and the record rate of one-attribute triangles with ranges
      - ``test_interp_persp.test_spread_two_small``, ``test_spread_step_7``, ``test_spread_step_8``, ``test_spread_step_9``, ``test_second_small_3``, ``test_second_small_4``, ``test_second_small_5``, ``test_spread_lines``, ``test_range_handover``, ``test_range_handover_stalls``, ``test_range_record_rate``
    * - single pixels of four top-level perspective triangles (two outside their planes' clamp range, two with 1/w cancelling inside) on planes rounded once from double precision

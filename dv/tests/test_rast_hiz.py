@@ -699,7 +699,7 @@ class test_hiz_effect(HizTest):
                 env._fail(f"no tile windows with the flag {'set' if hiz else 'clear'}")
                 return
             cycles = sum(w.cycles for w in windows)
-            margin = min(w.allowance + w.stall - w.cycles for w in windows)
+            margin = min(w.allowance - w.cycles for w in windows)
             results[hiz] = (cycles, margin, env.shader.accepted - sent, len(windows))
             per_tile[hiz] = {w.tile: w.cycles - w.stall for w in windows}
         (off_cycles, off_margin, off_quads, tiles), (on_cycles, on_margin, on_quads, _) = results[False], results[True]

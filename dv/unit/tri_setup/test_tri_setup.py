@@ -649,7 +649,7 @@ def sliver(rng, length, offset, attr_count, rhw=(0.5, 2.0)):
 
 
 @cocotb.test()
-async def test_range_issue_sliver(dut):
+async def test_range_conservative_sliver(dut):
     """A conservative sliver of area2 41 whose planes read its largest vertex value back 1.7 tolerances high."""
     bench = Bench(dut, seed=66)
     await bench.start(64, 32)
