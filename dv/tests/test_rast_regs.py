@@ -4,11 +4,11 @@ import sys
 import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
-from cocotb.utils import get_sim_time
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
 from axi_mem import sig_int  # noqa: E402
+from edges import EdgeCounter  # noqa: E402
 from regs import REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_SIG_FIRST, REG_SIG_MISMATCH  # noqa: E402
 from ring import TARGET_BASE, TOPO_TRIS, DrawState, PassLayout, Scene, Vtx  # noqa: E402
 from scoreboard import compare_memory  # noqa: E402
@@ -48,14 +48,12 @@ def signature_pass(sc, k, base, mismatch):
 
 # HOST PORT AT THE PINS
 
-class HostPins:
+class HostPins(EdgeCounter):
     """Handshakes on s_axil and m_axi stamped with the number of their clock edge, register writes placed
     on chosen edges at the pins, and write responses held back on either port."""
 
     def __init__(self, env):
-        self.env, self.dut = env, env.dut
-        self.cycle = 0
-        self.step_time = None
+        super().__init__(env)
         self.lite_aw, self.lite_w, self.lite_b = [], [], []
         self.mem_b = []            # (edge, id)
         self.irq_rises = []
@@ -79,10 +77,6 @@ class HostPins:
         memory._w_beat = held_beat
         cocotb.start_soon(self._run())
 
-    def edge(self):
-        """Number of the clock edge in progress, whether or not _run() has seen it yet."""
-        return self.cycle if self.step_time == get_sim_time() else self.cycle + 1
-
     def _on_memory(self, channel, aid, addr):
         self.offset = self.edge() - self.env.memory.cycle
         if channel == "b":
@@ -92,8 +86,7 @@ class HostPins:
         d = self.dut
         while True:
             await RisingEdge(d.clk_i)
-            self.cycle += 1
-            self.step_time = get_sim_time()
+            self.tick()
             if sig_int(d.s_axil_awvalid) and sig_int(d.s_axil_awready):
                 self.lite_aw.append(self.cycle)
             if sig_int(d.s_axil_wvalid) and sig_int(d.s_axil_wready):
@@ -104,20 +97,6 @@ class HostPins:
             if irq and not self.irq:
                 self.irq_rises.append(self.cycle)
             self.irq = irq
-
-    async def wait_edge(self, edge):
-        while self.edge() < edge:
-            await RisingEdge(self.dut.clk_i)
-
-    async def wait_for(self, find, limit, what):
-        end = self.edge() + limit
-        while self.edge() < end:
-            found = find()
-            if found is not None:
-                return found
-            await RisingEdge(self.dut.clk_i)
-        self.env._fail(f"{what}: not seen within {limit} cycles")
-        return None
 
     # MEMORY RESPONSES
 

@@ -7,11 +7,11 @@ import zlib
 import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
-from cocotb.utils import get_sim_time
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
 from axi_mem import sig_int  # noqa: E402
+from edges import EdgeCounter  # noqa: E402
 from mdr_model import Model  # noqa: E402
 from regs import (IRQ_SIG, RECORD_AFTER_STORE, REG_CTRL, REG_ERR_ADDR, REG_ERR_INFO,  # noqa: E402
                   REG_IRQ_STATUS, REG_PASS_COUNT, REG_RING_BASE, REG_SIG_0, REG_SIG_FIRST, REG_SIG_MISMATCH,
@@ -136,13 +136,11 @@ def image_of(env, layout):
 
 # PORT EVENTS
 
-class PortWatch:
+class PortWatch(EdgeCounter):
     """Handshakes on s_axil and m_axi and the rises of irq_o, each stamped with the number of its clock edge."""
 
     def __init__(self, env):
-        self.env, self.dut = env, env.dut
-        self.cycle = 0
-        self.step_time = None
+        super().__init__(env)
         self.lite_aw, self.lite_w, self.lite_ar = [], [], []   # (edge, address or data)
         self.lite_valid = []                                   # (edge, awvalid, arvalid) while offered
         self.aw, self.w, self.b, self.r = [], [], [], []       # (edge, id, address)
@@ -151,10 +149,6 @@ class PortWatch:
         env.memory.event_hooks.append(self._on_memory)
         cocotb.start_soon(self._run())
 
-    def edge(self):
-        """Number of the clock edge in progress, whether or not _run() has seen it yet."""
-        return self.cycle if self.step_time == get_sim_time() else self.cycle + 1
-
     def _on_memory(self, channel, aid, addr):
         getattr(self, channel).append((self.edge(), aid, addr))
 
@@ -162,8 +156,7 @@ class PortWatch:
         d = self.dut
         while True:
             await RisingEdge(d.clk_i)
-            self.cycle += 1
-            self.step_time = get_sim_time()
+            self.tick()
             if sig_int(d.s_axil_awvalid) and sig_int(d.s_axil_awready):
                 self.lite_aw.append((self.cycle, sig_int(d.s_axil_awaddr)))
             if sig_int(d.s_axil_wvalid) and sig_int(d.s_axil_wready):
@@ -176,21 +169,6 @@ class PortWatch:
             if irq and not self.irq:
                 self.irq_rises.append(self.cycle)
             self.irq = irq
-
-    async def wait_edge(self, edge):
-        while self.edge() < edge:
-            await RisingEdge(self.dut.clk_i)
-
-    async def wait_for(self, find, limit, what):
-        """Waits until find() gives a value, for at most limit edges."""
-        end = self.edge() + limit
-        while self.edge() < end:
-            found = find()
-            if found is not None:
-                return found
-            await RisingEdge(self.dut.clk_i)
-        self.env._fail(f"{what}: not seen within {limit} cycles")
-        return None
 
     def write_edge(self, reg, since):
         """Edge of the later of the AW and W handshakes of the first write of reg since an edge."""
