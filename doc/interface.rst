@@ -191,9 +191,9 @@ Concurrent accesses resolve as follows.
 
 * A read returns the values that the registers hold in the cycle after its AR handshake.
 * A write-one-to-clear of ``IRQ_STATUS`` or ``SIG_MISMATCH`` clears only the bits that events set before the later of its AW and W handshakes. A bit that an event sets at the edge of that handshake or after it stays set, however long the write then waits in the block, so the event wins over a clear in its own cycle.
-* A pass end reaches the registers in two steps. Let the pass end at the command processor in cycle b, which for a signature pass is the cycle in which its record's write response arrives there (see the timing in Pass sequence). ``STATUS.PASS_ACTIVE`` reads 0 from cycle b + 1. ``PASS_COUNT``, bits 5 and 6 of ``IRQ_STATUS``, ``HIZ_DROPPED`` and the signature registers change together at the clock edge that ends cycle b + 1, called the pass-end edge in the next two items.
+* A pass end reaches the registers in two steps. Let the pass end at the command processor in cycle b, which for a signature pass is the cycle in which its record's write response arrives there (see the timing in Pass sequence). ``STATUS.PASS_ACTIVE`` reads 0 from cycle b + 1. ``PASS_COUNT``, bits 5 and 6 of ``IRQ_STATUS``, ``HIZ_DROPPED`` and the signature registers but ``SIG_FIRST`` change together at the clock edge that ends cycle b + 1, called the pass-end edge in the next two items.
 * A read of ``SIG_STATUS`` whose AR handshake takes place before the pass-end edge returns the status of the pass before and latches that pass's number and signatures, so the read and the reads behind it see the earlier pass. A pass end never changes the latch.
-* A write-one-to-clear of ``SIG_MISMATCH``, or of bit 6 of ``IRQ_STATUS``, whose AW and W handshakes have both taken place by the pass-end edge leaves the bits that the pass sets still set. ``SIG_FIRST`` takes the new pass number when the pass sets a bit and no bit of ``SIG_MISMATCH`` survives the writes whose handshakes took place by the pass-end edge. It changes at the pass-end edge, or, when one of those writes has not yet taken effect there, at the edge at which the last of them takes effect.
+* A write-one-to-clear of ``SIG_MISMATCH``, or of bit 6 of ``IRQ_STATUS``, whose AW and W handshakes have both taken place by the pass-end edge leaves the bits that the pass sets still set. ``SIG_FIRST`` takes the new pass number when the pass sets a bit and no bit of ``SIG_MISMATCH`` survives the writes whose handshakes took place by the pass-end edge. It changes at the edge after the pass-end edge, or, when one of those writes has not yet taken effect by then, at the edge at which the last of them takes effect.
 * ``RING_WPTR`` may be written at any time. The command processor compares it with its read pointer each cycle and fetches while they differ. A write of a value equal to the read pointer stops fetching after the current command.
 * ``RING_RPTR`` is read by the host as the command processor's own pointer. A write while the ring is being processed is ignored with an OKAY response.
 * ``POOL_EXT_ARM`` written in the same cycle as ``CTRL.ABORT`` is ignored: the abort wins. Writes to ``POOL_EXT_ARM`` while the binner is not stalled are ignored.
