@@ -42,4 +42,4 @@ Each row is a failing test, a missed target or a feature not yet built, with its
    * - restart of the checkers after a reset in the tests
      - Five top-level modules (``test_rast_pass``, ``test_rast_hiz``, ``test_rast_sys``, ``test_rast_sig_fault``, ``test_rast_flow``) each restart the scoreboard and monitors after a reset with code of their own. The copies differ in reset length and in which checkers they clear, so one shared helper was not made.
    * - layout of the top level and of the block as a whole
-     - ``make pnr`` lays out all fourteen units at the product configuration. The register slices between the units and at the ports (9,298 registers of two-entry slices with no other logic) and the reset synchronizer belong to the top level and are not laid out, and neither is the block as a whole (1.5 million cells), which is only synthesized.
+     - ``make pnr`` lays out all fourteen units at the product configuration. The register slices between the units and at the ports (9,298 registers of two-entry slices with no other logic), the two registers of the AXI4-Lite write handshakes and the reset synchronizer belong to the top level and are not laid out, and neither is the block as a whole (1.5 million cells), which is only synthesized.

@@ -26,13 +26,13 @@ Mandya-RAST (`mdr_rast`) is a tile-based rasterizer for display processors: tria
 
 ## Features
 
-- Command ring with draw-state snapshots (256 per pass), passes, fences, interrupts, a render-time limit and clean abort with skip or halt.
+- Command ring with draw-state snapshots (256 per pass), passes, up to 16 fences inside a pass, interrupts with write-one-to-clear ordered by the port handshake, a render-time limit and clean abort with skip or halt.
 - Point, line and triangle lists, strips and fans, primitive restart, 16- and 32-bit indices, a vertex cache, and index and vertex fetch that run ahead of assembly across restarts and draws.
 - Triangle setup with the top-left rule, culling, zero-area and guard-band rejection, and depth, Gouraud and perspective attribute planes through one reciprocal of the area.
 - Solid, conservative and outline fill with per-edge flags. Aliased, wide and anti-aliased lines, points and line stipple.
 - Binning into chained 64-byte blocks with a cache of open tail blocks, pool exhaustion and extension.
 - Coarse 8x8-block tests and sample-exact fine masks, up to eight inclusive or exclusive clip rectangles, 1x or 4x with programmable sample positions.
-- Perspective-correct binary32 attributes about the vertex with the smallest 1/w, with centroid evaluation and clamping to the vertex range (carried in the record where 1/w spreads widely), external shading with in-order return or Gouraud bypass.
+- Perspective-correct binary32 attributes about the vertex with the smallest 1/w, with centroid evaluation and clamping to the vertex range (carried in the record wherever the planes could read a vertex value back off, on thin triangles and where 1/w spreads widely), external shading with in-order return or Gouraud bypass.
 - Per-sample depth and stencil, early or late. Blending, logic operations and write masks.
 - Double-buffered tile buffer in single-port SRAM macros with fast clear, 4x resolve, and store and load DMA.
 - Hierarchical depth, chosen per pass: a depth range and a sample layer for each 8x8 block of the tile being rasterized, so that a block of a primitive whose samples cannot pass the depth test is dropped in one cycle before its quads reach the interpolator, the shading stage and the depth unit, with the count of dropped blocks in a register.
@@ -44,7 +44,7 @@ The specification is in [doc/spec.rst](doc/spec.rst), the ports, registers and m
 
 ```
 make test        # unit and top-level tests on the simulator, with the reference model's self-checks
-make lint        # Verilator -Wall and slang on the shipped build
+make lint        # Verilator -Wall and slang, failing on every warning that the Makefile does not waive
 make elab        # structural checks: no latch, loop, undriven or multiply driven net
 make coverage    # line and branch coverage of the top-level tests on Verilator
 make formal      # SymbiYosys proofs
@@ -64,30 +64,30 @@ Five units have settings of their own in `pnr/config.mk`:
 
 - the tile buffer places its 136 macros in rows (`pnr/mdr_tile_buf_macros.tcl`) on a die at 25 % utilization, because placed freely they left a quarter of the die short of vertical tracks,
 - the line setup places its 23 macros in two columns, each facing a channel of its own (`pnr/mdr_line_setup_macros.tcl`), because the macro placer stacked them against the die edges with the channels between them closed,
-- the triangle setup is laid out at 40 % utilization, because at 45 % global routing left 1,750 gcell edges short of tracks,
+- the triangle setup is laid out at 30 % utilization, because at 45 % global routing left 1,750 gcell edges short of tracks, at 40 % this version left 6,060 short, and at 35 % detailed routing still had 80 to 110 violations in one spot after an hour,
 - the depth unit is laid out at 35 % utilization, because at 45 % global routing left it 5 gcell edges short of tracks, and at 40 % detailed routing of this version still had 54 to 264 violations after 30 minutes,
 - the setup router, 8,000 cells with 10,728 port bits, gets its die from its pins (1 % utilization), because at 45 % the pin placer finds only 1,700 places.
 
-Left out: the register slices between the units and at the block's ports (9,298 registers of two-entry slices, no other logic) and the reset synchronizer, which belong to the top level, and the block as a whole (1.5 million cells), which is only synthesized.
+Left out: the register slices between the units and at the block's ports (9,298 registers of two-entry slices, no other logic), the two registers of the AXI4-Lite write handshakes and the reset synchronizer, which belong to the top level, and the block as a whole (1.5 million cells), which is only synthesized.
 
 | unit | cells after synthesis | cells after layout | SRAM macros | die (mm2) | setup slack slow / fast (ns) | hold slack slow / fast (ns) | router DRC violations | routed netlist equal to RTL | layout time (min) |
 |---|---|---|---|---|---|---|---|---|---|
-| `mdr_cmd_proc` | 27,682 | 40,659 | 0 | 1.17 | 2.84 / 4.18 | 0.38 / 0.21 | 0 | yes | 3 |
+| `mdr_cmd_proc` | 32,289 | 47,734 | 0 | 1.36 | 3.45 / 6.43 | 0.42 / 0.21 | 0 | yes | 4 |
 | `mdr_mem_arb` | 11,219 | 16,291 | 0 | 0.47 | 3.06 / 4.05 | 0.30 / 0.21 | 0 | yes | 2 |
 | `mdr_draw_table` | 29 | 2,279 | 4 | 0.89 | 2.46 / 6.25 | 0.23 / 0.23 | 0 | yes | 2 |
 | `mdr_prim_asm` | 67,167 | 95,651 | 4 | 3.02 | 1.70 / 3.70 | 0.29 / 0.21 | 0 | yes | 7 |
 | `mdr_setup_route` | 7,995 | 11,985 | 0 | 6.66 | 3.29 / 4.15 | 0.55 / 0.20 | 0 | yes | 3 |
-| `mdr_tri_setup` | 237,892 | 288,745 | 31 | 11.20 | 1.37 / 5.69 | 0.60 / 0.21 | 0 | yes | 32 |
-| `mdr_line_setup` | 128,608 | 159,907 | 23 | 6.05 | 0.05 / 5.21 | 0.51 / 0.20 | 0 | yes | 14 |
+| `mdr_tri_setup` | 240,000 | 296,460 | 31 | 14.97 | 0.71 / 5.43 | 0.54 / 0.22 | 0 | yes | 12 |
+| `mdr_line_setup` | 128,608 | 159,907 | 23 | 6.05 | 0.05 / 5.21 | 0.51 / 0.20 | 0 | yes | 20 |
 | `mdr_binner` | 97,720 | 142,439 | 8 | 12.51 | 0.72 / 3.08 | 0.47 / 0.21 | 0 | yes | 14 |
-| `mdr_tile_sched` | 21,716 | 38,539 | 10 | 2.04 | 1.74 / 3.56 | 0.39 / 0.21 | 0 | yes | 5 |
-| `mdr_raster` | 236,180 | 283,320 | 0 | 6.87 | 0.70 / 3.78 | 0.36 / 0.21 | 0 | yes | 22 |
-| `mdr_interp` | 366,768 | 438,547 | 32 | 13.55 | 0.42 / 3.82 | 0.72 / 0.22 | 0 | yes | 27 |
+| `mdr_tile_sched` | 21,883 | 39,218 | 10 | 2.05 | 1.53 / 3.46 | 0.35 / 0.21 | 0 | yes | 11 |
+| `mdr_raster` | 236,180 | 283,320 | 0 | 6.87 | 0.70 / 3.78 | 0.36 / 0.21 | 0 | yes | 13 |
+| `mdr_interp` | 366,768 | 438,547 | 32 | 13.55 | 0.42 / 3.82 | 0.72 / 0.22 | 0 | yes | 36 |
 | `mdr_depth` | 62,270 | 99,715 | 16 | 5.32 | 0.78 / 3.11 | 0.66 / 0.21 | 0 | yes | 9 |
 | `mdr_color` | 117,883 | 145,325 | 6 | 4.23 | 0.34 / 3.14 | 0.33 / 0.21 | 0 | yes | 5 |
-| `mdr_tile_buf` | 138,794 | 274,573 | 136 | 35.53 | 0.04 / 2.85 | 0.79 / 0.21 | 0 | yes | 39 |
+| `mdr_tile_buf` | 138,794 | 274,573 | 136 | 35.53 | 0.04 / 2.85 | 0.79 / 0.21 | 0 | yes | 31 |
 
-All figures are from `make pnr`, and the report check passes on all fourteen units. The ten units whose RTL or port types changed in this release were laid out again on its RTL, each after its last RTL change, two to four at a time with two or three cores each (`PNR_CORES`). The arbiter, draw table, primitive assembly and setup router were laid out on earlier releases, and since then only the package changed around them, in types that they do not use. Cells after layout count the buffers of timing repair, most of them hold buffers. The routed netlist is proved equal to the synthesized netlist, and that one to the RTL, from a reset. The thinnest setup slack is the tile buffer's, 0.039 ns at the slow corner on a path from its pass input to the signature unit, then the line setup's, 0.047 ns, and no hold slack is below 0.20 ns, the margin that hold repair keeps. The rasterizer's proof of its synthesized netlist against the RTL took 17 of the 30 minutes allowed.
+All figures are from `make pnr`, and the report check passes on all fourteen units. The eight units whose RTL changed since the first layouts of release 1.2 were laid out again on the current RTL, each by its own `make pnr-UNIT` with the report check run over the eight, up to six at a time with one to three cores each (`PNR_CORES`), so their layout times are those of a loaded machine. In the arbiter, line setup, rasterizer, interpolator and tile buffer the change spells out constants, shifts and parentheses for slang or removes an assertion, and their layouts came out with the same figures as before. The binner, depth and color units, draw table, primitive assembly and setup router were laid out on earlier RTL, which has not changed since, and the package around them is unchanged. Cells after layout count the buffers of timing repair, most of them hold buffers. The routed netlist is proved equal to the synthesized netlist, and that one to the RTL, from a reset. The thinnest setup slack is the tile buffer's, 0.039 ns at the slow corner on a path from its pass input to the signature unit, then the line setup's, 0.047 ns, and no hold slack is below 0.20 ns, the margin that hold repair keeps. The unit constraints take every port as if a register of the neighbouring unit sat behind it. The signature record's write data, which ran from the tile buffer's CRC states through the command processor to the arbiter without a register, now starts at a register of the command processor, and the AXI4-Lite handshakes that the register file counts come from registers at the top level. No other route between units was checked for a register at each end.
 
 `make gate` runs the full-size netlist of `make synth` in the simulator, with the kit's cell and SRAM models, from unknown start values. Every valid and ready output and `irq_o` is low in reset and known for the 64 cycles after it, and one frame of two triangles on a 64x64 target renders to the reference model's memory image.
 
@@ -98,10 +98,10 @@ Targets are the customer's. Each figure names the make target that measured it, 
 | target | measured | make target (test) |
 |---|---|---|
 | coverage, depth and Gouraud color bit for bit against the model | every memory image of every test matches | `make test` |
-| every tile within 64 + 6 per primitive + 1 per covered quad | met on every tile of every test (worst margin 4 cycles, 167 of 171), with the quads of dropped blocks counted where hierarchical depth is on | `make test` |
+| every tile within 64 + 6 per primitive + 1 per covered quad | met on every tile of every test but those of four tests built to exceed it, with the quads of dropped blocks counted where hierarchical depth is on. Records of 6 beats or more and thin primitives over empty blocks exceed it, and the specification states the bound that holds for them, which the monitor checks on every tile (worst margin 14 cycles, 297 of 311). Missed, and listed in the known issues: 2,178 cycles against 1,864 (stated bound 2,244) for 300 slivers or points with 7-beat records, 1,879 against 1,864 (1,944) with 6-beat records, and 815 against 664 (864) for 100 slivers over seven empty blocks each. The tile of small triangles with eight attributes takes 150 of 155. | `make test` (`test_rast_flow.test_bound_slivers_four_attrs`, `test_bound_points_four_attrs`, `test_bound_slivers_three_attrs`, `test_bound_diagonal_blocks`, `test_attr_eight_small`) |
 | the window of an empty tile behind a shading stall within the same bound | at most 40 of 64 cycles over 19 cases, with the first or last quad of a dense tile held for up to 400 cycles | `make test` (`test_rast_pass.test_pass_stall_empty_tiles`) |
-| a frame time that can be computed: the gap before every window and every render phase within the specification's bound | met on every complete pass (worst margin 60 cycles, 342 of 402) and before every window (worst margin 5 cycles, 19 of 24, the first window of a pass whose first tile is empty) | `make test` (`test_rast_feat.test_feat_empty_first_tile`, `test_feat_empty_first_tile_color_load`, `test_rast_phase`, `test_rast_sig_fault.test_sig_record_time`) |
-| perspective-correct attributes within the specification's tolerance | met on every test but pixels on the edge between two vertices whose 1/w lie far below the third, where binary32 planes themselves miss it: up to 6.1 times the tolerance at the top level and 10.5 times in the interpolator's bench (listed in the known issues); every value stays within the vertex range | `make test` (`test_rast_persp`, `test_rast_feat.test_feat_perspective_range`, `test_interp_persp.test_spread_two_small`) |
+| a frame time that can be computed: the gap before every window and every render phase within the specification's bound | met on every complete pass (worst margin 39 cycles, 358 of 397) and before every window (worst margin 5 cycles, 19 of 24, the first window of a pass whose first tile is empty) | `make test` (`test_rast_feat.test_feat_empty_first_tile`, `test_feat_empty_first_tile_color_load`, `test_rast_phase`, `test_rast_sig_fault.test_sig_record_time`) |
+| perspective-correct attributes within the specification's tolerance | met on every test but two cases where binary32 planes themselves miss it: pixels on the edge between two vertices whose 1/w lie far below the third, up to 6.1 times the tolerance at the top level and 10.5 times in the interpolator's bench, and pixels of a long sliver far from its reference vertex, 6.30 times (both listed in the known issues). Every value lies within the vertex range where the record carries its range, and otherwise within the tolerance of it, since setup carries the range wherever the planes could read a vertex value back more than a quarter of the tolerance off | `make test` (`test_rast_persp`, `test_rast_feat.test_feat_perspective_range`, `test_interp_persp.test_spread_two_small`, `test_tri_setup.test_range_random`) |
 | 0.9 quads per clock, 4x, depth test and blending, from the first window open to the last color write | 0.984 at depth complexity 3 and 0.973 at depth complexity 1 with Gouraud bypass | `make test` (`test_rast_sys.test_sys_quads_per_clock`, `test_sys_quads_per_clock_depth1`) |
 | the same with external shading at 16 cycles | 0.971 at depth complexity 3 and 0.958 at depth complexity 1 | `make test` (`test_rast_sys.test_sys_quads_per_clock_shaded`, `test_sys_quads_per_clock_shaded_depth1`) |
 | the same on 120 random 4x triangles with external shading, which do not cover their tiles | 0.841 (no target: the triangles leave most quads of a tile empty) | `make test` (`test_rast_flow.test_dense_msaa_blend`) |
@@ -109,10 +109,10 @@ Targets are the customer's. Each figure names the make target that measured it, 
 | a triangle every 4 cycles into the binner | 3.99 cycles on a strip of constant-color triangles inside one tile; missed with longer records, 5.27 cycles on a Gouraud strip, whose 5-beat records the write port carries at one beat a cycle (listed in the known issues) | `make test` (`test_rast_sys.test_sys_setup_rate_strip`, `test_sys_setup_rate_gouraud`) |
 | the same on scattered tiles | 3.97 cycles on indexed strips of three triangles on scattered tiles, with index and vertex fetch running ahead across restarts and draws (6.26 in release 1.0), and 3.96 cycles in the binner's own testbench when every record misses its cache | `make test` (`test_rast_sys.test_sys_setup_rate_scattered`, `test_binner.test_rate_scattered_misses`) |
 | anti-aliased line coverage within 1/16 of the exact area | largest error 0.0118 | `make test` (`test_raster.test_smooth_lines`) |
-| 90 % of lines and branches, every cover point of the test plan | 93.1 % of lines, 97.0 % of branches, all 26 cover points hit (a drop under each depth function, a layer narrowed by a second primitive, a layer emptied without a range change, an anti-aliased line kept out of a layer and two blocks of one tile block in a row among them) | `make coverage` |
+| 90 % of lines and branches, every cover point of the test plan | 93.1 % of lines, 97.1 % of branches, all 30 cover points hit (a drop under each depth function, a layer narrowed by a second primitive, a layer emptied without a range change, an anti-aliased line kept out of a layer, two blocks of one tile block in a row, a full fence queue, the 17th fence of a pass, an event kept behind a clear and SIG_FIRST decided behind an open write among them) | `make coverage` |
 | proofs of ordering and bin-chain integrity, of the signature unit's intake and of the hierarchical-depth stage | 15 of 15 pass: six unbounded proofs (the hierarchical-depth stage passes every token exactly once and in order and drops only blocks, the signature unit takes every stored beat exactly once and in order, and its CRC matrices equal a bit-serial CRC-32, among them), five bounded (depths in `formal/README.rst`, the rasterizer's token order at 18 cycles, listed in the known issues) and four cover checks | `make formal` |
-| 30 mutants caught | 50 of 59 killed (30 drawn for release 1.0, 16 over the lines changed for release 1.1 and 13 over those changed since); of the 9 survivors, 7 are proved equivalent by eqy and 2 are waived by argument against a limit of two (listed in the known issues) | `make mutants` |
-| 80 MHz at the slow corner, with 1 ns left for layout | met with the full 1 ns held back and 0.02 ns to spare (1,543,627 cells, 149,020 registers) | `make synth` |
+| 30 mutants caught | 49 of 58 killed (30 drawn for release 1.0, 16 over the lines changed for release 1.1 and 13 over those changed for release 1.2, less row 34, whose line was rewritten); of the 9 survivors, 7 are proved equivalent by eqy and 2 are waived by argument against a limit of two (listed in the known issues) | `make mutants` |
+| 80 MHz at the slow corner, with 1 ns left for layout | met with the full 1 ns held back and 0.01 ns to spare (1,550,359 cells, 150,220 registers) | `make synth` |
 | 80 MHz after layout, slow and fast corners, every net routed, no router DRC violation | met by all fourteen units, each laid out at the product configuration (thinnest setup slack 0.039 ns, hold 0.20 ns) | `make pnr` |
 | routed netlists equal to their RTL | 14 of 14 proved | `make pnr` |
 | netlist from unknown start values: control outputs known, one frame | every control output known, the frame matches the model (fence at cycle 1712, 0 mismatching words) | `make gate` |
@@ -120,7 +120,7 @@ Targets are the customer's. Each figure names the make target that measured it, 
 | the record written and the pass ended within the specification's 60 cycles of the last store response | record response at 55 cycles, pass-end interrupt at 60 | `make test` (`test_rast_sig_fault.test_sig_record_time`) |
 | status of a signature pass fixed at the end of its render phase | a host abort whose write completes up to 3 cycles after the last store response still aborts the pass, later ones are ignored, and record, registers, fence and interrupts agree on every cycle of the sweep | `make test` (`test_rast_sig_fault.test_sig_abort_sweep`) |
 | hierarchical depth: every image the same with the flag set, every dropped block predicted | every memory image of every test matches the model with the flag drawn at random per pass, and `HIZ_DROPPED` of every completed pass equals the model's count and the test's own | `make test` (`test_rast_hiz`, `test_rast_hiz_edge` and every other top-level test) |
-| hierarchical depth on hidden layers: an opaque panel in front of 12 screen-sized triangles and triangles that never pass against the clear depth, 4 tiles | tile windows 16,982 cycles with the flag clear and 2,262 with it set, 6,144 quads on `sh_out` and none, worst margin to the bound 64 and 3,733 cycles | `make test` (`test_rast_hiz.test_hiz_effect`) |
+| hierarchical depth on hidden layers: an opaque panel in front of 12 screen-sized triangles and triangles that never pass against the clear depth, 4 tiles | tile windows 16,982 cycles with the flag clear and 2,262 with it set, 6,144 quads on `sh_out` and none, worst margin to the bound 68 and 3,737 cycles | `make test` (`test_rast_hiz.test_hiz_effect`) |
 | 0.9 quads per clock with the flag set | 0.984, 0.973, 0.971 and 0.958 on the four quad-rate scenes, as with the flag clear | `make test` (`test_rast_hiz.test_hiz_quads_per_clock` and its three variants) |
 | a fence write error charged to its own pass | the pass behind the fence completes at every response delay of the sweep around its start, and `ERR_ADDR`, `ERR_INFO` and the interrupt show the fence's error | `make test` (`test_rast_pass.test_pass_fence_error`, `test_pass_fence_error_held`) |
 
@@ -130,17 +130,17 @@ The top-level test `test_rast_feat` drives every blend factor, equation and logi
 
 | unit | cells | registers | SRAM macros | share of area | where the registers are |
 |---|---|---|---|---|---|
-| `u_tile_buf` | 144,606 | 14,997 | 136 | 23.5 % | the write buffers of the color plane, a write register for each depth-plane bank, the store's staging and prefetch registers, and the three stages and eight CRC states of the region signatures |
-| `u_interp` | 370,476 | 21,568 | 32 | 15.8 % | nine perspective planes for one quad a clock with eight attributes, two record buffers of up to 14 beats, the depth and Gouraud stages and the attribute output queue |
-| `u_binner` | 91,398 | 16,841 | 8 | 14.4 % | the open tail blocks of the bin cache and the tile walk of each record |
-| `u_tri_setup` | 237,881 | 15,233 | 31 | 11.6 % | the difference ring and plane inputs of the perspective engine, its numerator and gradient products over two cycles each, and two record output registers |
-| `u_raster` | 230,358 | 18,583 | 0 | 7.7 % | the payload table, the edge and block queues, the anti-aliasing stages, and the depth ranges and 256-sample layers of the sixteen blocks of hierarchical depth |
-| `u_line_setup` | 130,942 | 6,921 | 23 | 7.1 % | per-line and per-slot files waiting for the reciprocal, and the record output registers |
-| `u_color` | 112,050 | 11,284 | 6 | 4.7 % | the send queue of attributes for `sh_out`, the order queue, the held entry of the in-order queue and the blend and write stages |
-| `u_depth` | 54,261 | 10,774 | 16 | 4.6 % | the per-quad late counts (512 x 4 bits), two lanes of read-modify-write stages and the held entry of the late queue |
-| `u_prim_asm` | 49,560 | 10,683 | 4 | 2.8 % | the vertex slot store, the table of eight draws, the index beat buffer and the order queue of the fetch run-ahead |
-| `u_tile_sched` | 19,247 | 4,373 | 10 | 2.3 % | |
-| `u_cmd_proc` | 27,051 | 6,132 | 0 | 1.3 % | the signature configuration (rectangles and expected values) and the signatures of the last pass |
-| `u_mem_arb` | 13,295 | 2,301 | 0 | 0.6 % | |
-| whole block | 1,543,627 | 149,020 | 270 | 100 % | |
+| `u_tile_buf` | 144,721 | 14,997 | 136 | 23.4 % | the write buffers of the color plane, a write register for each depth-plane bank, the store's staging and prefetch registers, and the three stages and eight CRC states of the region signatures |
+| `u_interp` | 370,795 | 21,568 | 32 | 15.7 % | nine perspective planes for one quad a clock with eight attributes, two record buffers of up to 14 beats, the depth and Gouraud stages and the attribute output queue |
+| `u_binner` | 91,145 | 16,841 | 8 | 14.4 % | the open tail blocks of the bin cache and the tile walk of each record |
+| `u_tri_setup` | 238,283 | 15,289 | 31 | 11.6 % | the difference ring and plane inputs of the perspective engine, its numerator and gradient products over two cycles each, and two record output registers |
+| `u_raster` | 230,515 | 18,583 | 0 | 7.7 % | the payload table, the edge and block queues, the anti-aliasing stages, and the depth ranges and 256-sample layers of the sixteen blocks of hierarchical depth |
+| `u_line_setup` | 132,078 | 6,921 | 23 | 7.1 % | per-line and per-slot files waiting for the reciprocal, and the record output registers |
+| `u_color` | 111,983 | 11,284 | 6 | 4.7 % | the send queue of attributes for `sh_out`, the order queue, the held entry of the in-order queue and the blend and write stages |
+| `u_depth` | 54,178 | 10,774 | 16 | 4.6 % | the per-quad late counts (512 x 4 bits), two lanes of read-modify-write stages and the held entry of the late queue |
+| `u_prim_asm` | 49,814 | 10,683 | 4 | 2.8 % | the vertex slot store, the table of eight draws, the index beat buffer and the order queue of the fetch run-ahead |
+| `u_tile_sched` | 19,687 | 4,453 | 10 | 2.3 % | |
+| `u_cmd_proc` | 32,241 | 7,194 | 0 | 1.5 % | the signature configuration (rectangles and expected values), the signatures of the last pass, the 16 entries of the fence queue, the beat register of the signature record and the events queued behind open register writes |
+| `u_mem_arb` | 12,935 | 2,301 | 0 | 0.6 % | |
+| whole block | 1,550,359 | 150,220 | 270 | 100 % | |
 
