@@ -117,6 +117,10 @@ Test classes
      - ``test_raster_hiz.*`` (``make unit-raster_hiz``)
    * - a fence error response swept around the ``BEGIN_PASS`` behind it, also with reports held back by read errors, a store error reported after render done in a plain and a signature pass, a shading stall in a dense tile before empty tiles over a sweep of hold lengths and positions, ``SET_STATE``, ``SIGNATURE`` and ``FENCE`` in the skipped part of an aborted pass and fences taken before its abort, five and sixteen fences inside a pass, on fast and on slow memory, the 17th fence inside a pass as a command error, a ``DRAW`` with the all-zero draw state after power-up, after a reset between passes and after one in mid-render, and clean passes behind a pass whose target overlaps its pool or its bin table
      - ``test_rast_pass.test_pass_fence_error``, ``test_pass_fence_error_held``, ``test_pass_store_error_held``, ``test_pass_stall_empty_tiles``, ``test_pass_skipped_set_state``, ``test_pass_skipped_signature``, ``test_pass_skipped_fence``, ``test_pass_fences_five``, ``test_pass_fences_sixteen``, ``test_pass_fences_slow``, ``test_pass_fence_seventeenth``, ``test_pass_draw_state_reset``, ``test_pass_overlap_pool``, ``test_pass_overlap_bins``
+   * - write-one-to-clear of ``SIG_MISMATCH`` and ``IRQ_STATUS`` driven at the AXI4-Lite pins with the later handshake swept from three edges before to two after the pass-end edge, of ``IRQ_STATUS`` swept around the edge at which the next fence sets bit 0, with AW or W early, and behind three write responses that the host holds back, each point checked against the interface's rules and the model
+     - ``test_rast_regs.test_regs_sig_clear``, ``test_regs_fence_ack``
+   * - the scheduler's record reads and list walk when stores have overwritten them: entries longer and shorter than the header, lengths 0 to 2 and 15, entries across a 4 KB page, links that loop back in three ways, each followed by a clean pass
+     - ``test_tile_sched.test_entry_length_mismatch``, ``test_link_loop`` (``make unit-tile_sched``)
    * - the read-ahead queue of the depth and color units: order, count and full, a push and a pop in one cycle, the head leaving every cycle with gaps in the input, held pushes, reset
      - ``test_ahead_queue.*`` (``make unit-ahead_queue``)
    * - anti-aliased lines from guard band to guard band at 30 to 45 degrees, x- and y-major, in the four corner tiles of a 4096x4096 target
