@@ -71,8 +71,9 @@ module mdr_cmd_sig
   logic                              w_valid_q;
   logic [BeatW-1:0]                  beat_q;
   logic [AddrW-1:0]                  addr_q;
-  logic [31:0]                       pass_num;
+  logic [31:0]                       pass_num_q;
   logic [31:0]                       rec_status_q;
+  mdr_sig_values_t                   rec_values_q;
   logic [RecordBeats-1:0][DataW-1:0] record;
   logic                              w_done;
   logic                              end_q;
@@ -213,35 +214,22 @@ module mdr_cmd_sig
     end
   end
 
-  logic [31:0]      rec_status;
-  logic [DataW-1:0] w_data_q;
-
-  // PASS_COUNT changes only at the pass end, after the record, so it needs no copy here
-  assign pass_num   = pass_count_i + 32'd1;
-  assign rec_status = {valid_q, 4'd0, status_i, compare_q & enable_q, enable_q, mismatch};
-
+  // The record takes its signatures into registers of its own at its start, so the route from
+  // the tile buffer's CRC registers ends in this unit and not in the arbiter's write register
   always_ff @(posedge clk_i) begin
     if ((state_q == RecIdle) && record_start_i) begin
       addr_q       <= {base_q + (AddrW - BaseLsb)'(slot_q & slot_mask_q), BaseLsb'(0)};
-      rec_status_q <= rec_status;
+      pass_num_q   <= pass_count_i + 32'd1;
+      rec_status_q <= {valid_q, 4'd0, status_i, compare_q & enable_q, enable_q, mismatch};
+      rec_values_q <= values;
     end
   end
 
   // Beats: pass and status, signatures, zeros, pass again
-  assign record[0] = {values[1], values[0], rec_status, pass_num};
-  assign record[1] = {values[5], values[4], values[3], values[2]};
-  assign record[2] = {64'd0, values[7], values[6]};
-  assign record[3] = {pass_num, 96'd0};
-
-  // Each beat is loaded here as the one before it is taken, so the route from the tile buffer's
-  // CRC registers ends in this unit and not in the arbiter's write register
-  always_ff @(posedge clk_i) begin
-    if ((state_q == RecIdle) && record_start_i) begin
-      w_data_q <= record[0];
-    end else if (w_valid_q && wr_rsp_i.w_ready && (beat_q != BeatW'(RecordBeats - 1))) begin
-      w_data_q <= record[beat_q+2'd1];
-    end
-  end
+  assign record[0] = {rec_values_q[1], rec_values_q[0], rec_status_q, pass_num_q};
+  assign record[1] = {rec_values_q[5], rec_values_q[4], rec_values_q[3], rec_values_q[2]};
+  assign record[2] = {64'd0, rec_values_q[7], rec_values_q[6]};
+  assign record[3] = {pass_num_q, 96'd0};
 
   assign record_done_o = (state_q == RecResp) && wr_rsp_i.b_valid;
   assign record_open_o = (state_q != RecIdle);
@@ -249,7 +237,7 @@ module mdr_cmd_sig
   assign wr_req_o.aw_addr  = addr_q;
   assign wr_req_o.aw_len   = 4'(RecordBeats - 1);
   assign wr_req_o.aw_valid = aw_valid_q;
-  assign wr_req_o.w_data   = w_data_q;
+  assign wr_req_o.w_data   = record[beat_q];
   assign wr_req_o.w_strb   = '1;
   assign wr_req_o.w_last   = (beat_q == BeatW'(RecordBeats - 1));
   assign wr_req_o.w_valid  = w_valid_q;
@@ -284,8 +272,8 @@ module mdr_cmd_sig
     wr_req_o.w_valid && !wr_rsp_i.w_ready |=> wr_req_o.w_valid && $stable(wr_req_o.w_data));
   a_b_expected : assert property (@(posedge clk_i) disable iff (!rst_ni)
     wr_rsp_i.b_valid |-> state_q == RecResp);
-  a_beat_data : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wr_req_o.w_valid |-> (w_data_q == record[beat_q]));
+  a_record_values : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q != RecIdle) |-> (rec_values_q == values));
 `endif
 
 endmodule
