@@ -73,7 +73,6 @@ module mdr_cmd_sig
   logic [AddrW-1:0]                  addr_q;
   logic [31:0]                       pass_num_q;
   logic [31:0]                       rec_status_q;
-  mdr_sig_values_t                   rec_values_q;
   logic [RecordBeats-1:0][DataW-1:0] record;
   logic                              w_done;
   logic                              end_q;
@@ -213,6 +212,8 @@ module mdr_cmd_sig
       endcase
     end
   end
+
+  mdr_sig_values_t rec_values_q;
 
   // The record takes its signatures into registers of its own at its start, so the route from
   // the tile buffer's CRC registers ends in this unit and not in the arbiter's write register
