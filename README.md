@@ -72,7 +72,7 @@ Left out: the register slices between the units and at the block's ports (9,298 
 
 | unit | cells after synthesis | cells after layout | SRAM macros | die (mm2) | setup slack slow / fast (ns) | hold slack slow / fast (ns) | router DRC violations | routed netlist equal to RTL | layout time (min) |
 |---|---|---|---|---|---|---|---|---|---|
-| `mdr_cmd_proc` | 32,289 | 47,734 | 0 | 1.36 | 3.45 / 6.43 | 0.42 / 0.21 | 0 | yes | 4 |
+| `mdr_cmd_proc` | 32,729 | 48,305 | 0 | 1.38 | 3.80 / 6.62 | 0.43 / 0.21 | 0 | yes | 3 |
 | `mdr_mem_arb` | 11,219 | 16,291 | 0 | 0.47 | 3.06 / 4.05 | 0.30 / 0.21 | 0 | yes | 2 |
 | `mdr_draw_table` | 29 | 2,279 | 4 | 0.89 | 2.46 / 6.25 | 0.23 / 0.23 | 0 | yes | 2 |
 | `mdr_prim_asm` | 67,167 | 95,651 | 4 | 3.02 | 1.70 / 3.70 | 0.29 / 0.21 | 0 | yes | 7 |
@@ -112,7 +112,7 @@ Targets are the customer's. Each figure names the make target that measured it, 
 | 90 % of lines and branches, every cover point of the test plan | 93.1 % of lines, 97.1 % of branches, all 30 cover points hit (a drop under each depth function, a layer narrowed by a second primitive, a layer emptied without a range change, an anti-aliased line kept out of a layer, two blocks of one tile block in a row, a full fence queue, the 17th fence of a pass, an event kept behind a clear and SIG_FIRST decided behind an open write among them) | `make coverage` |
 | proofs of ordering and bin-chain integrity, of the signature unit's intake and of the hierarchical-depth stage | 15 of 15 pass: six unbounded proofs (the hierarchical-depth stage passes every token exactly once and in order and drops only blocks, the signature unit takes every stored beat exactly once and in order, and its CRC matrices equal a bit-serial CRC-32, among them), five bounded (depths in `formal/README.rst`, the rasterizer's token order at 18 cycles, listed in the known issues) and four cover checks | `make formal` |
 | 30 mutants caught | 49 of 58 killed (30 drawn for release 1.0, 16 over the lines changed for release 1.1 and 13 over those changed for release 1.2, less row 34, whose line was rewritten); of the 9 survivors, 7 are proved equivalent by eqy and 2 are waived by argument against a limit of two (listed in the known issues) | `make mutants` |
-| 80 MHz at the slow corner, with 1 ns left for layout | met with the full 1 ns held back and 0.01 ns to spare (1,550,359 cells, 150,220 registers) | `make synth` |
+| 80 MHz at the slow corner, with 1 ns left for layout | 80 MHz met, but of the 1 ns held back for layout 0.58 ns are used (1,550,478 cells, 150,380 registers), on the interpolator's fixed-point stage behind the rasterizer's slice, RTL that did not change; listed in the known issues | `make synth` |
 | 80 MHz after layout, slow and fast corners, every net routed, no router DRC violation | met by all fourteen units, each laid out at the product configuration (thinnest setup slack 0.039 ns, hold 0.20 ns) | `make pnr` |
 | routed netlists equal to their RTL | 14 of 14 proved | `make pnr` |
 | netlist from unknown start values: control outputs known, one frame | every control output known, the frame matches the model (fence at cycle 1712, 0 mismatching words) | `make gate` |
@@ -130,17 +130,17 @@ The top-level test `test_rast_feat` drives every blend factor, equation and logi
 
 | unit | cells | registers | SRAM macros | share of area | where the registers are |
 |---|---|---|---|---|---|
-| `u_tile_buf` | 144,721 | 14,997 | 136 | 23.4 % | the write buffers of the color plane, a write register for each depth-plane bank, the store's staging and prefetch registers, and the three stages and eight CRC states of the region signatures |
-| `u_interp` | 370,795 | 21,568 | 32 | 15.7 % | nine perspective planes for one quad a clock with eight attributes, two record buffers of up to 14 beats, the depth and Gouraud stages and the attribute output queue |
-| `u_binner` | 91,145 | 16,841 | 8 | 14.4 % | the open tail blocks of the bin cache and the tile walk of each record |
-| `u_tri_setup` | 238,283 | 15,289 | 31 | 11.6 % | the difference ring and plane inputs of the perspective engine, its numerator and gradient products over two cycles each, and two record output registers |
-| `u_raster` | 230,515 | 18,583 | 0 | 7.7 % | the payload table, the edge and block queues, the anti-aliasing stages, and the depth ranges and 256-sample layers of the sixteen blocks of hierarchical depth |
-| `u_line_setup` | 132,078 | 6,921 | 23 | 7.1 % | per-line and per-slot files waiting for the reciprocal, and the record output registers |
-| `u_color` | 111,983 | 11,284 | 6 | 4.7 % | the send queue of attributes for `sh_out`, the order queue, the held entry of the in-order queue and the blend and write stages |
-| `u_depth` | 54,178 | 10,774 | 16 | 4.6 % | the per-quad late counts (512 x 4 bits), two lanes of read-modify-write stages and the held entry of the late queue |
-| `u_prim_asm` | 49,814 | 10,683 | 4 | 2.8 % | the vertex slot store, the table of eight draws, the index beat buffer and the order queue of the fetch run-ahead |
-| `u_tile_sched` | 19,687 | 4,453 | 10 | 2.3 % | |
-| `u_cmd_proc` | 32,241 | 7,194 | 0 | 1.5 % | the signature configuration (rectangles and expected values), the signatures of the last pass, the 16 entries of the fence queue, the beat register of the signature record and the events queued behind open register writes |
-| `u_mem_arb` | 12,935 | 2,301 | 0 | 0.6 % | |
-| whole block | 1,550,359 | 150,220 | 270 | 100 % | |
+| `u_tile_buf` | 145,422 | 14,997 | 136 | 23.4 % | the write buffers of the color plane, a write register for each depth-plane bank, the store's staging and prefetch registers, and the three stages and eight CRC states of the region signatures |
+| `u_interp` | 371,092 | 21,568 | 32 | 15.7 % | nine perspective planes for one quad a clock with eight attributes, two record buffers of up to 14 beats, the depth and Gouraud stages and the attribute output queue |
+| `u_binner` | 91,501 | 16,841 | 8 | 14.4 % | the open tail blocks of the bin cache and the tile walk of each record |
+| `u_tri_setup` | 237,325 | 15,289 | 31 | 11.6 % | the difference ring and plane inputs of the perspective engine, its numerator and gradient products over two cycles each, and two record output registers |
+| `u_raster` | 229,080 | 18,583 | 0 | 7.7 % | the payload table, the edge and block queues, the anti-aliasing stages, and the depth ranges and 256-sample layers of the sixteen blocks of hierarchical depth |
+| `u_line_setup` | 131,586 | 6,921 | 23 | 7.1 % | per-line and per-slot files waiting for the reciprocal, and the record output registers |
+| `u_color` | 112,775 | 11,284 | 6 | 4.8 % | the send queue of attributes for `sh_out`, the order queue, the held entry of the in-order queue and the blend and write stages |
+| `u_depth` | 54,378 | 10,774 | 16 | 4.6 % | the per-quad late counts (512 x 4 bits), two lanes of read-modify-write stages and the held entry of the late queue |
+| `u_prim_asm` | 49,630 | 10,683 | 4 | 2.8 % | the vertex slot store, the table of eight draws, the index beat buffer and the order queue of the fetch run-ahead |
+| `u_tile_sched` | 19,599 | 4,453 | 10 | 2.3 % | |
+| `u_cmd_proc` | 32,454 | 7,354 | 0 | 1.6 % | the signature configuration (rectangles and expected values), the signatures of the last pass, the 16 entries of the fence queue, the signatures, pass number and status that a signature record takes at its start, and the events queued behind open register writes |
+| `u_mem_arb` | 13,206 | 2,301 | 0 | 0.6 % | |
+| whole block | 1,550,478 | 150,380 | 270 | 100 % | |
 
