@@ -22,13 +22,15 @@ class EdgeCounter:
         while self.edge() < edge:
             await RisingEdge(self.dut.clk_i)
 
-    async def wait_for(self, find, limit, what):
-        """Waits until find() gives a value, for at most limit edges."""
+    async def wait_for(self, find, limit, what=None):
+        """Waits until find() gives a value, for at most limit edges, and fails the test on a time-out
+        when what names the awaited event."""
         end = self.edge() + limit
         while self.edge() < end:
             found = find()
             if found is not None:
                 return found
             await RisingEdge(self.dut.clk_i)
-        self.env._fail(f"{what}: not seen within {limit} cycles")
+        if what is not None:
+            self.env._fail(f"{what}: not seen within {limit} cycles")
         return None

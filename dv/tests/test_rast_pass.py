@@ -6,11 +6,11 @@ import sys
 import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
-from cocotb.utils import get_sim_time
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
 from axi_mem import sig_int  # noqa: E402
+from edges import EdgeCounter  # noqa: E402
 from mdr_model import PASS_FENCES, Model  # noqa: E402
 from regs import (REG_CTRL, REG_ERR_ADDR, REG_ERR_INFO, REG_IRQ_STATUS, REG_LAST_TILE, REG_RING_RPTR,  # noqa: E402
                   REG_CNT_CULL, REG_CNT_REJECT, REG_STATUS)
@@ -41,29 +41,22 @@ REPORT_BEFORE_RENDER_DONE = 2
 
 # PORT EVENTS
 
-class Ports:
+class Ports(EdgeCounter):
     """Handshakes on m_axi with their responses, and the rises of irq_o, each stamped with its clock edge."""
 
     def __init__(self, env):
-        self.dut = env.dut
-        self.cycle = 0
-        self.step_time = None
+        super().__init__(env)
         self.ar, self.aw = [], []                    # (edge, id, address)
         self.r, self.b = [], []                      # (edge, id, response)
         self.irq_rises = []
         self.irq = 0
         cocotb.start_soon(self._run())
 
-    def edge(self):
-        """Number of the clock edge in progress, whether or not _run() has seen it yet."""
-        return self.cycle if self.step_time == get_sim_time() else self.cycle + 1
-
     async def _run(self):
         d = self.dut
         while True:
             await RisingEdge(d.clk_i)
-            self.cycle += 1
-            self.step_time = get_sim_time()
+            self.tick()
             now = self.cycle
             if sig_int(d.m_axi_arvalid) and sig_int(d.m_axi_arready):
                 self.ar.append((now, sig_int(d.m_axi_arid), sig_int(d.m_axi_araddr)))
@@ -77,15 +70,6 @@ class Ports:
             if irq and not self.irq:
                 self.irq_rises.append(now)
             self.irq = irq
-
-    async def wait_for(self, find, limit):
-        end = self.edge() + limit
-        while self.edge() < end:
-            found = find()
-            if found is not None:
-                return found
-            await RisingEdge(self.dut.clk_i)
-        return None
 
     def first(self, events, since, aid, addr=None):
         return next((e for e in events if e[0] >= since and e[1] == aid and (addr is None or e[2] == addr)), None)
