@@ -172,6 +172,21 @@ class RegsTest(SysTest):
         self.pins = HostPins(env)
         self.failed_points = []
 
+    async def scenario(self, env):
+        """Every variant at every offset, then the variants behind held write responses."""
+        k = 0
+        for variant in self.variants:
+            for offset in self.offsets:
+                if not await self.run_point(env, k, variant, offset):
+                    return
+                k += 1
+        for variant in self.held_variants:
+            for offset in self.held_offsets:
+                if not await self.run_point(env, k, variant, offset, held=self.held_writes):
+                    return
+                k += 1
+        self.summary(env, k)
+
     def make_scene(self):
         return Scene()
 
@@ -306,20 +321,6 @@ class test_regs_sig_clear(RegsTest):
         self.check_memory(env, tag)
         return True
 
-    async def scenario(self, env):
-        k = 0
-        for variant in self.variants:
-            for offset in self.offsets:
-                if not await self.run_point(env, k, variant, offset):
-                    return
-                k += 1
-        for variant in self.held_variants:
-            for offset in self.held_offsets:
-                if not await self.run_point(env, k, variant, offset, held=self.held_writes):
-                    return
-                k += 1
-        self.summary(env, k)
-
 
 # 2. FENCE ACKNOWLEDGED WHILE THE NEXT ONE ARRIVES
 
@@ -333,6 +334,7 @@ class test_regs_fence_ack(RegsTest):
     offsets = (0, -1, -2, -3, 1, 2)
     variants = (("AW and W together", 0, 0), ("AW two edges ahead", -2, 0))
     # three writes of IRQ_ENABLE wait on s_axil for their responses while the acknowledge goes in behind them
+    held_variants = variants[:1]
     held_offsets = (-10, -6, -3, -1, 0, 1)
     held_writes = 3
 
@@ -408,14 +410,4 @@ class test_regs_fence_ack(RegsTest):
 
     async def scenario(self, env):
         self.fence_lag = None
-        k = 0
-        for variant in self.variants:
-            for offset in self.offsets:
-                if not await self.run_point(env, k, variant, offset):
-                    return
-                k += 1
-        for offset in self.held_offsets:
-            if not await self.run_point(env, k, self.variants[0], offset, held=self.held_writes):
-                return
-            k += 1
-        self.summary(env, k)
+        await super().scenario(env)
