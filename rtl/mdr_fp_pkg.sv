@@ -261,6 +261,49 @@ package mdr_fp_pkg;
     return raw;
   endfunction
 
+  // PERSPECTIVE SCALE
+  // Setup multiplies every rhw of a primitive, and so every attribute times
+  // rhw, by one power of two, which leaves the quotients as they are. It
+  // brings the largest rhw into the binade of 2^(PerspTop - 127), where no
+  // plane value, difference or gradient of a finite attribute can overflow.
+  // Where the rhw spread more than 90 binades, the smallest goes to the binade
+  // of 2^(PerspLow - 127) instead, so that its products stay normal.
+  localparam int unsigned PerspTop = 103;
+  localparam int unsigned PerspLow = 13;
+
+  function automatic logic signed [8:0] fp_persp_shift(input logic [7:0] exp_max,
+                                                       input logic [7:0] exp_min);
+    logic signed [9:0] from_max;
+    logic signed [9:0] from_min;
+    logic signed [9:0] limit;
+    logic signed [9:0] shift;
+    from_max = 10'(PerspTop) - 10'(exp_max);
+    from_min = 10'(PerspLow) - 10'(exp_min);
+    limit    = 10'sd254 - 10'(exp_max);
+    shift    = (from_min > from_max) ? from_min : from_max;
+    shift    = (limit < shift) ? limit : shift;
+    return 9'(shift);
+  endfunction
+
+  // a * 2^shift, flushed to zero below 2^-126 and saturated to infinity
+  function automatic logic [31:0] fp_scale(input logic [31:0] a, input logic signed [8:0] shift);
+    logic signed [9:0] biased;
+    if (fp_is_nan(a) || fp_is_inf(a)) begin
+      return a;
+    end
+    if (fp_is_zero(a)) begin
+      return {a[31], 31'd0};
+    end
+    biased = 10'(a[30:23]) + 10'(shift);
+    if (biased >= 10'sd255) begin
+      return {a[31], 8'hff, 23'd0};
+    end
+    if (biased <= 10'sd0) begin
+      return {a[31], 31'd0};
+    end
+    return {a[31], biased[7:0], a[22:0]};
+  endfunction
+
   // COMBINATIONAL FORMS
   function automatic logic [31:0] fp_mul(input logic [31:0] a, input logic [31:0] b);
     return fp_round(fp_mul_raw(a, b));

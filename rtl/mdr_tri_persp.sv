@@ -19,6 +19,7 @@ module mdr_tri_persp
   // verilator lint_off UNUSEDSIGNAL
   input  mdr_vertex_t [2:0]            vtx_i,
   // verilator lint_on UNUSEDSIGNAL
+  input  logic signed [8:0]            shift_i,       // perspective scale of the triangle at offset 1
   input  logic                         swap_now_i,    // swap of the triangle at offsets 3 to 5
   // Offsets 5 to 7: positions a and b of the two vertices after the reference, in winding
   // order, from it, as the magnitude and sign of each numerator factor
@@ -75,8 +76,13 @@ module mdr_tri_persp
   endfunction
 
   // ATTRIBUTE INPUT
+  // The planes take every rhw times the power of two of shift_i, so that no
+  // product, difference or gradient leaves the binary32 range for want of
+  // scale. The scaled exponents are formed at the load, out of the
+  // multiplier's path.
   logic [1:0]           load_group;
   logic [2:0][31:0]     rhw_q;
+  logic [2:0][7:0]      rhw_exp_q;     // biased exponent of the scaled rhw
   group_word_t [2:0]    attr_q;
   logic [1:0]           attr_group_q;
 
@@ -85,7 +91,13 @@ module mdr_tri_persp
   always_ff @(posedge clk_i) begin
     if (tok_i[TLoad]) begin
       for (int vtx = 0; vtx < 3; vtx++) begin
-        rhw_q[vtx] <= vtx_i[vtx].rhw;
+        // Only the exponent is kept, since the sign and fraction come from rhw_q
+        // verilator lint_off UNUSEDSIGNAL
+        logic [31:0] scaled;
+        // verilator lint_on UNUSEDSIGNAL
+        scaled         = fp_scale(vtx_i[vtx].rhw, shift_i);
+        rhw_q[vtx]     <= vtx_i[vtx].rhw;
+        rhw_exp_q[vtx] <= scaled[30:23];
       end
     end
     if (tok_i[TLoad] || tok_i[TLoad+1] || tok_i[TLoad+2]) begin
@@ -99,16 +111,26 @@ module mdr_tri_persp
   end
 
   // VERTEX PRODUCTS
-  // q = a * rhw for each vertex; the rhw plane passes rhw unchanged
+  // q = a * rhw for each vertex from the scaled rhw, which is the rhw plane's
+  // own value. The scale keeps the sign and fraction of a word unless it
+  // flushes it to zero.
+  logic [2:0][31:0]  rhw_scaled;
   group_word_t [2:0] q_q;
+
+  always_comb begin
+    for (int vtx = 0; vtx < 3; vtx++) begin
+      rhw_scaled[vtx] = {rhw_q[vtx][31], rhw_exp_q[vtx],
+                         (rhw_exp_q[vtx] == 8'd0) ? 23'd0 : rhw_q[vtx][22:0]};
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     for (int vtx = 0; vtx < 3; vtx++) begin
       for (int pos = 0; pos < Groups; pos++) begin
         if ((pos == 0) && (attr_group_q == 2'd0)) begin
-          q_q[vtx][pos] <= rhw_q[vtx];
+          q_q[vtx][pos] <= rhw_scaled[vtx];
         end else begin
-          q_q[vtx][pos] <= fp_round_product(fp_mul_raw(attr_q[vtx][pos], rhw_q[vtx]));
+          q_q[vtx][pos] <= fp_round_product(fp_mul_raw(attr_q[vtx][pos], rhw_scaled[vtx]));
         end
       end
     end

@@ -1,6 +1,7 @@
 // Triangle setup: snap, cull, bounding box and planes into setup records.
 module mdr_tri_setup
   import mdr_pkg::*;
+  import mdr_fp_pkg::*;
 #(
   // verilator lint_off UNUSEDPARAM
   // The configuration sets no size here; the port is kept uniform with the other units
@@ -162,9 +163,16 @@ module mdr_tri_setup
     return 8'(rounded >> shift);
   endfunction
 
-  // Biased exponent of the largest rhw less that of the second smallest. The
-  // exponents of positive normal values order as the values.
-  function automatic logic [7:0] rhw_spread(input mdr_vertex_t [2:0] verts);
+  // Biased exponents of the largest and smallest rhw, and the largest less the
+  // second smallest. The exponents of positive normal values order as the values.
+  typedef struct packed {
+    logic [7:0] high;
+    logic [7:0] low;
+    logic [7:0] spread;
+  } rhw_exps_t;
+
+  function automatic rhw_exps_t rhw_exps(input mdr_vertex_t [2:0] verts);
+    rhw_exps_t  result;
     logic [9:0] exp0;
     logic [9:0] exp1;
     logic [9:0] exp2;
@@ -179,8 +187,15 @@ module mdr_tri_setup
     low    = (exp0 < exp1) ? exp0 : exp1;
     low    = (exp2 < low) ? exp2 : low;
     middle = exp0 + exp1 + exp2 - high - low;
-    return 8'(high - middle);
+    result.high   = 8'(high);
+    result.low    = 8'(low);
+    result.spread = 8'(high - middle);
+    return result;
   endfunction
+
+  rhw_exps_t rhw_in;
+
+  assign rhw_in = rhw_exps(prim_i.v);
 
   // Positions, guard band and draw state at offset 0
   sub_t [2:0]          x_q;
@@ -192,7 +207,8 @@ module mdr_tri_setup
   logic                front_cw_q;
   logic [1:0]          cull_q;
   logic [3:0]          attr_count_q;
-  logic [7:0]          spread_q;
+  logic [7:0]          spread_q;          // largest rhw exponent less the second smallest
+  logic signed [8:0]   persp_shift_q;     // the perspective planes take every rhw times 2^persp_shift_q
   logic [DrawIdxW-1:0] draw_idx_q;
 
   // Loaded in every cycle in which no triangle still reads them, so also at
@@ -216,7 +232,8 @@ module mdr_tri_setup
       cull_q         <= prim_i.state.cull;
       attr_count_q   <= (prim_i.state.attr_count > 4'(MaxAttrs)) ? 4'(MaxAttrs) :
                         prim_i.state.attr_count;
-      spread_q       <= rhw_spread(prim_i.v);
+      spread_q       <= rhw_in.spread;
+      persp_shift_q  <= fp_persp_shift(rhw_in.high, rhw_in.low);
       draw_idx_q     <= prim_i.draw_idx;
     end
   end
@@ -599,6 +616,7 @@ module mdr_tri_setup
     .ring_write_i(tag_within(tok, tag, TNumOut, 3).ring),
     .ring_read_i (tag_within(tok, tag, TFetch, 3).ring),
     .vtx_i       (prim_i.v),
+    .shift_i     (persp_shift_q),
     .swap_now_i  (swap_now),
     .factor_mag_i(num_in.factor_mag),
     .factor_neg_i(num_in.factor_neg),

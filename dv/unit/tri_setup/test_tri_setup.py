@@ -6,8 +6,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, ReadOnly
 
-from tri_model import (GUARD, MAX_BEATS, bits_f32, f32_bits, pack_pass, pack_prim, setup, to_signed,
-                       unpack_rec, field)
+from tri_model import (GUARD, MAX_BEATS, MIN_NORMAL, bits_f32, f32_bits, field, is_finite_word, pack_pass,
+                       pack_prim, setup, to_signed, unpack_rec)
 
 WIDTH, HEIGHT = 1920, 1080
 HANDSHAKE_LIMIT = 5000  # cycles a primitive may wait for ready
@@ -98,20 +98,27 @@ class Bench:
         check(prims, self.records, self.rejects, self.culls, width, height)
 
 
+# Relative tolerance of the plane words against the exact scaled planes
+V0_TOL = Fraction(1, 2**23)
+GRAD_TOL = Fraction(1, 2**19)
+
+
 def check_persp(index, got_beats, planes, ranges):
+    assert planes is not None, f"prim {index}: an infinite or NaN rhw or attribute without attrs_free"
     bits = 0
     for b in range(3, MAX_BEATS):
         bits |= got_beats[b] << (128 * (b - 3))
-    for p, (v0, gx, gy, bx, by, qmax) in enumerate(planes):
+    for p, (v0, gx, gy, bx, by, sx, sy) in enumerate(planes):
         word = (bits >> (96 * p)) & ((1 << 96) - 1)
-        g_v0 = bits_f32(word & 0xFFFFFFFF)
-        g_gx = bits_f32((word >> 32) & 0xFFFFFFFF)
-        g_gy = bits_f32((word >> 64) & 0xFFFFFFFF)
-        assert abs(g_v0 - v0) <= 2**-23 * abs(v0) + 1e-38, f"prim {index} plane {p} v0 {g_v0} != {v0}"
-        assert abs(g_gx - gx) <= 2**-19 * bx + 2**-19 * abs(gx) + 1e-30, \
-            f"prim {index} plane {p} gx {g_gx} != {gx} (bound {bx})"
-        assert abs(g_gy - gy) <= 2**-19 * by + 2**-19 * abs(gy) + 1e-30, \
-            f"prim {index} plane {p} gy {g_gy} != {gy} (bound {by})"
+        words = [(word >> (32 * k)) & 0xFFFFFFFF for k in range(3)]
+        assert all(is_finite_word(w) for w in words), f"prim {index} plane {p}: {[hex(w) for w in words]}"
+        g_v0, g_gx, g_gy = (Fraction(bits_f32(w)) for w in words)
+        assert abs(g_v0 - v0) <= V0_TOL * abs(v0) + MIN_NORMAL, \
+            f"prim {index} plane {p} v0 {float(g_v0)} != {float(v0)}"
+        assert abs(g_gx - gx) <= GRAD_TOL * (bx + abs(gx)) + sx, \
+            f"prim {index} plane {p} gx {float(g_gx)} != {float(gx)} (bound {float(bx)})"
+        assert abs(g_gy - gy) <= GRAD_TOL * (by + abs(gy)) + sy, \
+            f"prim {index} plane {p} gy {float(g_gy)} != {float(gy)} (bound {float(by)})"
     used = 96 * len(planes)
     for attr, (lows, highs) in enumerate(ranges):
         low = (bits >> (used + 64 * attr)) & 0xFFFFFFFF
@@ -705,3 +712,126 @@ async def test_range_normal(dut):
     await bench.run(prims)
     check_flags(bench, [(0, prim["state"]["attr_count"], None) for prim in prims])
     check_read_back(dut, prims, bench.records)
+
+
+# PERSPECTIVE SCALE
+def plane_words(raw, nplanes):
+    """The record's plane words: per plane (value at the reference, gx, gy)."""
+    rec = unpack_rec(raw)
+    bits = 0
+    for b in range(3, MAX_BEATS):
+        bits |= rec["beats"][b] << (128 * (b - 3))
+    return [tuple((bits >> (96 * p + 32 * k)) & 0xFFFFFFFF for k in range(3)) for p in range(nplanes)]
+
+
+def binade_word(rng, exp):
+    """A positive binary32 word of random fraction in [2^exp, 2^(exp + 1))."""
+    return (exp + 127) << 23 | rng.getrandbits(23)
+
+
+def fair_positions(rng):
+    """Subpixel positions of a triangle whose area2 is at least a quarter of its box."""
+    while True:
+        size = rng.choice([24, 100, 800, 6000, 60000])
+        x0, y0 = rng.randint(-size, 30000), rng.randint(-size, 17000)
+        X = [x0 + rng.randint(0, size) for _ in range(3)]
+        Y = [y0 + rng.randint(0, size) for _ in range(3)]
+        area2 = abs((X[1] - X[0]) * (Y[2] - Y[0]) - (X[2] - X[0]) * (Y[1] - Y[0]))
+        if 4 * area2 >= (max(X) - min(X)) * (max(Y) - min(Y)):
+            return list(zip(X, Y))
+
+
+@cocotb.test()
+async def test_persp_scale_sweep(dut):
+    """rhw 1.25, 1.5 and 1.75 times 2^k for k from -126 to 126 give the same plane words, all
+    gradients non-zero."""
+    bench = Bench(dut, seed=71)
+    await bench.start()
+    pos = [(32, 48), (448, 80), (160, 464)]
+    steps = range(-126, 127)
+    prims = []
+    for k in steps:
+        vs = [vertex(16 * x, 16 * y, 0, rhw * 2.0**k, [a]) for (x, y), rhw, a in zip(pos, (1.25, 1.5, 1.75),
+                                                                                   (0.1, 0.9, 0.5))]
+        prims.append(tri(vs, shade_ext=1, attr_count=1, cull=0))
+    await bench.run(prims)
+    first = plane_words(bench.records[0], 2)
+    for k, raw in zip(steps, bench.records):
+        words = plane_words(raw, 2)
+        for p, (_, gx, gy) in enumerate(words):
+            assert gx & 0x7FFFFFFF and gy & 0x7FFFFFFF, f"k {k} plane {p}: gradients {gx:#010x}, {gy:#010x}"
+        assert words == first, f"k {k}: plane words {words} differ from those of k -126 {first}"
+
+
+def binade_prims(rng, count, exps):
+    """Fair triangles whose three rhw share a binade 2^exp, exp drawn from exps, with attributes
+    of magnitudes 2^-3 to 2^126."""
+    prims = []
+    while len(prims) < count:
+        exp = rng.choice(exps)
+        attr_count = len(prims) % 8 + 1
+        mags = [rng.choice([0, 8, 30, 64, 100, 125]) for _ in range(attr_count)]
+        vs = []
+        for x, y in fair_positions(rng):
+            attr = [rng.getrandbits(1) << 31 | binade_word(rng, mag - rng.randint(0, 3)) for mag in mags]
+            v = vertex(16 * x, 16 * y, rng.randrange(1 << 24), attr=attr)
+            v["rhw"] = binade_word(rng, exp)
+            vs.append(v)
+        prim = tri(vs, draw_idx=rng.randrange(256), shade_ext=1, attr_count=attr_count, cull=0)
+        if setup(prim, WIDTH, HEIGHT)[0]["present"]:
+            prims.append(prim)
+    return prims
+
+
+@cocotb.test()
+async def test_persp_scale_binades(dut):
+    """Fair triangles with every rhw in one binade near 2^-126 to 2^-110 or 2^110 to 2^127 and
+    attributes up to 2^126: finite planes within tolerance of the exact scaled planes."""
+    bench = Bench(dut, ready_rate=0.7, valid_rate=0.8, seed=72)
+    await bench.start()
+    rng = random.Random(72)
+    prims = binade_prims(rng, 60, range(-126, -109)) + binade_prims(rng, 60, range(110, 128))
+    await bench.run(prims)
+    check_flags(bench, [(0, prim["state"]["attr_count"], None) for prim in prims])
+    check_read_back(dut, prims, bench.records)
+
+
+@cocotb.test()
+async def test_persp_scale_spread(dut):
+    """rhw spread 90 binades or less scale from the largest, wider spreads from the smallest, which
+    lands at 2^-114 and never flushes, and the reference stays on the smallest rhw."""
+    bench = Bench(dut, seed=73)
+    await bench.start()
+    rng = random.Random(73)
+    # rhw of the three vertices, the reference and its scaled rhw word
+    cases = [([1.5, 2.0**-90, 1.0], 1, 0x06800000), ([1.5, 2.0**-91, 1.0], 1, 0x06800000),
+             ([1.0, 1.5, 2.0**-103], 2, 0x06800000), ([2.0**-110, 2.0**-103, 1.0], 0, 0x06800000),
+             ([2.0**-120, 2.0**110, 2.0**-125], 2, 0x06800000), ([1.0, 1.5 * 2.0**-104, 1.25], 1, 0x06C00000),
+             ([1.5 * 2.0**60, 2.0**-126, 1.0], 1, 0x06800000), ([1.0, 1.5 * 2.0**-40, 1.25], 1, 0x1FC00000)]
+    prims = [spread_tri(rhws, 2, rng) for rhws, _, _ in cases]
+    await bench.run(prims)
+    for index, (raw, (_, ref, v0)) in enumerate(zip(bench.records, cases)):
+        hdr = header(raw)
+        assert hdr["nplanes"] == 3 and hdr["persp_ref"] == ref, f"prim {index}: {hdr}"
+        got = plane_words(raw, 1)[0][0]
+        assert got == v0, f"prim {index}: rhw at the reference {got:#010x} want {v0:#010x}"
+
+
+@cocotb.test()
+async def test_persp_scale_extremes(dut):
+    """The largest finite attributes of both signs on slivers of area2 2 across the guard band:
+    every vertex product, difference and gradient stays finite."""
+    bench = Bench(dut, seed=74)
+    await bench.start()
+    top = 0x7F7FFFFF
+    g = GUARD // 16
+    rhw_sets = [[1.0, 1.0, 1.0], [1.5 * 2.0**127, 1.25 * 2.0**127, 1.75 * 2.0**127],
+                [1.9 * 2.0**-126, 2.0**-126, 1.5 * 2.0**-126], [1.0, 2.0**-60, 2.0**-30]]
+    attr_sets = [[top, top | 1 << 31, top], [top | 1 << 31, top, 0x3F800000], [0x00800000, top, top | 1 << 31]]
+    prims = []
+    for rhws in rhw_sets:
+        for attrs in attr_sets:
+            for pos in (((-g, 0), (g, 1), (g - 2, 1)), ((0, -g), (1, g), (1, g - 2))):
+                vs = [vertex(16 * x, 16 * y, 0, rhw, [a, a ^ 1 << 31]) for (x, y), rhw, a in zip(pos, rhws, attrs)]
+                prims.append(tri(vs, shade_ext=1, attr_count=2, cull=0))
+    await bench.run(prims)

@@ -1,6 +1,7 @@
 """Python reference of triangle setup, written from the specification."""
 import struct
 import sys
+from fractions import Fraction
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "recip"))
@@ -258,18 +259,68 @@ def setup(prim, width, height):
     return rec, None
 
 
+# PERSPECTIVE PLANES
+PERSP_TOP = 103
+PERSP_LOW = 13
+MIN_NORMAL = Fraction(1, 2**126)
+
+
+def f32_value(bits):
+    """Exact value of a finite binary32 word, subnormals as zero; None for infinities and NaN."""
+    exp = (bits >> 23) & 0xFF
+    if exp == 0xFF:
+        return None
+    if exp == 0:
+        return Fraction(0)
+    return Fraction(bits_f32(bits))
+
+
+def persp_shift(vs):
+    """s of the scale 2^s: the largest rhw of the primitive goes to the binade of 2^(PerspTop - 127), or,
+    where the rhw spread more than PerspTop - PerspLow binades, the smallest to that of 2^(PerspLow - 127),
+    never past the largest binade."""
+    exps = [(v["rhw"] >> 23) & 0xFF for v in vs]
+    return min(max(PERSP_TOP - max(exps), PERSP_LOW - min(exps)), 254 - max(exps))
+
+
+def scaled_rhw(bits, shift):
+    """rhw * 2^shift, flushed to zero below 2^-126."""
+    value = f32_value(bits) * Fraction(2) ** shift
+    return value if abs(value) >= MIN_NORMAL else Fraction(0)
+
+
 def persp_planes(vs, attr_count, dx1, dy1, dx2, dy2, area2, ref=0):
-    """Exact planes in double precision: (value at the reference, gx, gy) per plane, and a magnitude bound."""
+    """Exact planes of the scaled rhw and of each attribute times it: per plane the value at the
+    reference, gx and gy, the magnitude bounds bx and by of the gradients' two terms, and the
+    slacks sx and sy of the gradients for the binary32 vertex products, as Fractions. None when
+    an rhw or attribute is infinite or NaN."""
+    words = [v["rhw"] for v in vs] + [v["attr"][i] for v in vs for i in range(attr_count)]
+    if any(f32_value(w) is None for w in words):
+        return None
+    shift = persp_shift(vs)
+    rhw = [scaled_rhw(v["rhw"], shift) for v in vs]
+    # Gradient weight of each vertex value: gx = sum(q_i * wy_i) / area2, the same for gy with wx
+    wy = [dy1 - dy2, dy2, -dy1]
+    wx = [dx2 - dx1, -dx2, dx1]
     planes = []
     for p in range(attr_count + 1):
-        q = []
-        for v in vs:
-            w = bits_f32(v["rhw"])
-            q.append(w if p == 0 else bits_f32(v["attr"][p - 1]) * w)
+        q = [w if p == 0 else f32_value(v["attr"][p - 1]) * w for v, w in zip(vs, rhw)]
         d1, d2 = q[1] - q[0], q[2] - q[0]
         gx = (d1 * dy2 - d2 * dy1) / area2
         gy = (d2 * dx1 - d1 * dx2) / area2
         bx = (abs(d1 * dy2) + abs(d2 * dy1)) / area2
         by = (abs(d2 * dx1) + abs(d1 * dx2)) / area2
-        planes.append((q[ref], gx, gy, bx, by, max(abs(x) for x in q)))
+        planes.append((q[ref], gx, gy, bx, by, product_slack(q, wy, area2), product_slack(q, wx, area2)))
     return planes
+
+
+def product_slack(q, weights, area2):
+    """Largest gradient error of vertex products rounded to binary32 (2^-24 of each) or flushed to
+    zero under 2^-126, of differences flushed under 2^-126 and of a gradient flushed likewise."""
+    rounded = sum(abs(value * weight) for value, weight in zip(q, weights)) / 2**24
+    flushed = MIN_NORMAL * 4 * sum(abs(weight) for weight in weights)
+    return (rounded + flushed) / area2 + MIN_NORMAL
+
+
+def is_finite_word(bits):
+    return (bits >> 23) & 0xFF != 0xFF
