@@ -60,6 +60,7 @@ module mdr_line_front
   output logic [ZW-1:0]            z1_o,
   output logic [3:0][31:0]         value0_o,    // four colors, or three plane values and rhw
   output logic [3:0][31:0]         value1_o,
+  output logic signed [8:0]        persp_shift_o,   // rhw of the line times 2^persp_shift_o
 
   // Triangle drops, decided in the cull cycle
   output logic                     tri_reject_o,
@@ -369,6 +370,16 @@ module mdr_line_front
   assign y1_o        = snap(vb.y);
   assign z0_o        = va.z;
   assign z1_o        = vb.z;
+
+  // Perspective scale from the rhw of the two ends, which are one vertex for a point
+  logic       rhw_b_top;
+  logic [7:0] rhw_top;
+  logic [7:0] rhw_bottom;
+
+  assign rhw_b_top     = vb.rhw[30:23] > va.rhw[30:23];
+  assign rhw_top       = rhw_b_top ? vb.rhw[30:23] : va.rhw[30:23];
+  assign rhw_bottom    = rhw_b_top ? va.rhw[30:23] : vb.rhw[30:23];
+  assign persp_shift_o = fp_persp_shift(rhw_top, rhw_bottom);
 
   always_comb begin
     if (prim_i.state.shade_ext) begin

@@ -76,6 +76,7 @@ module mdr_line_setup
     logic [ZW-1:0]          z1;
     logic [3:0][31:0]       value0;     // four colors, or three plane values and rhw
     logic [3:0][31:0]       value1;
+    logic signed [8:0]      persp_shift; // rhw of the slot times 2^persp_shift
   } slot_t;
 
   // Stage 2: differences, products and plane values
@@ -199,6 +200,7 @@ module mdr_line_setup
     .z1_o        (slot_new.z1),
     .value0_o    (slot_new.value0),
     .value1_o    (slot_new.value1),
+    .persp_shift_o(slot_new.persp_shift),
     .tri_reject_o(tri_reject),
     .tri_cull_o  (tri_cull),
     .idle_o      (front_idle)
@@ -283,13 +285,30 @@ module mdr_line_setup
 
   assign s1_ref1 = s1_q.shade_ext && !s1_q.point && fp_less(s1_q.value1[3], s1_q.value0[3]);
 
+  // Scaled rhw of both ends. The scale moves only the exponent, beside the
+  // multiplier's exponent add. The fraction bits enter the multiplier as read,
+  // which keeps the flush test off its inputs, because a flushed rhw is zero by
+  // its exponent alone.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the sign and exponent of the scaled words are used
+  logic [31:0] s1_scaled0;
+  logic [31:0] s1_scaled1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [31:0] s1_rhw0;
+  logic [31:0] s1_rhw1;
+
+  assign s1_scaled0 = fp_scale(s1_q.value0[3], s1_q.persp_shift);
+  assign s1_scaled1 = fp_scale(s1_q.value1[3], s1_q.persp_shift);
+  assign s1_rhw0    = {s1_scaled0[31:23], s1_q.value0[3][22:0]};
+  assign s1_rhw1    = {s1_scaled1[31:23], s1_q.value1[3][22:0]};
+
   always_comb begin
     s1_q0 = '0;
     s1_q1 = '0;
     if (s1_q.shade_ext) begin
       for (int unsigned j = 0; j < Lanes; j++) begin
-        s1_q0[j] = fp_mul_fast(s1_q.value0[j], s1_q.value0[3]);
-        s1_q1[j] = fp_mul_fast(s1_q.value1[j], s1_q.value1[3]);
+        s1_q0[j] = fp_mul_fast(s1_q.value0[j], s1_rhw0);
+        s1_q1[j] = fp_mul_fast(s1_q.value1[j], s1_rhw1);
       end
     end else begin
       for (int unsigned c = 0; c < 4; c++) begin

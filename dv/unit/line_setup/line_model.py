@@ -5,6 +5,8 @@ import struct
 from fractions import Fraction
 
 GUARD = 16384 * 256
+PERSP_TOP = 103  # biased exponent of the largest rhw of a primitive after scaling
+PERSP_LOW = 13   # that of the smallest, where the rhw spread more than PERSP_TOP - PERSP_LOW binades
 
 
 def signed(value, width):
@@ -18,6 +20,55 @@ def f32(bits):
 
 def f32_bits(value):
     return struct.unpack("<I", struct.pack("<f", value))[0]
+
+
+def round_f32(value):
+    """Binary32 bits of a positive Fraction: nearest even, then below 2^-126 flushed to zero."""
+    e = value.numerator.bit_length() - value.denominator.bit_length()
+    if value < Fraction(2) ** e:
+        e -= 1
+    mant = value / Fraction(2) ** (e - 23)
+    n = math.floor(mant)
+    rest = mant - n
+    if rest > Fraction(1, 2) or (rest == Fraction(1, 2) and n & 1):
+        n += 1
+    if n == 1 << 24:
+        n >>= 1
+        e += 1
+    biased = e + 127
+    if biased >= 255:
+        return 0xFF << 23
+    if biased <= 0:
+        return 0
+    return (biased << 23) | (n - (1 << 23))
+
+
+def mul_f32(a, b):
+    """Product of two finite binary32 words, subnormal inputs taken as zeros."""
+    sign = ((a ^ b) >> 31) & 1
+    if (a >> 23) & 0xFF == 0 or (b >> 23) & 0xFF == 0:
+        return sign << 31
+    return (sign << 31) | round_f32(Fraction(f32(a & 0x7FFFFFFF)) * Fraction(f32(b & 0x7FFFFFFF)))
+
+
+def persp_shift(*rhws):
+    exps = [(r >> 23) & 0xFF for r in rhws]
+    return min(max(PERSP_TOP - max(exps), PERSP_LOW - min(exps)), 254 - max(exps))
+
+
+def scale_f32(bits, shift):
+    """bits * 2^shift, exact, flushed to zero below 2^-126 and saturated to infinity."""
+    expo = (bits >> 23) & 0xFF
+    if expo == 0xFF:
+        return bits
+    if expo == 0:
+        return bits & 0x80000000
+    biased = expo + shift
+    if biased >= 255:
+        return (bits & 0x80000000) | (0xFF << 23)
+    if biased <= 0:
+        return bits & 0x80000000
+    return (bits & 0x807FFFFF) | (biased << 23)
 
 
 def snap(coord):
@@ -169,13 +220,15 @@ class LineSetupModel:
         # Perspective planes start from the end with the smaller rhw, the first of equal ones
         persp_ref = int(bool(shade_ext) and not point and f32(vb["rhw"]) < f32(va["rhw"]))
         if shade_ext:
+            # Both rhw, and so every q, times the power of two that brings the larger to the top binade
+            shift = persp_shift(va["rhw"], vb["rhw"])
+            rhw0, rhw1 = scale_f32(va["rhw"], shift), scale_f32(vb["rhw"], shift)
             persp = []
             for plane in range(1 + attr_count):
                 if plane == 0:
-                    q0, q1 = f32(va["rhw"]), f32(vb["rhw"])
+                    q0, q1 = f32(rhw0), f32(rhw1)
                 else:
-                    q0 = float(struct.unpack("<f", struct.pack("<f", f32(attrs0[plane - 1]) * f32(va["rhw"])))[0])
-                    q1 = float(struct.unpack("<f", struct.pack("<f", f32(attrs1[plane - 1]) * f32(vb["rhw"])))[0])
+                    q0, q1 = f32(mul_f32(attrs0[plane - 1], rhw0)), f32(mul_f32(attrs1[plane - 1], rhw1))
                 if point:
                     persp.append((q0, 0.0, 0.0))
                 else:

@@ -4,6 +4,7 @@ import os
 import random
 import struct
 import sys
+from fractions import Fraction
 
 import cocotb
 from cocotb.clock import Clock
@@ -11,12 +12,13 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "prim_asm"))
 
-from line_model import LineSetupModel, f32, signed  # noqa: E402
+from line_model import LineSetupModel, f32, persp_shift, signed, snap  # noqa: E402
 from mdr_types import EDGE, HDR, LINE_GEOM, PRIM, SETUP_REC, VERTEX, Z_PLANE, pack_state, pack_vertex  # noqa: E402
 
 WIDTH, HEIGHT = 640, 480
 MAX_BEATS = 14
 HANDSHAKE_LIMIT = 5000  # cycles a primitive may wait for ready
+FLUSH = 2.0**-126        # results below the normal range are flushed to zero
 
 
 def fbits(value):
@@ -93,8 +95,8 @@ def decode_record(word):
 
 def close(got, want):
     if want == 0.0:
-        return abs(got) <= 1e-30
-    return abs(got - want) <= 2.0**-14 * abs(want) + 1e-30
+        return got == 0.0
+    return abs(got - want) <= 2.0**-14 * abs(want) + FLUSH
 
 
 def check_token(n, word, exp):
@@ -534,3 +536,186 @@ async def test_abort_held_record(dut):
     assert bench.tokens and bench.tokens[0] == held, "the held record was not the first taken"
     lasts = [SETUP_REC.get(t, "prim_last") for t in bench.tokens]
     assert sum(lasts) == len(prims), f"{sum(lasts)} primitives closed, {len(prims)} sent"
+
+
+# PERSPECTIVE SCALE
+# Lines with rhw near the bottom of the normal range: ends in subpixels, rhw, a pixel and its exact attribute 0
+LOW_LINES = [((308, 699), (462, 145), (3.76158192e-37, 7.14700556e-37), (28, 10), 0.882249083),
+             ((382, 455), (267, 414), (2.0**-126, 2.23343924e-38), (18, 26), 0.77992415)]
+LOW_ATTRS = [[fbits(0.1), fbits(0.9)], [fbits(0.9), fbits(0.1)]]  # attributes 0 and 1 of each end
+
+
+def persp_prim(kind, ends, rhws, attrs, line_mode=0, line_width=0, point_size=16):
+    """External shading from subpixel positions, rhw words and the attribute words of each vertex."""
+    verts = [{"x": (16 * x) & 0xFFFFFFFF, "y": (16 * y) & 0xFFFFFFFF, "z": 0x123456, "edge_flag": 1, "rhw": rhw,
+              "attr": list(words) + [0] * (8 - len(words))} for (x, y), rhw, words in zip(ends, rhws, attrs)]
+    state = {"fill": 2 if kind == 2 else 0, "cull": 0, "front_cw": 0, "shade_ext": 1, "line_mode": line_mode,
+             "attr_count": len(attrs[0]), "line_width": line_width, "point_size": point_size}
+    return {"kind": kind, "verts": verts, "strip_cont": 0, "draw_idx": 7, "state": state}
+
+
+def low_lines(modes, widths):
+    return [persp_prim(1, (p0, p1), [fbits(r) for r in rhws], LOW_ATTRS, mode, width)
+            for p0, p1, rhws, _, _ in LOW_LINES for mode in modes for width in widths]
+
+
+def plane_words(word):
+    """Header and the (v0, gx, gy) words of each perspective plane of a record."""
+    _, beats, _ = decode_record(word)
+    hdr = HDR.unpack(beats[0])
+    planes = sum(b << (128 * k) for k, b in enumerate(beats[3:]))
+    return hdr, [tuple((planes >> (96 * p + 32 * w)) & 0xFFFFFFFF for w in range(3)) for p in range(hdr["nplanes"])]
+
+
+def exact(bits):
+    return Fraction(f32(bits))
+
+
+def line_ends(prim):
+    return [(snap(v["x"]), snap(v["y"])) for v in prim["verts"]]
+
+
+def exact_value(prim, pixel, attr):
+    """Perspective-correct attribute at a pixel centre, exact, from the ends of a line."""
+    (x0, y0), (x1, y1) = line_ends(prim)
+    va, vb = prim["verts"]
+    dx, dy = x1 - x0, y1 - y0
+    t = Fraction((16 * pixel[0] + 8 - x0) * dx + (16 * pixel[1] + 8 - y0) * dy, dx * dx + dy * dy)
+    r0, r1 = exact(va["rhw"]), exact(vb["rhw"])
+    q0, q1 = exact(va["attr"][attr]) * r0, exact(vb["attr"][attr]) * r1
+    return (q0 + t * (q1 - q0)) / (r0 + t * (r1 - r0))
+
+
+def record_value(word, prim, pixel, attr):
+    """The same from the record's binary32 planes, evaluated exactly."""
+    hdr, planes = plane_words(word)
+    ref = line_ends(prim)[hdr["persp_ref"]]
+    offset = (16 * pixel[0] + 8 - ref[0], 16 * pixel[1] + 8 - ref[1])
+
+    def at(plane):
+        v0, gx, gy = (exact(w) for w in planes[plane])
+        return v0 + gx * offset[0] + gy * offset[1]
+
+    return at(attr + 1) / at(0)
+
+
+def check_exact_planes(n, word, prim):
+    """Every plane word non-zero and near the exact plane of the rhw scaled by 2^s."""
+    hdr, planes = plane_words(word)
+    va, vb = prim["verts"]
+    (x0, y0), (x1, y1) = line_ends(prim)
+    dx, dy = x1 - x0, y1 - y0
+    length2 = dx * dx + dy * dy
+    scale = Fraction(2) ** persp_shift(va["rhw"], vb["rhw"])
+    for p, words in enumerate(planes):
+        q = [exact(v["rhw"]) * scale * (1 if p == 0 else exact(v["attr"][p - 1])) for v in (va, vb)]
+        want = (q[hdr["persp_ref"]], (q[1] - q[0]) * dx / length2, (q[1] - q[0]) * dy / length2)
+        tols = (Fraction(1, 2**24), Fraction(1, 2**14), Fraction(1, 2**14))
+        for name, bits, value, tol in zip(("v0", "gx", "gy"), words, want, tols):
+            got = exact(bits)
+            assert got != 0 and abs(got - value) <= tol * abs(value), \
+                f"token {n} plane {p} {name}: {float(got)} against exact {float(value)}"
+
+
+@cocotb.test()
+async def test_persp_scale_low(dut):
+    """Lines with rhw near 2^-126: non-zero planes within tolerance of the exact scaled planes, and the
+    attribute that they give at a pixel of the line within the bound of the exact value."""
+    prims = low_lines(range(3), (0, 48))
+    bench = await run_stream(dut, 41, prims, ready_pct=70, valid_pct=90)
+    for n, (word, prim) in enumerate(zip(bench.tokens, prims)):
+        check_exact_planes(n, word, prim)
+        _, _, _, pixel, value = LOW_LINES[n // 6]
+        want = exact_value(prim, pixel, 0)
+        assert abs(float(want) - value) < 1e-8, f"exact value {float(want)} != {value}"
+        got = record_value(word, prim, pixel, 0)
+        assert abs(got - want) <= Fraction(1, 2**12), f"token {n}: attribute 0 {float(got)} against {value}"
+
+
+def with_rhw_shift(prim, k):
+    verts = [dict(v, rhw=v["rhw"] + (k << 23)) for v in prim["verts"]]
+    return dict(prim, verts=verts, state=dict(prim["state"]))
+
+
+def rhw_shifts(rng, prim):
+    """Powers of two that keep every rhw of a primitive normal: both limits, 0 and two between."""
+    expos = [(v["rhw"] >> 23) & 0xFF for v in prim["verts"]]
+    low, high = 1 - min(expos), 254 - max(expos)
+    return sorted({low, high, 0, rng.randint(low, high), rng.randint(low, high)})
+
+
+def random_ends(rng, count):
+    start = (rng.randrange(320, 9600), rng.randrange(320, 7000))
+    return [start] + [(start[0] + rng.randrange(-2400, 2400), start[1] + rng.randrange(-2400, 2400))
+                      for _ in range(count - 1)]
+
+
+def random_attr(rng):
+    choice = rng.randrange(4)
+    if choice == 0:
+        return 0
+    if choice == 1:
+        return fbits(rng.uniform(-4.0, 4.0))
+    return (rng.randrange(2) << 31) | ((127 + rng.randint(-40, 40)) << 23) | rng.getrandbits(23)
+
+
+@cocotb.test()
+async def test_persp_scale_invariant(dut):
+    """Every rhw of a primitive times 2^k, over the whole normal range, gives the same record bit for bit."""
+    rng = random.Random(42)
+    bases = low_lines((0, 2), (0, 48))
+    for n in range(36):
+        kind = n % 3
+        used = kind + 1
+        top = rng.randint(30, 220)
+        spread = rng.choice([0, 1, 4, 20, 60, 110])
+        rhws = [(min(top, max(1, top - rng.randint(0, spread))) << 23) | rng.getrandbits(23) for _ in range(used)]
+        attr_count = rng.randint(0, 8)
+        attrs = [[random_attr(rng) for _ in range(attr_count)] for _ in range(used)]
+        bases.append(persp_prim(kind, random_ends(rng, used), rhws, attrs, rng.randrange(3),
+                                rng.choice([0, 16, 48])))
+    prims = []
+    groups = []
+    for base in bases:
+        shifts = rhw_shifts(rng, base)
+        prims += [with_rhw_shift(base, k) for k in shifts]
+        groups.append(len(shifts))
+    bench = await run_stream(dut, 42, prims, ready_pct=80, valid_pct=90)
+    counts = [len(expected_tokens([prim])[0]) for prim in prims]
+    records = []
+    for count in counts:
+        records.append(bench.tokens[sum(len(r) for r in records):][:count])
+    first = 0
+    for base, size in enumerate(groups):
+        for k in range(1, size):
+            assert records[first + k] == records[first], f"primitive {base}: records change with the rhw scale"
+        first += size
+
+
+def big_attr(rng):
+    return (rng.randrange(2) << 31) | ((127 + rng.randint(0, 126)) << 23) | rng.getrandbits(23)
+
+
+@cocotb.test()
+async def test_persp_scale_high(dut):
+    """rhw of 2^96 to 2^127 with attributes up to 2^126: no plane word is infinite or NaN."""
+    rng = random.Random(43)
+    prims = []
+    overflows = 0
+    for n in range(60):
+        kind = (0, 1, 1, 2)[n % 4]
+        used = kind + 1
+        rhws = [((127 + rng.randint(96, 127)) << 23) | rng.getrandbits(23) for _ in range(used)]
+        attr_count = rng.randint(1, 8)
+        attrs = [[big_attr(rng) for _ in range(attr_count)] for _ in range(used)]
+        overflows += sum(abs(f32(a) * f32(r)) >= 2.0**128 for r, words in zip(rhws, attrs) for a in words)
+        prims.append(persp_prim(kind, random_ends(rng, used), rhws, attrs, rng.randrange(3),
+                                rng.choice([0, 16, 48])))
+    assert overflows > 0, "no attribute times rhw leaves the binary32 range"
+    bench = await run_stream(dut, 43, prims, ready_pct=60, valid_pct=90)
+    for n, word in enumerate(bench.tokens):
+        if not SETUP_REC.get(word, "present"):
+            continue
+        _, planes = plane_words(word)
+        for p, words in enumerate(planes):
+            assert all((w >> 23) & 0xFF != 0xFF for w in words), f"token {n} plane {p}: {[hex(w) for w in words]}"
