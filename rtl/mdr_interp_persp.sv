@@ -104,6 +104,25 @@ module mdr_interp_persp
     return length;
   endfunction
 
+  // Lanes of a quad whose point lies in the reference vertex's column (x)
+  // or row (y), for each plane's stage 4
+  logic [1:0][Lanes-1:0] on_ref_q [2:6];
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      logic [7:0]        pos;
+      logic signed [5:0] off_x;
+      logic signed [5:0] off_y;
+      pos   = sample_in_q[2'(ctl_q[1].point[lane] - 3'd1)];
+      off_x = (ctl_q[1].point[lane] == 3'd0) ? 6'sd0 : $signed({2'b00, pos[3:0]}) - 6'sd8;
+      off_y = (ctl_q[1].point[lane] == 3'd0) ? 6'sd0 : $signed({2'b00, pos[7:4]}) - 6'sd8;
+      off_x = off_x + (lane[0] ? 6'sd16 : 6'sd0);
+      off_y = off_y + (lane[1] ? 6'sd16 : 6'sd0);
+      on_ref_q[2][0][lane] <= ctl_q[1].quad && ($signed(ref_q[0]) == -RefW'(off_x));
+      on_ref_q[2][1][lane] <= ctl_q[1].quad && ($signed(ref_q[1]) == -RefW'(off_y));
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     ref_q <= {ref_y_i, ref_x_i};
     for (int axis = 0; axis < 2; axis++) begin
@@ -121,6 +140,9 @@ module mdr_interp_persp
     ref_mag_q[4] <= ref_mag_q[3];
     ref_len_q[4] <= ref_len_q[3];
     ref_neg_q[4] <= ref_neg_q[3];
+    for (int stage = 3; stage <= 6; stage++) begin
+      on_ref_q[stage] <= on_ref_q[stage-1];
+    end
     // Each plane reads them with its primitive in its stages 3 and 4
     if (first_probe_i) begin
       sample_in_q <= sample_pos_i;
@@ -155,6 +177,7 @@ module mdr_interp_persp
     .point_s3_i      (ctl_q[3].point),
     .probe_s3_i      (ctl_q[3].first || ctl_q[3].second),
     .first_probe_s4_i(ctl_q[4].first),
+    .on_ref_s4_i     (on_ref_q[4]),
     .nan_o           (rhw_nan),
     .zero_o          (rhw_zero),
     .neg_o           (rhw_neg),
@@ -185,6 +208,7 @@ module mdr_interp_persp
       .point_s3_i      (ctl_q[5].point),
       .probe_s3_i      (ctl_q[5].first || ctl_q[5].second),
       .first_probe_s4_i(ctl_q[6].first),
+      .on_ref_s4_i     (on_ref_q[6]),
       .nan_o           (attr_nan[attr]),
       .zero_o          (attr_zero[attr]),
       .neg_o           (attr_neg[attr]),
@@ -269,7 +293,9 @@ module mdr_interp_persp
   end
 
   // STAGE 7: ATTRIBUTE TIMES RECIPROCAL
-  // Exponents outside binary32 flush to zero or saturate to infinity.
+  // Exponents outside binary32 flush to zero or saturate to the largest
+  // finite value. A vertex value near the top of binary32 can come out of
+  // its probe a little larger, and the clamp range must stay finite.
   logic [Lanes-1:0][MaxAttrs-1:0][31:0] prod_q;
 
   always_ff @(posedge clk_i) begin
@@ -306,8 +332,10 @@ module mdr_interp_persp
           prod_q[lane][attr] <= FpQNaN;
         end else if (attr_zero[attr][lane]) begin
           prod_q[lane][attr] <= {neg, 31'd0};
-        end else if (rcp_inf_out_q[lane] || over) begin
+        end else if (rcp_inf_out_q[lane]) begin
           prod_q[lane][attr] <= {neg, 8'hff, 23'd0};
+        end else if (over) begin
+          prod_q[lane][attr] <= {neg, 8'hfe, 23'h7f_ffff};
         end else if (under) begin
           prod_q[lane][attr] <= {neg, 31'd0};
         end else begin

@@ -38,8 +38,10 @@ module mdr_interp_persp_plane
   // Stage 3: evaluation point per lane (0 centre, 1 + s sample s), vertex probes
   input  logic [Lanes-1:0][2:0]            point_s3_i,
   input  logic                             probe_s3_i,
-  // Stage 4: first probe, whose lane 1 takes the reference vertex
+  // Stage 4: first probe, whose lane 1 takes the reference vertex, and the
+  // lanes of a quad in the reference vertex's column (x) and row (y)
   input  logic                             first_probe_s4_i,
+  input  logic [1:0][Lanes-1:0]            on_ref_s4_i,
 
   // Stage 5: lane values
   output logic                             nan_o,
@@ -92,7 +94,7 @@ module mdr_interp_persp_plane
     end
   end
 
-  // Value at the reference vertex for stages 3 and 4
+  // Value at the reference vertex for stage 3
   logic [23:0] mant_v_q;
   logic [7:0]  exp_v_q;
   logic        neg_v_q;
@@ -165,6 +167,7 @@ module mdr_interp_persp_plane
   logic [3:0][ShiftW-1:0]  shift_q;     // v0, x product, y product, lane offsets
   top_t                    top_s3_q;
   logic                    nan_s3_q;
+  logic [1:0]              flat_s3_q;   // zero gradient, x and y
 
   always_ff @(posedge clk_i) begin
     top_t [3:0] term_top;
@@ -186,28 +189,37 @@ module mdr_interp_persp_plane
     for (int term = 0; term < 4; term++) begin
       shift_q[term] <= shift_sat(top, term_top[term]);
     end
-    top_s3_q <= top;
-    nan_s3_q <= bad_q;
+    top_s3_q  <= top;
+    nan_s3_q  <= bad_q;
+    flat_s3_q <= {exp_q[2] == 8'h00, exp_q[1] == 8'h00};
   end
 
   // STAGE 3: REFERENCE VALUE AND LANE OFFSETS
   logic signed [WinW-1:0]        ref_value_q;
+  logic signed [WinW-1:0]        term_v_q;     // the reference value's own term
   lane_t [Lanes-1:0]             lane_off_q;   // on the window
   top_t                          top_s4_q;
   logic                          nan_s4_q;
+  logic [MantW-1:0]              mant_v_s4_q;  // reference value for the lanes that take it
+  logic [7:0]                    exp_v_s4_q;
+  logic                          neg_v_s4_q;
+  logic                          v0_cut_q;     // the window dropped bits of the reference value
+  logic [1:0]                    flat_s4_q;
 
   always_ff @(posedge clk_i) begin
     logic [Frac-1:0]        term_v;
     logic [Frac-1:0]        term_x;
     logic [Frac-1:0]        term_y;
+    logic signed [WinW-1:0] value;
     logic signed [WinW-1:0] sum;
     term_v = {mant_v_q, (Frac - 24)'(0)} >> shift_q[0];
     term_x = prod_q[0] >> shift_q[1];
     term_y = prod_q[1] >> shift_q[2];
-    sum    = neg_v_q ? -WinW'(term_v) : WinW'(term_v);
-    sum    = prod_neg_q[0] ? sum - WinW'(term_x) : sum + WinW'(term_x);
+    value  = neg_v_q ? -WinW'(term_v) : WinW'(term_v);
+    sum    = prod_neg_q[0] ? value - WinW'(term_x) : value + WinW'(term_x);
     sum    = prod_neg_q[1] ? sum - WinW'(term_y) : sum + WinW'(term_y);
     ref_value_q <= sum;
+    term_v_q    <= value;
     for (int lane = 0; lane < Lanes; lane++) begin
       lane_t sample;
       lane_t offset;
@@ -226,11 +238,26 @@ module mdr_interp_persp_plane
     end
     top_s4_q <= top_s3_q;
     nan_s4_q <= nan_s3_q;
+
+    // The next primitive can load the reference value while this slot is in
+    // stage 4, so the slot carries its own copy.
+    mant_v_s4_q <= mant_v_q[23 -: MantW];
+    exp_v_s4_q  <= exp_v_q;
+    neg_v_s4_q  <= neg_v_q;
+    v0_cut_q    <= shift_q[0] > ShiftW'(Frac - 24);
+    flat_s4_q   <= flat_s3_q;
   end
 
   // STAGE 4: LANE SUMS, ONE NORMALIZATION EACH
   // The one's complement stands in for the magnitude of a negative sum, one
   // unit of the window off.
+  //
+  // Once the window has cut the value at the reference vertex, a lane whose
+  // gradient terms are zero takes that value instead of its truncated part.
+  // The terms are zero where the window's own sum of them is zero, or where
+  // on each axis the offset or the gradient is zero. The second case covers
+  // a lane at the vertex whose smaller gradient lies below the window: its
+  // quad and lane parts are truncated apart and need not cancel.
   function automatic logic [5:0] lzc(input logic [WinW-2:0] value);
     logic [5:0] count;
     logic       found;
@@ -254,20 +281,28 @@ module mdr_interp_persp_plane
       // Bits below the lane mantissa are dropped
       logic [WinW-2:0]        norm;
       // verilator lint_on UNUSEDSIGNAL
+      logic                   grad_zero;
+      logic                   take_v0;
       sum  = ref_value_q + WinW'(lane_off_q[lane]);
       mag  = sum[WinW-2:0] ^ {(WinW-1){sum[WinW-1]}};
       lead = lzc(mag);
       norm = mag << lead;
-      zero_o[lane] <= mag == '0;
-      neg_o[lane]  <= sum[WinW-1];
-      exp_o[lane]  <= top_s4_q + top_t'(1) - top_t'(lead);
-      mant_o[lane] <= norm[WinW-2 -: MantW];
-    end
-    if (first_probe_s4_i) begin
-      zero_o[1] <= exp_v_q == 8'h00;
-      neg_o[1]  <= neg_v_q;
-      exp_o[1]  <= top_t'({1'b0, exp_v_q});
-      mant_o[1] <= mant_v_q[23 -: MantW];
+
+      // The gradient terms cancel where the sum is the reference term alone
+      grad_zero = sum == term_v_q;
+      take_v0   = v0_cut_q && (grad_zero || ((on_ref_s4_i[0][lane] || flat_s4_q[0]) &&
+                                             (on_ref_s4_i[1][lane] || flat_s4_q[1])));
+      if (take_v0 || (first_probe_s4_i && (lane == 1))) begin
+        zero_o[lane] <= exp_v_s4_q == 8'h00;
+        neg_o[lane]  <= neg_v_s4_q;
+        exp_o[lane]  <= top_t'({1'b0, exp_v_s4_q});
+        mant_o[lane] <= mant_v_s4_q;
+      end else begin
+        zero_o[lane] <= mag == '0;
+        neg_o[lane]  <= sum[WinW-1];
+        exp_o[lane]  <= top_s4_q + top_t'(1) - top_t'(lead);
+        mant_o[lane] <= norm[WinW-2 -: MantW];
+      end
     end
     nan_o <= nan_s4_q;
   end

@@ -2,6 +2,7 @@ import math
 import os
 import random
 import sys
+from fractions import Fraction
 
 import cocotb
 from cocotb.triggers import Timer
@@ -10,7 +11,8 @@ sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "interp"))
 
 import fp_model  # noqa: E402
 from interp_stream import (RTOK, TOK_DRAW, TOK_TILE_BEGIN, TOK_TILE_END, Env, Prim,  # noqa: E402
-                           bits_f32, check, make_stream, pack_draw, pack_tile, words)
+                           bits_f32, check, f32_bits, make_stream, pack_draw, pack_tile, words)
+from stream_pack import put  # noqa: E402
 
 BOUND = 2.0 ** -12
 
@@ -616,3 +618,340 @@ async def test_top_cases(dut):
                     dut._log.info(f"case {prim.seq} at ({x}, {y}) attribute {i}: "
                                   f"{bits_f32(values[8 * p + i])!r}, expected {want!r}, {err:.3f} of the bound")
     assert env.checked == 8 + 3 + 4 + 8 + 4
+
+
+# SCALED RECORDS
+# Setup scales the 1/w of a primitive by one power of two that brings the largest into
+# [2^-24, 2^-23). The records below take their planes from exact arithmetic on the scaled
+# vertex values, each word rounded once and flushed below 2^-126 as setup flushes it.
+PERSP_TOP = 103
+FLT_MAX = bits_f32(0x7F7FFFFF)
+
+
+def exact(word):
+    value = fp_model.decode(word)
+    assert value != fp_model.NAN and not (isinstance(value, tuple) and value[0] == "inf")
+    return Fraction(0) if isinstance(value, tuple) else value
+
+
+def scale_words(rhw):
+    """1/w words multiplied by the power of two of setup, flushed below 2^-126."""
+    shift = PERSP_TOP - max((w >> 23) & 0xFF for w in rhw)
+    out = []
+    for w in rhw:
+        biased = ((w >> 23) & 0xFF) + shift
+        out.append(w & 0x807FFFFF | biased << 23 if biased > 0 else 0)
+    return out
+
+
+def plane_words(persp):
+    """Planes of 1/w and of each attribute times 1/w, and how many gradients flushed to zero."""
+    X, Y = persp.X, persp.Y
+    dx1, dy1, dx2, dy2 = X[1] - X[0], Y[1] - Y[0], X[2] - X[0], Y[2] - Y[0]
+    planes, flushed = [], 0
+    for p in range(9):
+        scale = [Fraction(1) if p == 0 else Fraction(persp.a[k][p - 1]) for k in range(3)]
+        q = [exact(fp_model.encode(Fraction(persp.w[k]) * scale[k])) for k in range(3)]
+        d1, d2 = q[1] - q[0], q[2] - q[0]
+        if persp.kind == "tri":
+            grads = ((d1 * dy2 - d2 * dy1) / persp.area2, (d2 * dx1 - d1 * dx2) / persp.area2)
+        elif persp.kind == "line":
+            length = dx1 * dx1 + dy1 * dy1
+            grads = (d1 * dx1 / length, d1 * dy1 / length)
+        else:
+            grads = (Fraction(0), Fraction(0))
+        gx, gy = (fp_model.encode(g) for g in grads)
+        flushed += sum(1 for g, word in zip(grads, (gx, gy)) if g != 0 and not word & 0x7F800000)
+        planes.append((fp_model.encode(q[persp.ref]), gx, gy))
+    return planes, flushed
+
+
+def ranges_rule(X, Y, rhw):
+    """The specification's rule for a triangle record with its range."""
+    area2 = (X[1] - X[0]) * (Y[2] - Y[0]) - (X[2] - X[0]) * (Y[1] - Y[0])
+    exps = sorted((f32_bits(w) >> 23) & 0xFF for w in rhw)
+    size = (max(X) - min(X)).bit_length() + (max(Y) - min(Y)).bit_length() - abs(area2).bit_length()
+    return size + exps[2] - exps[1] >= 6
+
+
+def use_planes(prim, planes, ranges):
+    """Puts the plane words and the range flag into the record of a primitive."""
+    persp = prim.persp
+    persp.planes = [tuple(bits_f32(w) for w in plane) for plane in planes]
+    persp.ranges = ranges
+    nplanes = prim.nattr + 1
+    bits, width = persp.plane_bits(nplanes), 96 * nplanes
+    if ranges:
+        bits |= persp.range_bits(prim.nattr) << width
+        width += 64 * prim.nattr
+    prim.beats = prim.beats[:1] + words(bits, (width + 127) // 128, 128)
+    prim.ranges = int(ranges)
+    prim.hdr = prim.hdr & ~(1 << 3 | 0xF << 9) | put(int(ranges), 3, 1) | put(2 + len(prim.beats), 9, 4)
+
+
+def scaled_stream(rnd, prims, msaa4=1, centroid=0, band=48, margin=0.1):
+    """Scaled records and the quads near each primitive in every tile its box meets.
+
+    prims holds (kind, X, Y, rhw words, attributes), the 1/w already scaled."""
+    toks, beats, expect = [], [], []
+    stats = dict(records=0, ranges=0, flushed=0)
+    for n, (kind, X, Y, rhw, attrs) in enumerate(prims):
+        draw = pack_draw(msaa4=msaa4, centroid=centroid, shade_ext=1, sample_pos=rnd.getrandbits(32))
+        verts = 3 if kind == "tri" else 2 if kind == "line" else 1
+        X3, Y3 = (list(X) + list(X[:1]) * 2)[:3], (list(Y) + list(Y[:1]) * 2)[:3]
+        rhw3 = [bits_f32(w) for w in (list(rhw) + list(rhw[:1]) * 2)[:3]]
+        attrs3 = [list(a) for a in (list(attrs) + list(attrs[:1]) * 2)[:3]]
+        ranges = kind == "tri" and ranges_rule(X3, Y3, rhw3)
+        lo = [max(0, min(X3) // 512 - 1), max(0, min(Y3) // 512 - 1)]
+        hi = [min(127, max(X3) // 512 + 1), min(127, max(Y3) // 512 + 1)]
+        for ty in range(lo[1], hi[1] + 1):
+            for tx in range(lo[0], hi[0] + 1):
+                txy = (tx, ty)
+                prim = Prim(rnd, txy, draw, ext=1, kind=0 if kind == "tri" else 1, nattr=len(attrs[0]),
+                            persp_kind=kind, verts=(X3, Y3), values=(rhw3, attrs3), seq=n)
+                planes, flushed = plane_words(prim.persp)
+                use_planes(prim, planes, ranges)
+                quads = []
+                for qy in range(16):
+                    for qx in range(16):
+                        cx, cy = 512 * tx + 32 * qx + 16, 512 * ty + 32 * qy + 16
+                        if kind == "point":
+                            close = max(abs(cx - X3[0]), abs(cy - Y3[0])) <= 64
+                        else:
+                            close = prim.persp.near(cx, cy, margin)
+                            if kind == "line":
+                                close = close and line_distance(X3, Y3, cx, cy) < band
+                        if close:
+                            quads.append((qx, qy))
+                if not quads:
+                    continue
+                stats["records"] += 1
+                stats["ranges"] += int(ranges)
+                stats["flushed"] += flushed
+                tile = pack_tile(tx, ty, n % 2)
+                toks += [RTOK.pack(kind=TOK_TILE_BEGIN, data=tile), RTOK.pack(kind=TOK_DRAW, data=draw),
+                         prim.token()]
+                expect += [("tok", TOK_TILE_BEGIN, tile), ("tok", TOK_DRAW, draw), ("tok", 2, prim.info())]
+                beats += [(b, i == len(prim.beats) - 1) for i, b in enumerate(prim.beats)]
+                for qx, qy in quads:
+                    cov = 0xFFFF if not (msaa4 and centroid) else rnd.choice([0xFFFF, rnd.getrandbits(16)])
+                    toks.append(prim.quad(qx, qy, cov))
+                    expect.append(("quad", prim, qx, qy, cov))
+                toks.append(RTOK.pack(kind=TOK_TILE_END, data=tile))
+                expect.append(("tok", TOK_TILE_END, tile))
+    assert len(prims) == 0 or stats["records"] > 0
+    return toks, beats, expect, stats
+
+
+def check_range(dut, env, expect):
+    """Every covered value, near the primitive or not, is finite and within the vertex range:
+    exactly so with the range in the record, and within the bound of it with the probes."""
+    quads = [e for e in expect if e[0] == "quad"]
+    assert len(env.attr) == len(quads), f"{len(env.attr)} attribute entries, {len(quads)} expected"
+    bad = checked = 0
+    for (_, prim, qx, qy, cov), got in zip(quads, env.attr):
+        values = words(got, 32, 32)
+        for p in range(4):
+            if not (cov >> 4 * p) & 0xF:
+                continue
+            for i in range(prim.nattr):
+                vertex = [prim.persp.a[k][i] for k in range(prim.persp.verts)]
+                slack = 0.0 if prim.ranges else BOUND * max(1.0, max(abs(v) for v in vertex))
+                word = values[8 * p + i]
+                value = bits_f32(word)
+                checked += 1
+                if (word >> 23) & 0xFF == 0xFF or not min(vertex) - slack <= value <= max(vertex) + slack:
+                    bad += 1
+                    if bad < 5:
+                        x, y = prim.eval_point(qx, qy, cov, p)
+                        dut._log.error(f"primitive {prim.seq} at ({x}, {y}) attribute {i}: {value!r} "
+                                       f"outside {min(vertex)!r} to {max(vertex)!r}")
+    dut._log.info(f"{checked} values against the vertex range")
+    assert bad == 0, f"{bad} values outside the vertex range"
+    return checked
+
+
+async def run_scaled(dut, seed, prims, tolerance=True, min_checked=1000, min_flushed=0, **stream_args):
+    rnd = random.Random(seed)
+    toks, beats, expect, stats = scaled_stream(rnd, prims, **stream_args)
+    dut._log.info(f"{stats['records']} records, {stats['ranges']} with the range, "
+                  f"{stats['flushed']} gradients flushed to zero")
+    assert stats["flushed"] >= min_flushed
+    env = Env(dut, seed)
+    await env.start()
+    await env.run(toks, beats, limit=400000)
+    if tolerance:
+        check(dut, env, expect, margin=stream_args.get("margin", 0.1))
+        assert env.checked >= min_checked
+    else:
+        assert len(env.out) == len(expect)
+    assert check_range(dut, env, expect) >= min_checked
+
+
+def fair_triangle(rnd, centre=False, size=(60, 600)):
+    """A triangle whose area is at least a quarter of its box, vertices at pixel centres or anywhere."""
+    while True:
+        x0, y0 = rnd.randrange(1024, 2560), rnd.randrange(1024, 2560)
+        extent = rnd.randint(*size)
+        X = [x0] + [x0 + rnd.randint(-extent, extent) for _ in range(2)]
+        Y = [y0] + [y0 + rnd.randint(-extent, extent) for _ in range(2)]
+        if centre:
+            X = [16 * (x // 16) + 8 for x in X]
+            Y = [16 * (y // 16) + 8 for y in Y]
+        area2 = (X[1] - X[0]) * (Y[2] - Y[0]) - (X[2] - X[0]) * (Y[1] - Y[0])
+        if area2 > 0 and 4 * area2 >= (max(X) - min(X)) * (max(Y) - min(Y)) > 0:
+            return X, Y
+
+
+def attribute_sets(rnd, count, verts):
+    """Attributes of every magnitude from 2^-60 to 2^126, one magnitude per attribute."""
+    mags = [rnd.choice([1.0, 2.0 ** -60, 2.0 ** 30, 2.0 ** 60, 2.0 ** 126]) for _ in range(count)]
+    return [[rnd.uniform(-m, m) for m in mags] for _ in range(verts)]
+
+
+# Primitives whose planes flushed before setup scaled them: a triangle with 1/w near 2^-112,
+# and lines near 2^-121 and from 2^-126
+FLUSHED_TRI = dict(X=(994, 476, -88), Y=(412, 959, 600), rhw=(1.94652704e-34, 2.87196527e-34, 2.36949608e-34),
+                   attrs=((0.762375712,), (0.389383644,), (0.077174753,)))
+FLUSHED_LINES = [
+    dict(X=(308, 462), Y=(699, 145), rhw=(3.76158192e-37, 7.14700556e-37), attrs=((0.1, 0.5), (0.9, -2.0))),
+    dict(X=(382, 267), Y=(455, 414), rhw=(1.17549435e-38, 2.23343924e-38), attrs=((0.1, 0.5), (0.9, -2.0))),
+]
+
+
+@cocotb.test()
+async def test_scaled_fair(dut):
+    """Scaled records of fair triangles, lines and points, with attributes up to 2^126."""
+    rnd = random.Random(50)
+    prims = []
+    for case in [FLUSHED_TRI] + FLUSHED_LINES:
+        kind = "tri" if len(case["X"]) == 3 else "line"
+        rhw = scale_words([f32_bits(w) for w in case["rhw"]])
+        prims.append((kind, case["X"], case["Y"], rhw, case["attrs"]))
+    # Unscaled 1/w of 2^96 to 2^111 with an attribute of up to 2^30 overflowed
+    for n in range(6):
+        X, Y = fair_triangle(rnd)
+        rhw = scale_words([f32_bits(word_with_exponent(rnd, rnd.randint(223, 238))) for _ in range(3)])
+        attrs = [[rnd.uniform(-2.0 ** 30, 2.0 ** 30), rnd.uniform(-1, 1)] for _ in range(3)]
+        prims.append(("tri", X, Y, rhw, attrs))
+    for n in range(12):
+        X, Y = fair_triangle(rnd, centre=n % 2 == 1)
+        rhw = [f32_bits(word_with_exponent(rnd, rnd.choice([PERSP_TOP, PERSP_TOP - 1]))) for _ in range(3)]
+        rhw[n % 3] = f32_bits(word_with_exponent(rnd, PERSP_TOP))
+        prims.append(("tri", X, Y, rhw, attribute_sets(rnd, 1 + n % 8, 3)))
+    for n in range(8):
+        x0, y0 = rnd.randrange(1024, 2560), rnd.randrange(1024, 2560)
+        length, angle = rnd.choice([100, 400, 900]), 2 * math.pi * rnd.random()
+        X = [x0, x0 + round(length * math.cos(angle))]
+        Y = [y0, y0 + round(length * math.sin(angle))]
+        rhw = [f32_bits(word_with_exponent(rnd, PERSP_TOP)), f32_bits(word_with_exponent(rnd, PERSP_TOP - 1))]
+        rnd.shuffle(rhw)
+        prims.append(("line", X, Y, rhw, attribute_sets(rnd, 1 + n % 8, 2)))
+    for n in range(4):
+        X, Y = [rnd.randrange(1024, 2560)], [rnd.randrange(1024, 2560)]
+        prims.append(("point", X, Y, [f32_bits(word_with_exponent(rnd, PERSP_TOP))], attribute_sets(rnd, 8, 1)))
+    await run_scaled(dut, 50, prims, msaa4=1, centroid=1, min_checked=20000)
+
+
+def spread_prims(rnd, count, low=(27, 90)):
+    """Fair triangles with one 1/w between 2^-100 and 2^-37 and two in [2^-27, 2^-23), and lines
+    with one end as low: horizontal, vertical, diagonal, at slopes of 2 and 1/2 and at 5:3. Half
+    of them have their vertices at pixel centres."""
+    prims = []
+    for n in range(count):
+        centre = n % 2 == 1
+        X, Y = fair_triangle(rnd, centre=centre)
+        rhw = [word_with_exponent(rnd, PERSP_TOP), word_with_exponent(rnd, rnd.randint(PERSP_TOP - 3, PERSP_TOP)),
+               word_with_exponent(rnd, rnd.randint(*low))]
+        small = n % 3
+        rhw[2], rhw[small] = rhw[small], rhw[2]
+        prims.append(("tri", X, Y, [f32_bits(w) for w in rhw], attribute_sets(rnd, 1 + n % 8, 3)))
+    for n in range(count):
+        x0, y0 = 16 * rnd.randrange(64, 160) + 8, 16 * rnd.randrange(64, 160) + 8
+        if n % 2:
+            x0, y0 = x0 + rnd.randrange(16), y0 + rnd.randrange(16)
+        run = 16 * rnd.choice([5, 20, 50])
+        dx, dy = [(1, 0), (0, 1), (1, 1), (1, -1), (2, 1), (1, 2), (-2, 1), (3, 5)][n % 8]
+        sign = rnd.choice([1, -1])
+        X, Y = [x0, x0 + sign * dx * run], [y0, y0 + sign * dy * run]
+        rhw = [f32_bits(word_with_exponent(rnd, rnd.randint(*low))), f32_bits(word_with_exponent(rnd, PERSP_TOP))]
+        if n % 3 == 0:
+            rhw.reverse()
+        prims.append(("line", X, Y, rhw, attribute_sets(rnd, 1 + n % 4, 2)))
+    return prims
+
+
+@cocotb.test()
+async def test_scaled_spread(dut):
+    """One 1/w down to 2^-100 against the largest at 2^-24, pixels at and around the reference vertex."""
+    rnd = random.Random(51)
+    await run_scaled(dut, 51, spread_prims(rnd, 24), msaa4=1, centroid=0, band=64, margin=0.05,
+                     min_checked=30000)
+
+
+@cocotb.test()
+async def test_scaled_spread_centroid(dut):
+    """The same spread at the centroid of partly covered 4x pixels, so lanes meet the vertex at its samples."""
+    rnd = random.Random(52)
+    await run_scaled(dut, 52, spread_prims(rnd, 16, low=(27, 60)), msaa4=1, centroid=1, band=64, margin=0.05,
+                     min_checked=15000)
+
+
+@cocotb.test()
+async def test_scaled_two_small(dut):
+    """Two 1/w of 2^-100 to 2^-39, within 2^8 of each other, against one at 2^-24: a second small 1/w,
+    where only the vertex range holds."""
+    rnd = random.Random(53)
+    prims = []
+    for n in range(16):
+        X, Y = fair_triangle(rnd, centre=n % 2 == 1)
+        low = rnd.randint(27, 80)
+        rhw = [word_with_exponent(rnd, PERSP_TOP), word_with_exponent(rnd, low + rnd.randint(0, 8)),
+               word_with_exponent(rnd, low)]
+        rnd.shuffle(rhw)
+        prims.append(("tri", X, Y, [f32_bits(w) for w in rhw], attribute_sets(rnd, 1 + n % 8, 3)))
+    await run_scaled(dut, 53, prims, tolerance=False, margin=0.3, min_checked=20000)
+
+
+def flat_prims(rnd, count):
+    """Equal 1/w on every vertex, so the 1/w plane is flat, with attributes whose planes are flat
+    or whose gradients fall below 2^-126: equal, below 2^-100, or near 2^-76 and a few units in
+    the last place apart."""
+    prims = []
+    for n in range(count):
+        X, Y = fair_triangle(rnd, centre=n % 2 == 1, size=(200, 900))
+        rhw = f32_bits(word_with_exponent(rnd, PERSP_TOP))
+        base = [rnd.choice([1.0, -1.0]) * 2.0 ** rnd.randint(-80, -72) for _ in range(4)]
+        attrs = []
+        for k in range(3):
+            attrs.append([rnd.uniform(-4, 4) if k == 0 else None,
+                          rnd.uniform(-2.0 ** -100, 2.0 ** -100)] +
+                         [b * (1 + rnd.randint(-3, 3) * 2.0 ** -23) for b in base])
+        attrs[1][0] = attrs[2][0] = attrs[0][0]
+        kind = "tri" if n % 4 else "line"
+        verts = 3 if kind == "tri" else 2
+        prims.append((kind, X[:verts], Y[:verts], [rhw] * verts, attrs[:verts]))
+    return prims
+
+
+@cocotb.test()
+async def test_scaled_flat(dut):
+    """Flat planes of equal 1/w at 2^-24, with attribute gradients below 2^-126 that setup flushes to zero."""
+    rnd = random.Random(54)
+    await run_scaled(dut, 54, flat_prims(rnd, 16), msaa4=1, centroid=1, min_checked=20000, min_flushed=40)
+
+
+@cocotb.test()
+async def test_scaled_top_binade(dut):
+    """Attributes at the top of binary32, up to the largest finite value, with and without the range."""
+    rnd = random.Random(55)
+    prims = []
+    for n in range(18):
+        X, Y = fair_triangle(rnd, centre=n % 2 == 1)
+        rhw = [word_with_exponent(rnd, PERSP_TOP), word_with_exponent(rnd, rnd.randint(PERSP_TOP - 3, PERSP_TOP)),
+               word_with_exponent(rnd, rnd.randint(PERSP_TOP - 9, PERSP_TOP) if n % 2 else 60)]
+        attrs = [[FLT_MAX, -FLT_MAX, bits_f32(0x7F7F0000 | rnd.getrandbits(16)), rnd.uniform(-FLT_MAX, FLT_MAX)]
+                 for _ in range(3)]
+        attrs[n % 3][2] = bits_f32(0x7F000000)
+        prims.append(("tri", X, Y, [f32_bits(w) for w in rhw], attrs))
+    await run_scaled(dut, 55, prims, margin=0.05, min_checked=10000)
