@@ -754,3 +754,212 @@ class test_persp_long_sliver_limit(ClampTest):
                    if where else "no covered pixel")
         env.figure("plane_error", planes, "tolerances", 1.0,
                    "binary32 planes rounded once from the exact planes and evaluated exactly, same pixels")
+
+
+# 18. 1/W AT THE BOTTOM OF THE NORMAL RANGE, TRIANGLES
+
+def fair_rhw(rng, biased, count=3):
+    """count binary32 1/w within a factor of two of each other, the smallest in the binade of the biased
+    exponent and at its low end for a third of the calls."""
+    low = binade(rng, biased, "low" if rng.random() < 1 / 3 else None)
+    return [f32(low * rng.uniform(1.0, 2.0 - 2.0 ** -20)) if k else low for k in range(count)]
+
+
+def product_scale(values, rhw_max):
+    """The power of two, at most 1, that keeps every |a| * rhw_max below 2^127."""
+    top = max([abs(a) for a in values] + [1.0])
+    return 2.0 ** min(0, math.floor(math.log2(2.0 ** 127 / (top * rhw_max))))
+
+
+class PerspSweepTest(PerspTest):
+    """Lists how many covered pixel values of each primitive miss the bound, beside the cases of PerspTest."""
+
+    def describe(self, env):
+        super().describe(env)
+        if not env.model or not env.model.passes:
+            return
+        misses = {}
+        for msg in env.quads.errors:
+            m = ERROR_LINE.search(msg)
+            if m:
+                misses[int(m.group(1))] = misses.get(int(m.group(1)), 0) + 1
+        total = len(env.model.passes[-1]["records"])
+        listed = ", ".join(f"{seq}: {count}" for seq, count in sorted(misses.items()))
+        env.log.info(f"{len(misses)} of {total} primitives miss the bound (seq: values) {listed}")
+
+
+@pyuvm.test()
+class test_persp_low_rhw_tris(PerspSweepTest):
+    # Triangles whose 1/w lie within a factor of two of each other in every binade from 2^-126 to 2^-100,
+    # where q_i = a_i * rhw, its differences and the gradients of both planes fall below the normal range
+    # at the scale of the vertices' 1/w. First a triangle in 4x with centroid whose pixel (27, 31) takes
+    # sample 0 at (5, 13), and one whose exact rhw d/dX (6.27e-39) and q d/dY (1.11e-38) are subnormal at
+    # 2^-116, also drawn at 2^-118 and 2^-120. Then 1 to 8 attributes in 1x and 4x with centroid, and the
+    # same triangles again with their 1/w scaled into 2^100 to 2^127 and their attributes by a power of two
+    # that keeps every product a_i * rhw below 2^127.
+    def make_scene(self):
+        sc = one_pass(64, 64, clear_color=0xFF000000)
+        sc.set_state(DrawState(shade_ext=1, attr_count=1, msaa4=1, centroid=1,
+                               sample_pos=((5, 13), (11, 3), (1, 7), (15, 9))))
+        points = ((994, 412), (476, 959), (-88, 600))
+        rhw = (1.94652704e-34, 2.87196527e-34, 2.36949608e-34)
+        values = (0.762375712, 0.389383644, 0.077174753)
+        sc.draw(TOPO_TRIS, [Vtx(0, 0, raw_xy=(16 * x, 16 * y), rhw=f32(w), attrs=(f32(a),))
+                            for (x, y), w, a in zip(points, rhw, values)])
+
+        points = ((32, 48), (448, 80), (160, 464))
+        values = (0.1, 0.9, 0.5)
+        for st in states(1):
+            sc.set_state(st)
+            sc.draw(TOPO_TRIS, [Vtx(0, 0, raw_xy=(16 * x, 16 * y), rhw=f32(m * 2.0 ** e), attrs=(f32(a),))
+                                for e in (-116, -118, -120)
+                                for (x, y), m, a in zip(points, (1.25, 1.5, 1.75), values)])
+
+        rng = random.Random(3118)
+        draws = []
+        for n in range(1, 9):
+            for st in states(n):
+                tris = []
+                for _ in range(2):
+                    pts = triangle_at(rng, 64, 64, 8, 28)
+                    rhw = fair_rhw(rng, 1 + (len(draws) * 2 + len(tris)) % 27)
+                    rng.shuffle(rhw)
+                    tris.append([(x, y, w, attributes(rng, n)) for (x, y), w in zip(pts, rhw)])
+                draws.append((st, tris))
+                sc.set_state(st)
+                sc.draw(TOPO_TRIS, [Vtx(x, y, rhw=w, attrs=a) for t in tris for x, y, w, a in t])
+
+        # the same triangles with the largest 1/w in a binade from 2^100 to 2^126
+        for st, tris in draws:
+            sc.set_state(st)
+            verts = []
+            for t in tris:
+                top = max(w for _, _, w, _ in t)
+                shift = rng.randrange(100, 127) - (exponent(top) - 127)
+                scales = [product_scale([values[i] for *_, values in t], math.ldexp(top, shift))
+                          for i in range(st.attr_count)]
+                verts += [Vtx(x, y, rhw=f32(math.ldexp(w, shift)),
+                              attrs=tuple(a * c for a, c in zip(values, scales))) for x, y, w, values in t]
+            sc.draw(TOPO_TRIS, verts)
+        return close(sc)
+
+
+# 19. 1/W AT BOTH ENDS OF THE BINARY32 RANGE, LINES AND POINTS
+
+def line_ends(rng, width, height):
+    """Two ends in pixels of a line 12 to 50 pixels long through the target."""
+    angle = rng.uniform(0, 2 * math.pi)
+    length = rng.uniform(12, 50)
+    cx, cy = rng.uniform(8, width - 8), rng.uniform(8, height - 8)
+    dx, dy = math.cos(angle) * length / 2, math.sin(angle) * length / 2
+    return (cx - dx, cy - dy), (cx + dx, cy + dy)
+
+
+def top_rhw(rng, biased, count):
+    """count binary32 1/w within a factor of two of each other, the largest in the binade of the biased
+    exponent and at its high end for a third of the calls."""
+    high = binade(rng, biased, "high" if rng.random() < 1 / 3 else None)
+    return [f32(high / rng.uniform(1.0, 2.0 - 2.0 ** -20)) if k else high for k in range(count)]
+
+
+def scaled_vertices(rng, pts, rhw, n):
+    """Vertices with attributes scaled by a power of two, one for each attribute, so that every a_i * rhw
+    stays below 2^127."""
+    values = [attributes(rng, n) for _ in pts]
+    scales = [product_scale([v[i] for v in values], max(rhw)) for i in range(n)]
+    return [Vtx(x, y, rhw=w, attrs=tuple(a * c for a, c in zip(v, scales)))
+            for (x, y), w, v in zip(pts, rhw, values)]
+
+
+@pyuvm.test()
+class test_persp_low_rhw_lines(PerspSweepTest):
+    # Lines whose ends' 1/w lie within a factor of two of each other near 2^-126, where q_i and the
+    # gradients along the line fall below the normal range at the scale of the ends' 1/w, and near 2^127
+    # with attributes small enough that every a_i * rhw stays below 2^127. First two wide lines of half
+    # width one subpixel with attribute 0 at 0.1 and 0.9, the second with 1/w of exactly 2^-126 at its
+    # first end, and the same lines 3 pixels wide. Then aliased, wide (line_width 0 and 48) and
+    # anti-aliased lines of four attributes in 1x and 4x with centroid, and points of either 1/w.
+    def make_scene(self):
+        sc = one_pass(64, 64, clear_color=0xFF000000)
+        lines = (((308, 699), (462, 145), 3.76158192e-37, 7.14700556e-37),
+                 ((382, 455), (267, 414), 2.0 ** -126, 2.23343924e-38))
+        for width in (0, 48):
+            sc.set_state(DrawState(shade_ext=1, attr_count=2, line_mode=1, line_width=width))
+            verts = []
+            for first, second, w0, w1 in lines:
+                verts += [Vtx(0, 0, raw_xy=(16 * first[0], 16 * first[1]), rhw=f32(w0), attrs=(f32(0.1), -2.5)),
+                          Vtx(0, 0, raw_xy=(16 * second[0], 16 * second[1]), rhw=f32(w1), attrs=(f32(0.9), 40.0))]
+            sc.draw(TOPO_LINES, verts)
+
+        rng = random.Random(3119)
+        for mode, width in ((0, 16), (1, 0), (1, 48), (2, 24)):
+            for st in states(4, line_mode=mode, line_width=width):
+                sc.set_state(st)
+                verts = []
+                for k in range(7):
+                    rhw = fair_rhw(rng, rng.randrange(1, 5), 2) if k < 4 else top_rhw(rng, rng.randrange(250, 255), 2)
+                    if k % 2:
+                        rhw.reverse()
+                    verts += scaled_vertices(rng, line_ends(rng, 64, 64), rhw, 4)
+                sc.draw(TOPO_LINES, verts)
+
+        for st in states(4, point_size=40):
+            sc.set_state(st)
+            verts = []
+            for k in range(8):
+                rhw = fair_rhw(rng, rng.randrange(1, 3), 1) if k % 2 else top_rhw(rng, rng.randrange(250, 255), 1)
+                verts += scaled_vertices(rng, [(rng.uniform(2, 62), rng.uniform(2, 62))], rhw, 4)
+            sc.draw(TOPO_POINTS, verts)
+        return close(sc)
+
+
+# 20. PRODUCTS a_i * rhw PAST THE BINARY32 RANGE
+
+def large_attributes(rng, n, rhw_min, count):
+    """Attribute values of count vertices. Each attribute takes a largest magnitude 2^t and its vertices
+    random signs and 1/4 to 1 of it, with t from 20 to 30 for attribute 0 and, for the others, from where
+    2^t * rhw_min reaches 2^128 up to 100. Every fourth attribute lies in [0, 1] instead."""
+    least = 128 - math.floor(math.log2(rhw_min))
+    columns = []
+    for i in range(n):
+        if i % 4 == 3:
+            columns.append([rng.uniform(0, 1) for _ in range(count)])
+            continue
+        top = rng.uniform(20, 30) if i == 0 else rng.uniform(min(least, 99), 100)
+        columns.append([rng.choice((-1, 1)) * 2.0 ** top * rng.uniform(0.25, 1) for _ in range(count)])
+    return [tuple(f32(c[k]) for c in columns) for k in range(count)]
+
+
+@pyuvm.test()
+class test_persp_high_products(PerspSweepTest):
+    # Triangles and lines whose 1/w lie within a factor of two of each other from 2^96 to 2^127, with
+    # attribute 0 up to 2^30 and the others up to 2^100, so that a_i * rhw passes 2^128 at one vertex or
+    # more, while the exact values stay finite. Two, four and eight attributes, in 1x and in 4x with
+    # centroid, then aliased, wide and anti-aliased lines of two and four attributes.
+    def make_scene(self):
+        sc = one_pass(64, 64, clear_color=0xFF000000)
+        rng = random.Random(3120)
+        for n in (2, 4, 8):
+            for st in states(n):
+                sc.set_state(st)
+                verts = []
+                for k in range(6):
+                    pts = triangle_at(rng, 64, 64, 8, 28)
+                    rhw = top_rhw(rng, rng.randrange(224, 255) if k % 2 else rng.randrange(224, 239), 3)
+                    rng.shuffle(rhw)
+                    values = large_attributes(rng, n, min(rhw), 3)
+                    verts += [Vtx(x, y, rhw=w, attrs=a) for (x, y), w, a in zip(pts, rhw, values)]
+                sc.draw(TOPO_TRIS, verts)
+
+        for mode, width in ((0, 16), (1, 0), (1, 48), (2, 24)):
+            for n in (2, 4):
+                sc.set_state(DrawState(shade_ext=1, attr_count=n, line_mode=mode, line_width=width))
+                verts = []
+                for k in range(4):
+                    rhw = top_rhw(rng, rng.randrange(224, 255), 2)
+                    if k % 2:
+                        rhw.reverse()
+                    values = large_attributes(rng, n, min(rhw), 2)
+                    verts += [Vtx(x, y, rhw=w, attrs=a) for (x, y), w, a in zip(line_ends(rng, 64, 64), rhw, values)]
+                sc.draw(TOPO_LINES, verts)
+        return close(sc)
