@@ -1,7 +1,6 @@
 // Triangle setup: snap, cull, bounding box and planes into setup records.
 module mdr_tri_setup
   import mdr_pkg::*;
-  import mdr_fp_pkg::*;
 #(
   // verilator lint_off UNUSEDPARAM
   // The configuration sets no size here; the port is kept uniform with the other units
@@ -233,7 +232,7 @@ module mdr_tri_setup
       attr_count_q   <= (prim_i.state.attr_count > 4'(MaxAttrs)) ? 4'(MaxAttrs) :
                         prim_i.state.attr_count;
       spread_q       <= rhw_in.spread;
-      persp_shift_q  <= fp_persp_shift(rhw_in.high, rhw_in.low);
+      persp_shift_q  <= mdr_fp_pkg::fp_persp_shift(rhw_in.high, rhw_in.low);
       draw_idx_q     <= prim_i.draw_idx;
     end
   end
