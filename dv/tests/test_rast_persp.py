@@ -963,3 +963,138 @@ class test_persp_high_products(PerspSweepTest):
                     verts += [Vtx(x, y, rhw=w, attrs=a) for (x, y), w, a in zip(line_ends(rng, 64, 64), rhw, values)]
                 sc.draw(TOPO_LINES, verts)
         return close(sc)
+
+
+# 21. ONE 1/W FAR BELOW THE OTHERS, EVALUATED ON THE REFERENCE VERTEX
+
+# sample positions with one sample on the pixel centre, as sample 2 and as sample 1
+CENTRE_THIRD = ((2, 3), (13, 2), (8, 8), (5, 14))
+CENTRE_SECOND = ((12, 12), (8, 8), (3, 10), (10, 2))
+LINE_STEPS = ((1, 0), (0, 1), (1, 1), (1, 2), (2, 1))
+
+
+def pixel_centre(px, py):
+    """Raw position in 1/256 pixel of the centre of pixel (px, py), which snaps to (16*px + 8, 16*py + 8)."""
+    return 256 * px + 128, 256 * py + 128
+
+
+def far_rhw(rng, count):
+    """count binary32 1/w: the first 2^30 to 2^90 below the smallest of the others, which lie within a factor
+    of two of each other anywhere in the normal range, with the largest near 2^128 or the first near 2^-126
+    for a quarter of the calls each."""
+    ratio = rng.uniform(30.01, 89.99)
+    pick = rng.random()
+    if pick < 1 / 4:
+        top = rng.uniform(127.5, 127.99)
+    elif pick < 1 / 2:
+        top = rng.uniform(-125 + ratio, -124.5 + ratio)
+    else:
+        top = rng.uniform(-125 + ratio, 127.99)
+    high = f32(2.0 ** top)
+    others = [high] + [f32(high / rng.uniform(1.0, 2.0 - 2.0 ** -20)) for _ in range(count - 2)]
+    rng.shuffle(others)
+    small = f32(min(others) / 2.0 ** ratio)
+    assert small >= 2.0 ** -126 and 2.0 ** 30 <= min(others) / small <= 2.0 ** 90
+    return [small] + others
+
+
+def tri_covers(pts, x, y):
+    """Whether a triangle of snapped vertices covers the sample (x, y) under the edge rule."""
+    a, b, c = pts
+    if (b[0] - a[0]) * (c[1] - a[1]) - (c[0] - a[0]) * (b[1] - a[1]) < 0:
+        b, c = c, b
+    for (xa, ya), (xb, yb) in ((a, b), (b, c), (c, a)):
+        ea, eb = ya - yb, xb - xa
+        e = ea * (x - xa) + eb * (y - ya)
+        if e < 0 or e == 0 and not (ea > 0 or ea == 0 and eb > 0):
+            return False
+    return True
+
+
+def evaluated_at(st, pts, px, py):
+    """The subpixel point where a draw of st evaluates the attributes of pixel (px, py) of a triangle of snapped
+    vertices, or None when no sample of the pixel is covered."""
+    positions = st.sample_pos if st.msaa4 else st.sample_pos[:1]
+    covered = [tri_covers(pts, 16 * px + sx, 16 * py + sy) for sx, sy in positions]
+    if not any(covered):
+        return None
+    if st.msaa4 and st.centroid and not all(covered):
+        sx, sy = positions[covered.index(True)]
+        return 16 * px + sx, 16 * py + sy
+    return 16 * px + 8, 16 * py + 8
+
+
+def fair_triangle(rng, st, ref):
+    """Three pixels of a triangle 8 to 40 pixels across on a 64x64 target, with no angle much below 20
+    degrees, whose vertex ref is where st evaluates the pixel that holds it."""
+    while True:
+        pixels = [(rng.randrange(64), rng.randrange(64)) for _ in range(3)]
+        (x0, y0), (x1, y1), (x2, y2) = pixels
+        area2 = abs((x1 - x0) * (y2 - y0) - (x2 - x0) * (y1 - y0))
+        longest = max((xa - xb) ** 2 + (ya - yb) ** 2 for (xa, ya), (xb, yb) in zip(pixels, pixels[1:] + pixels[:1]))
+        if not 64 <= longest <= 1600 or area2 < 0.3 * longest:
+            continue
+        snapped = [(16 * x + 8, 16 * y + 8) for x, y in pixels]
+        if evaluated_at(st, snapped, *pixels[ref]) == snapped[ref]:
+            return pixels
+
+
+def axis_line(rng, step):
+    """Two pixels of a line along step with random signs, 6 to 30 pixels along its major axis, on a 64x64
+    target."""
+    major = max(step)
+    while True:
+        sx, sy = rng.choice((-1, 1)), rng.choice((-1, 1))
+        k = rng.randint(-(-6 // major), 30 // major)
+        x0, y0 = rng.randrange(64), rng.randrange(64)
+        x1, y1 = x0 + sx * step[0] * k, y0 + sy * step[1] * k
+        if 0 <= x1 < 64 and 0 <= y1 < 64:
+            return (x0, y0), (x1, y1)
+
+
+@pyuvm.test()
+class test_persp_vertex_small_rhw(PerspSweepTest):
+    # Fair triangles on pixel centres whose reference vertex has a 1/w 2^30 to 2^90 below the two others, so
+    # that the gradient terms of both planes lie far above the value at the reference. Every triangle is
+    # chosen so that the pixel holding its reference vertex is evaluated exactly on it: at the centre in 1x
+    # and in 4x without centroid, and on a sample at the centre in 4x with centroid. One to eight
+    # attributes. Then aliased and wide lines (line_width 0 and 96) horizontal, vertical, diagonal and at
+    # slopes 2 and 1/2 from such a 1/w on a pixel centre, in 1x and 4x with centroid, whose first pixel and,
+    # on wide lines, the cap pixels across the first end are evaluated where the gradient terms sum to zero.
+    # Two lines of every ten have the small 1/w at the second end instead.
+    def make_scene(self):
+        sc = one_pass(64, 64, clear_color=0xFF000000)
+        rng = random.Random(3121)
+        for n in range(1, 9):
+            st = (DrawState(shade_ext=1, attr_count=n),
+                  DrawState(shade_ext=1, attr_count=n, msaa4=1, centroid=1, sample_pos=POS4),
+                  DrawState(shade_ext=1, attr_count=n, msaa4=1, centroid=1, sample_pos=CENTRE_THIRD),
+                  DrawState(shade_ext=1, attr_count=n, msaa4=1, sample_pos=CENTRE_SECOND))[n % 4]
+            sc.set_state(st)
+            verts = []
+            for ref in range(3):
+                pixels = fair_triangle(rng, st, ref)
+                rhw = far_rhw(rng, 3)
+                rhw = rhw[1:ref + 1] + rhw[:1] + rhw[ref + 1:]
+                verts += [Vtx(0, 0, raw_xy=pixel_centre(*p), rhw=w, attrs=attributes(rng, n))
+                          for p, w in zip(pixels, rhw)]
+            sc.draw(TOPO_TRIS, verts)
+
+        line_states = ((DrawState(shade_ext=1, attr_count=3, line_mode=0), 0),
+                       (DrawState(shade_ext=1, attr_count=1, line_mode=1, line_width=0), 0),
+                       (DrawState(shade_ext=1, attr_count=8, line_mode=1, line_width=96), 0),
+                       (DrawState(shade_ext=1, attr_count=6, line_mode=0, msaa4=1, centroid=1, sample_pos=POS4), 1),
+                       (DrawState(shade_ext=1, attr_count=4, line_mode=1, line_width=96, msaa4=1, centroid=1,
+                                  sample_pos=POS4), 1))
+        for st, turn in line_states:
+            sc.set_state(st)
+            verts = []
+            for k in range(10):
+                ends = axis_line(rng, LINE_STEPS[k % 5])
+                rhw = far_rhw(rng, 2)
+                if k % 5 == (turn + k // 5) % 5:
+                    rhw.reverse()
+                verts += [Vtx(0, 0, raw_xy=pixel_centre(*p), rhw=w, attrs=attributes(rng, st.attr_count))
+                          for p, w in zip(ends, rhw)]
+            sc.draw(TOPO_LINES, verts)
+        return close(sc)
