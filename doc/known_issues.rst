@@ -31,8 +31,8 @@ Each row is a failing test, a missed target or a feature not yet built, with its
      - Row 32 of ``make mutants`` (``mdr_line_back``, the per-line registers written on ``in_valid_i || in_first_i``) survives every line setup test and is waived by argument. No test can kill it while the primitive is held at the port. The sequential miter ``dv/mutants/equiv/m32.sby`` proves without bound that every per-line register that can still be read agrees between the two versions and that every read of one finds the same value (tasks ``order`` and ``values``). Its tasks ``stage1``, ``stage2`` and ``outputs``, which carry this through the identical multipliers behind the reads to the record store, were not decided within 600 s each, so the row is not counted as proved.
    * - token order through the rasterizer's empty-tile bypass proved to 18 cycles only
      - The proof ``raster`` of ``make formal`` checks the order, uniqueness and source of tokens through the bypass to a depth of 18 cycles, with the front end, coarse, fine and quad-walk stages replaced by models that carry only token kinds. The first bypass behind a tile with a primitive is reached only in cycle 21, since the hierarchical-depth stage and its queue added three cycles to the stages, so the dropped copies of such a tile are checked by the simulator run of the same harness (``tools/formal_sim.sh``) and by ``test_raster``, not by the proof. ``abc pdr`` gave no result within ten minutes and the order properties are not k-inductive at depth 6. The room of the output queue (``raster_room``) is proved without bound.
-   * - attributes of primitives with an rhw near the smallest normal binary32
-     - With rhw near 2^-126 the gradients of the planes can round to zero or to subnormal values, which count as zero, so the values read back at the vertices and on covered pixels can be far off, for lines as well. The rule for ``ranges`` does not cover this, and no test has such an rhw.
+   * - large attributes on primitives whose rhw spread more than 92 binades
+     - Setup scales a primitive's rhw so that its smallest stays normal. Where its largest rhw lies more than 2^92 above its smallest (D > 92 in the specification), the largest scaled rhw passes 2^-21, and an attribute of ``2^(220 - D)`` or more in magnitude can give a gradient past the largest binary32 on a sliver of area2 1 across the guard band. The interpolator then evaluates an infinite plane. The bound follows from the gradient's form (twice the largest q times the extent over area2), and no test draws such a primitive.
    * - reference model of anti-aliased lines wider than 8,190 subpixels
      - The model's coverage of an anti-aliased line uses the full ``line_width`` while H saturates at 4095, so for lines wider than about 512 pixels its band is wider than the block's. No test reaches that width.
    * - fence words 2 and 3 of an aborted pass in the tests

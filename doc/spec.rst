@@ -146,7 +146,7 @@ Outside the primitive (a conservative pixel whose centre lies outside it) the cl
 Perspective-correct attributes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With external shading, setup forms binary32 planes of ``q_i = a_i * rhw`` and of rhw (the vertex's 1/w) over subpixel positions relative to the perspective reference vertex, the one with the smallest rhw (the lowest-numbered of equal ones), which the header names in ``persp_ref``. A plane is exact only at its reference, so the vertex where both planes are smallest is the one where they cannot cancel. The interpolator evaluates at the pixel centre, or centroid as above, ``a_i = q_i(X, Y) / rhw(X, Y)``, and clamps the result to the range of the primitive's vertex values of ``a_i``. The value sent on ``sh_out`` must lie within ``2^-12 * max(1, max |a_i|)`` of the exact perspective-correct value, computed in double precision from the snapped vertex positions and clamped the same way. Binary32 planes cannot hold this bound far from the reference vertex of a long sliver, where the gradients are large against the values, nor near a second small rhw (below). There the error is that of the planes, and the clamp bounds the value. Pixels with no covered sample carry any value.
+With external shading, setup forms binary32 planes of ``q_i = a_i * rhw`` and of rhw (the vertex's 1/w) over subpixel positions relative to the perspective reference vertex, the one with the smallest rhw (the lowest-numbered of equal ones), which the header names in ``persp_ref``. A plane is exact only at its reference, so the vertex where both planes are smallest is the one where they cannot cancel. Setup first multiplies every rhw of the primitive by one power of two, which leaves each quotient ``q_i / rhw`` as it is, so the planes depend on the ratios of the primitive's rhw and not on where in the normal range they lie. With D the biased exponent of its largest rhw less that of its smallest, the largest rhw is brought into [2^-24, 2^-23) where D <= 90, and otherwise the smallest into [2^-114, 2^-113), with the largest kept below 2^128. The smallest rhw therefore stays normal, and so does its product with every attribute of magnitude 2^-12 or more. No plane value, difference or gradient overflows for attributes below ``2^(220 - D)`` in magnitude, which takes in every finite attribute while D <= 92. The record's rhw plane and q planes hold the scaled values. The interpolator evaluates at the pixel centre, or centroid as above, ``a_i = q_i(X, Y) / rhw(X, Y)``, and clamps the result to the range of the primitive's vertex values of ``a_i``. The value sent on ``sh_out`` must lie within ``2^-12 * max(1, max |a_i|)`` of the exact perspective-correct value, computed in double precision from the snapped vertex positions and clamped the same way. Binary32 planes cannot hold this bound far from the reference vertex of a long sliver, where the gradients are large against the values, nor near a second small rhw (below). There the error is that of the planes, and the clamp bounds the value. An attribute of ``2^(220 - D)`` or more in magnitude can overflow a gradient, and then carries any value on ``sh_out``. Pixels with no covered sample carry any value.
 
 The range is ordered as binary32 with both zeros equal, and subnormal values count as zeros. Where vertex values are equal in this order, either of their words can stand in the range. Without ``ranges`` in the header the interpolator takes the vertex values from its own planes at the vertex positions. There the rounding of each binary32 gradient is multiplied by the vertex's offset from the reference, which on a thin triangle, or where the rhw spread widely, can move a value read back by more than the bound. A triangle with external shading therefore carries its range in the record, with ``ranges`` set, when ``bitlen(W) + bitlen(H) - bitlen(|area2|) + E_max - E_mid >= 6``. W and H are the extents of its snapped vertex positions (largest less smallest X and Y, in subpixels), ``bitlen(n)`` is the number of bits of n without leading zeros, and E_max and E_mid are the biased exponents of its largest and its second smallest rhw. The rounding of the gradients moves a value read back by at most ``2^-9 * W*H / |area2| * rhw_max / rhw_mid`` times the bound, with rhw_max and rhw_mid those two rhw, so below the limit it stays under a quarter of the bound. A line's gradients run along it, so at its far end the rounding moves each plane by at most 2^-24 of the difference of its end values, and a line never needs ``ranges``. Near a second rhw far below the largest the planes also miss the bound on covered pixels, and ``ranges`` only keeps the values within the vertex range. Every rhw must be a positive normal binary32; for a primitive with any other rhw the attributes on ``sh_out`` carry any value, and coverage, depth and color are unaffected.
 
@@ -572,9 +572,9 @@ The perspective stage evaluates each plane once per quad at the quad's origin an
 
 The interpolator's head takes a token only against a credit of its token queue (four entries, behind two stages), and a quad of an external-shading draw also against one of its attribute queue (64 entries in RAM). So at most 64 such quads are between the head and the shading dispatch, and the head waits while all 64 are there. Depth and Gouraud color of a quad reach the token queue two cycles after the head takes it, and its attributes are written to the attribute queue eight cycles after. Read data of the RAM lands in a two-entry output queue in flops, so that no macro drives the attribute stream, and an entry is offered there three cycles after it is written at the earliest.
 
-Each plane is evaluated once per quad, at the centre of the quad's top-left pixel, as a fixed-point sum in a window whose top bounds every term: the value at the reference, the two gradient products and the lane offsets. The offset of that point from the perspective reference vertex is an exact integer, each gradient product is exact before it is aligned, and the window keeps 34 bits below its top, so the evaluation adds less error than the rounding of the setup's binary32 planes, also where the sum cancels to a small fraction of its largest term. The pixel and sample offsets of the four lanes are exact sums of the gradients on the grid of the larger gradient with six guard bits. Each lane is normalized once, to a 20-bit mantissa. The vertex values for the clamp come from the same stage: the primitive's own slot probes the reference vertex and the vertex after it, and the slot behind it probes the third, so the head takes no token in the two cycles after an external-shading primitive. A record with ``ranges`` gives the range instead, and the probes' values are not used. Its range words stay in the record slot with the plane beats, and the slot is held until the primitive's first probe reaches the clamp stage, eight cycles after the head takes it instead of three, so the clamp loads the range from the slot and the range needs no registers of its own. Records with ``ranges`` of fewer than nine plane beats therefore follow each other at about ``(beats + 9) / 2`` cycles a record on the plane stream.
+Each plane is evaluated once per quad, at the centre of the quad's top-left pixel, as a fixed-point sum in a window whose top bounds every term: the value at the reference, the two gradient products and the lane offsets. The offset of that point from the perspective reference vertex is an exact integer, each gradient product is exact before it is aligned, and the window keeps 34 bits below its top, so the evaluation adds less error than the rounding of the setup's binary32 planes, also where the sum cancels to a small fraction of its largest term. The pixel and sample offsets of the four lanes are exact sums of the gradients on the grid of the larger gradient with six guard bits. Each lane is normalized once, to a 20-bit mantissa. Where the window cuts the value at the reference, which happens when a vertex rhw lies some 2^30 or more below the others, a lane whose gradient terms are zero takes that value itself: where the window's sum of those terms is zero, or where on each axis the lane's offset from the reference or the gradient is zero (a centre or sample on the reference vertex, or on its row or column of a plane flat along the other axis). The vertex values for the clamp come from the same stage: the primitive's own slot probes the reference vertex and the vertex after it, and the slot behind it probes the third, so the head takes no token in the two cycles after an external-shading primitive. A record with ``ranges`` gives the range instead, and the probes' values are not used. Its range words stay in the record slot with the plane beats, and the slot is held until the primitive's first probe reaches the clamp stage, eight cycles after the head takes it instead of three, so the clamp loads the range from the slot and the range needs no registers of its own. Records with ``ranges`` of fewer than nine plane beats therefore follow each other at about ``(beats + 9) / 2`` cycles a record on the plane stream.
 
-The reciprocal of ``rhw`` is a seed from a 128-entry table and one Newton-Raphson step, 18 bits with the leading one. The step never overshoots, so half of its largest shortfall (2^-17) is added back, and a mantissa of exactly one gives exactly one. For a mantissa just under two the estimate falls below one half, and its leading one is taken one bit lower. The product keeps 19 fraction bits of the attribute and 17 of the reciprocal. The largest error measured by the unit tests that pass is 0.78 of the bound, on a pixel between two small 1/w where the binary32 planes themselves, evaluated exactly, miss by as much (``make unit-interp_persp``).
+The reciprocal of ``rhw`` is a seed from a 128-entry table and one Newton-Raphson step, 18 bits with the leading one. The step never overshoots, so half of its largest shortfall (2^-17) is added back, and a mantissa of exactly one gives exactly one. For a mantissa just under two the estimate falls below one half, and its leading one is taken one bit lower. The product keeps 19 fraction bits of the attribute and 17 of the reciprocal, and a product past the largest binary32 saturates to it, because a vertex value near that limit can come out of its probe a little larger and the clamp range must stay finite. The largest error measured by the unit tests that pass is 0.78 of the bound, on a pixel between two small 1/w where the binary32 planes themselves, evaluated exactly, miss by as much (``make unit-interp_persp``).
 
 Tile store
 ~~~~~~~~~~

@@ -153,6 +153,12 @@ Test classes
      - ``test_interp_persp.test_spread_two_small``, ``test_spread_step_7``, ``test_spread_step_8``, ``test_spread_step_9``, ``test_second_small_3``, ``test_second_small_4``, ``test_second_small_5``, ``test_spread_lines``, ``test_range_handover``, ``test_range_handover_stalls``, ``test_range_record_rate``
    * - single pixels of four top-level perspective triangles (two outside their planes' clamp range, two with 1/w cancelling inside) on planes rounded once from double precision
      - ``test_interp_persp.test_top_cases``
+   * - perspective attributes with every rhw of a primitive in one binade from 2^-126 to 2^-100 or from 2^100 to 2^127, on triangles at 1x and at 4x with centroid with one to eight attributes, aliased, wide and anti-aliased lines and points, and rhw of 2^96 to 2^127 with attributes up to 2^30 and 2^100, whose products a_i * rhw pass the binary32 range
+     - ``test_rast_persp.test_persp_low_rhw_tris``, ``test_persp_low_rhw_lines``, ``test_persp_high_products``
+   * - the scaled perspective planes of setup: one triangle at every scale from 2^-126 to 2^126 with bit-identical records, fair triangles in the lowest and highest binades with attributes up to 2^127, both rules of the scale at their limit of 90 binades, the largest finite attributes of both signs on slivers across the guard band, the same for lines, points and outline edges in every line mode, with planes checked against exact planes of the scaled rhw
+     - ``test_tri_setup.test_persp_scale_sweep``, ``test_persp_scale_binades``, ``test_persp_scale_spread``, ``test_persp_scale_extremes`` (``make unit-tri_setup``), ``test_line_setup.test_persp_scale_low``, ``test_persp_scale_invariant``, ``test_persp_scale_high`` (``make unit-line_setup``)
+   * - the perspective stage on scaled records: fair primitives at both ends of the range, one rhw 2^-27 to 2^-100 against the largest at 2^-24 with lanes and samples on the reference vertex and on the caps of lines at slopes 0, 1, 2 and 1/2, a second small rhw (range only), flat planes whose gradients flush, attributes up to the largest binary32
+     - ``test_interp_persp.test_scaled_fair``, ``test_scaled_spread``, ``test_scaled_spread_centroid``, ``test_scaled_two_small``, ``test_scaled_flat``, ``test_scaled_top_binade`` (``make unit-interp_persp``)
    * - signature regions inside one tile, across tile edges and as one pixel at a tile corner, crossing the target edge and outside the target, overlapping and all eight at once, in 1x and 4x passes
      - ``test_rast_sig.test_sig_one_tile``, ``test_sig_tile_edges``, ``test_sig_target_edge``, ``test_sig_overlap_all_eight``, ``test_sig_msaa``
    * - signatures of a color-load pass with empty tiles inside and outside a region, and of a pass with store off
