@@ -41,7 +41,7 @@ Each row is a failing test, a missed target or a feature not yet built, with its
      - The tile monitor counts memory stall cycles of reads, but not a write response that comes later than the nominal memory would give it. With 200 cycles of extra memory latency a pass of ``test_rast_pass.test_pass_fences_slow`` exceeds the render-phase bound for that reason, so the test runs at the latency of the flow tests.
    * - restart of the checkers after a reset in the tests
      - Five top-level modules (``test_rast_pass``, ``test_rast_hiz``, ``test_rast_sys``, ``test_rast_sig_fault``, ``test_rast_flow``) each restart the scoreboard and monitors after a reset with code of their own. The copies differ in reset length and in which checkers they clear, so one shared helper was not made.
-   * - layout reserve of full-size synthesis
-     - ``make synth`` holds 1 ns of the 12.5 ns clock back for layout and estimates the block 0.58 ns over that, on a path from the read pointer of the register slice between the rasterizer and the interpolator through the interpolator's fixed-point plane stage (``u_interp.u_fixed``), whose RTL did not change. The same RTL but for the signature record met the reserve with 0.01 ns to spare while the record's write beat was a register loaded on the arbiter's write ready, which let a ready from another unit reach a 128-bit enable. With the record's signatures, pass number and status taken into registers at its start instead, and in the release before with a beat register of its own, the estimate missed by 0.58 and 0.41 ns on paths the change did not touch. The interpolator's layout meets the clock with 0.42 ns of setup slack at the slow corner. The mend is to split that stage's products over two cycles.
+   * - thin layout reserve of full-size synthesis
+     - ``make synth`` holds 1 ns of the 12.5 ns clock back for layout and meets it with 0.04 ns to spare, on a path from the fixed-point plane stage of the interpolator (``u_interp.u_fixed``) into its token queue. Earlier RTL of this release, with that stage unchanged, missed the reserve by 0.58 ns, so the estimate moves by about half a nanosecond with changes elsewhere in the block. The interpolator's layout meets the clock with 0.05 ns of setup slack at the slow corner. A lasting margin needs that stage's products split over two cycles, which is not done.
    * - layout of the top level and of the block as a whole
      - ``make pnr`` lays out all fourteen units at the product configuration. The register slices between the units and at the ports (9,298 registers of two-entry slices with no other logic), the two registers of the AXI4-Lite write handshakes and the reset synchronizer belong to the top level and are not laid out, and neither is the block as a whole (1.5 million cells), which is only synthesized.

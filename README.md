@@ -101,7 +101,7 @@ Targets are the customer's. Each figure names the make target that measured it, 
 | every tile within 64 + 6 per primitive + 1 per covered quad | met on every tile of every test but those of four tests built to exceed it, with the quads of dropped blocks counted where hierarchical depth is on. Records of 6 beats or more and thin primitives over empty blocks exceed it, and the specification states the bound that holds for them, which the monitor checks on every tile (worst margin 14 cycles, 297 of 311). Missed, and listed in the known issues: 2,178 cycles against 1,864 (stated bound 2,244) for 300 slivers or points with 7-beat records, 1,879 against 1,864 (1,944) with 6-beat records, and 815 against 664 (864) for 100 slivers over seven empty blocks each. The tile of small triangles with eight attributes takes 150 of 155. | `make test` (`test_rast_flow.test_bound_slivers_four_attrs`, `test_bound_points_four_attrs`, `test_bound_slivers_three_attrs`, `test_bound_diagonal_blocks`, `test_attr_eight_small`) |
 | the window of an empty tile behind a shading stall within the same bound | at most 40 of 64 cycles over 19 cases, with the first or last quad of a dense tile held for up to 400 cycles | `make test` (`test_rast_pass.test_pass_stall_empty_tiles`) |
 | a frame time that can be computed: the gap before every window and every render phase within the specification's bound | met on every complete pass (worst margin 39 cycles, 358 of 397) and before every window (worst margin 5 cycles, 19 of 24, the first window of a pass whose first tile is empty) | `make test` (`test_rast_feat.test_feat_empty_first_tile`, `test_feat_empty_first_tile_color_load`, `test_rast_phase`, `test_rast_sig_fault.test_sig_record_time`) |
-| perspective-correct attributes within the specification's tolerance | met on every test but two cases where binary32 planes themselves miss it: pixels on the edge between two vertices whose 1/w lie far below the third, up to 6.1 times the tolerance at the top level and 10.5 times in the interpolator's bench, and pixels of a long sliver far from its reference vertex, 6.30 times (both listed in the known issues). Every value lies within the vertex range where the record carries its range, and otherwise within the tolerance of it, since setup carries the range wherever the planes could read a vertex value back more than a quarter of the tolerance off | `make test` (`test_rast_persp`, `test_rast_feat.test_feat_perspective_range`, `test_interp_persp.test_spread_two_small`, `test_tri_setup.test_range_random`) |
+| perspective-correct attributes within the specification's tolerance | met on every test, with every rhw of a primitive anywhere in the normal range and products a_i * rhw past the binary32 range among them, but two cases where binary32 planes themselves miss it: pixels on the edge between two vertices whose 1/w lie far below the third, up to 6.1 times the tolerance at the top level and 10.5 times in the interpolator's bench, and pixels of a long sliver far from its reference vertex, 6.30 times (both listed in the known issues). Every value lies within the vertex range where the record carries its range, and otherwise within the tolerance of it, since setup carries the range wherever the planes could read a vertex value back more than a quarter of the tolerance off | `make test` (`test_rast_persp`, among them `test_persp_low_rhw_tris`, `test_persp_low_rhw_lines`, `test_persp_high_products` and `test_persp_vertex_small_rhw`, `test_rast_feat.test_feat_perspective_range`, `test_interp_persp.test_spread_two_small`, `test_tri_setup.test_range_random`) |
 | 0.9 quads per clock, 4x, depth test and blending, from the first window open to the last color write | 0.984 at depth complexity 3 and 0.973 at depth complexity 1 with Gouraud bypass | `make test` (`test_rast_sys.test_sys_quads_per_clock`, `test_sys_quads_per_clock_depth1`) |
 | the same with external shading at 16 cycles | 0.971 at depth complexity 3 and 0.958 at depth complexity 1 | `make test` (`test_rast_sys.test_sys_quads_per_clock_shaded`, `test_sys_quads_per_clock_shaded_depth1`) |
 | the same on 120 random 4x triangles with external shading, which do not cover their tiles | 0.841 (no target: the triangles leave most quads of a tile empty) | `make test` (`test_rast_flow.test_dense_msaa_blend`) |
@@ -112,7 +112,7 @@ Targets are the customer's. Each figure names the make target that measured it, 
 | 90 % of lines and branches, every cover point of the test plan | 93.1 % of lines, 97.1 % of branches, all 30 cover points hit (a drop under each depth function, a layer narrowed by a second primitive, a layer emptied without a range change, an anti-aliased line kept out of a layer, two blocks of one tile block in a row, a full fence queue, the 17th fence of a pass, an event kept behind a clear and SIG_FIRST decided behind an open write among them) | `make coverage` |
 | proofs of ordering and bin-chain integrity, of the signature unit's intake and of the hierarchical-depth stage | 15 of 15 pass: six unbounded proofs (the hierarchical-depth stage passes every token exactly once and in order and drops only blocks, the signature unit takes every stored beat exactly once and in order, and its CRC matrices equal a bit-serial CRC-32, among them), five bounded (depths in `formal/README.rst`, the rasterizer's token order at 18 cycles, listed in the known issues) and four cover checks | `make formal` |
 | 30 mutants caught | 49 of 58 killed (30 drawn for release 1.0, 16 over the lines changed for release 1.1 and 13 over those changed for release 1.2, less row 34, whose line was rewritten); of the 9 survivors, 7 are proved equivalent by eqy and 2 are waived by argument against a limit of two (listed in the known issues) | `make mutants` |
-| 80 MHz at the slow corner, with 1 ns left for layout | 80 MHz met, but of the 1 ns held back for layout 0.58 ns are used (1,550,478 cells, 150,380 registers), on the interpolator's fixed-point stage behind the rasterizer's slice, RTL that did not change; listed in the known issues | `make synth` |
+| 80 MHz at the slow corner, with 1 ns left for layout | met with 0.04 ns to spare beyond the 1 ns held back for layout (1,555,670 cells, 151,083 registers), on a path through the interpolator's fixed-point stage; the margin is thin, listed in the known issues | `make synth` |
 | 80 MHz after layout, slow and fast corners, every net routed, no router DRC violation | met by all fourteen units, each laid out at the product configuration (thinnest setup slack 0.039 ns, hold 0.20 ns) | `make pnr` |
 | routed netlists equal to their RTL | 14 of 14 proved | `make pnr` |
 | netlist from unknown start values: control outputs known, one frame | every control output known, the frame matches the model (fence at cycle 1712, 0 mismatching words) | `make gate` |
@@ -130,17 +130,17 @@ The top-level test `test_rast_feat` drives every blend factor, equation and logi
 
 | unit | cells | registers | SRAM macros | share of area | where the registers are |
 |---|---|---|---|---|---|
-| `u_tile_buf` | 145,422 | 14,997 | 136 | 23.4 % | the write buffers of the color plane, a write register for each depth-plane bank, the store's staging and prefetch registers, and the three stages and eight CRC states of the region signatures |
-| `u_interp` | 371,092 | 21,568 | 32 | 15.7 % | nine perspective planes for one quad a clock with eight attributes, two record buffers of up to 14 beats, the depth and Gouraud stages and the attribute output queue |
-| `u_binner` | 91,501 | 16,841 | 8 | 14.4 % | the open tail blocks of the bin cache and the tile walk of each record |
-| `u_tri_setup` | 237,325 | 15,289 | 31 | 11.6 % | the difference ring and plane inputs of the perspective engine, its numerator and gradient products over two cycles each, and two record output registers |
-| `u_raster` | 229,080 | 18,583 | 0 | 7.7 % | the payload table, the edge and block queues, the anti-aliasing stages, and the depth ranges and 256-sample layers of the sixteen blocks of hierarchical depth |
-| `u_line_setup` | 131,586 | 6,921 | 23 | 7.1 % | per-line and per-slot files waiting for the reciprocal, and the record output registers |
-| `u_color` | 112,775 | 11,284 | 6 | 4.8 % | the send queue of attributes for `sh_out`, the order queue, the held entry of the in-order queue and the blend and write stages |
-| `u_depth` | 54,378 | 10,774 | 16 | 4.6 % | the per-quad late counts (512 x 4 bits), two lanes of read-modify-write stages and the held entry of the late queue |
-| `u_prim_asm` | 49,630 | 10,683 | 4 | 2.8 % | the vertex slot store, the table of eight draws, the index beat buffer and the order queue of the fetch run-ahead |
-| `u_tile_sched` | 19,599 | 4,453 | 10 | 2.3 % | |
-| `u_cmd_proc` | 32,454 | 7,354 | 0 | 1.6 % | the signature configuration (rectangles and expected values), the signatures of the last pass, the 16 entries of the fence queue, the signatures, pass number and status that a signature record takes at its start, and the events queued behind open register writes |
-| `u_mem_arb` | 13,206 | 2,301 | 0 | 0.6 % | |
-| whole block | 1,550,478 | 150,380 | 270 | 100 % | |
+| `u_tile_buf` | 144,273 | 14,997 | 136 | 23.4 % | the write buffers of the color plane, a write register for each depth-plane bank, the store's staging and prefetch registers, and the three stages and eight CRC states of the region signatures |
+| `u_interp` | 375,055 | 22,229 | 32 | 15.9 % | nine perspective planes for one quad a clock with eight attributes, two record buffers of up to 14 beats, the depth and Gouraud stages and the attribute output queue |
+| `u_binner` | 91,197 | 16,841 | 8 | 14.4 % | the open tail blocks of the bin cache and the tile walk of each record |
+| `u_tri_setup` | 238,916 | 15,322 | 31 | 11.6 % | the difference ring and plane inputs of the perspective engine, its numerator and gradient products over two cycles each, and two record output registers |
+| `u_raster` | 230,696 | 18,583 | 0 | 7.7 % | the payload table, the edge and block queues, the anti-aliasing stages, and the depth ranges and 256-sample layers of the sixteen blocks of hierarchical depth |
+| `u_line_setup` | 131,919 | 6,930 | 23 | 7.0 % | per-line and per-slot files waiting for the reciprocal, and the record output registers |
+| `u_color` | 112,226 | 11,284 | 6 | 4.7 % | the send queue of attributes for `sh_out`, the order queue, the held entry of the in-order queue and the blend and write stages |
+| `u_depth` | 54,218 | 10,774 | 16 | 4.6 % | the per-quad late counts (512 x 4 bits), two lanes of read-modify-write stages and the held entry of the late queue |
+| `u_prim_asm` | 49,621 | 10,683 | 4 | 2.8 % | the vertex slot store, the table of eight draws, the index beat buffer and the order queue of the fetch run-ahead |
+| `u_tile_sched` | 19,645 | 4,453 | 10 | 2.3 % | |
+| `u_cmd_proc` | 32,666 | 7,354 | 0 | 1.6 % | the signature configuration (rectangles and expected values), the signatures of the last pass, the 16 entries of the fence queue, the signatures, pass number and status that a signature record takes at its start, and the events queued behind open register writes |
+| `u_mem_arb` | 13,257 | 2,301 | 0 | 0.6 % | |
+| whole block | 1,555,670 | 151,083 | 270 | 100 % | |
 
