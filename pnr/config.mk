@@ -49,9 +49,10 @@ endif
 # At 45 % global routing of the triangle setup's netlist left 1,750 gcell edges short of tracks,
 # with 1,182 nets to cross the band between its top macros and the die edge, and at 40 % it
 # left 6,060 short, with 1,353 nets to cross that band. At 35 % detailed routing still had 80
-# to 110 violations in one spot after an hour.
+# to 110 violations in one spot after an hour, and with the perspective scale at 30 % it had
+# 92 to 580 after 28 minutes.
 ifeq ($(PNR_TOP),mdr_tri_setup)
-export CORE_UTILIZATION = 30
+export CORE_UTILIZATION = 25
 endif
 
 # The setup router carries three primitive and three record buses (9,192 port bits) around

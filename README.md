@@ -64,7 +64,7 @@ Five units have settings of their own in `pnr/config.mk`:
 
 - the tile buffer places its 136 macros in rows (`pnr/mdr_tile_buf_macros.tcl`) on a die at 25 % utilization, because placed freely they left a quarter of the die short of vertical tracks,
 - the line setup places its 23 macros in two columns, each facing a channel of its own (`pnr/mdr_line_setup_macros.tcl`), because the macro placer stacked them against the die edges with the channels between them closed,
-- the triangle setup is laid out at 30 % utilization, because at 45 % global routing left 1,750 gcell edges short of tracks, at 40 % this version left 6,060 short, and at 35 % detailed routing still had 80 to 110 violations in one spot after an hour,
+- the triangle setup is laid out at 25 % utilization, because at 45 % global routing left 1,750 gcell edges short of tracks, at 40 % an earlier version left 6,060 short, at 35 % detailed routing still had 80 to 110 violations in one spot after an hour, and at 30 % this version, with the perspective scale, still had 92 to 580 after 28 minutes,
 - the depth unit is laid out at 35 % utilization, because at 45 % global routing left it 5 gcell edges short of tracks, and at 40 % detailed routing of this version still had 54 to 264 violations after 30 minutes,
 - the setup router, 8,000 cells with 10,728 port bits, gets its die from its pins (1 % utilization), because at 45 % the pin placer finds only 1,700 places.
 
@@ -77,17 +77,17 @@ Left out: the register slices between the units and at the block's ports (9,298 
 | `mdr_draw_table` | 29 | 2,279 | 4 | 0.89 | 2.46 / 6.25 | 0.23 / 0.23 | 0 | yes | 2 |
 | `mdr_prim_asm` | 67,167 | 95,651 | 4 | 3.02 | 1.70 / 3.70 | 0.29 / 0.21 | 0 | yes | 7 |
 | `mdr_setup_route` | 7,995 | 11,985 | 0 | 6.66 | 3.29 / 4.15 | 0.55 / 0.20 | 0 | yes | 3 |
-| `mdr_tri_setup` | 240,000 | 296,460 | 31 | 14.97 | 0.71 / 5.43 | 0.54 / 0.22 | 0 | yes | 12 |
-| `mdr_line_setup` | 128,608 | 159,907 | 23 | 6.05 | 0.05 / 5.21 | 0.51 / 0.20 | 0 | yes | 20 |
+| `mdr_tri_setup` | 241,393 | 299,602 | 31 | 17.99 | 0.81 / 5.38 | 0.75 / 0.21 | 0 | yes | 10 |
+| `mdr_line_setup` | 128,756 | 160,164 | 23 | 6.06 | 0.12 / 5.23 | 0.59 / 0.22 | 0 | yes | 6 |
 | `mdr_binner` | 97,720 | 142,439 | 8 | 12.51 | 0.72 / 3.08 | 0.47 / 0.21 | 0 | yes | 14 |
 | `mdr_tile_sched` | 21,883 | 39,218 | 10 | 2.05 | 1.53 / 3.46 | 0.35 / 0.21 | 0 | yes | 11 |
 | `mdr_raster` | 236,180 | 283,320 | 0 | 6.87 | 0.70 / 3.78 | 0.36 / 0.21 | 0 | yes | 13 |
-| `mdr_interp` | 366,768 | 438,547 | 32 | 13.55 | 0.42 / 3.82 | 0.72 / 0.22 | 0 | yes | 36 |
+| `mdr_interp` | 372,615 | 435,766 | 32 | 13.65 | 0.05 / 3.79 | 0.35 / 0.20 | 0 | yes | 18 |
 | `mdr_depth` | 62,270 | 99,715 | 16 | 5.32 | 0.78 / 3.11 | 0.66 / 0.21 | 0 | yes | 9 |
 | `mdr_color` | 117,883 | 145,325 | 6 | 4.23 | 0.34 / 3.14 | 0.33 / 0.21 | 0 | yes | 5 |
 | `mdr_tile_buf` | 138,794 | 274,573 | 136 | 35.53 | 0.04 / 2.85 | 0.79 / 0.21 | 0 | yes | 31 |
 
-All figures are from `make pnr`, and the report check passes on all fourteen units. The eight units whose RTL changed since the first layouts of release 1.2 were laid out again on the current RTL, each by its own `make pnr-UNIT` with the report check run over the eight, up to six at a time with one to three cores each (`PNR_CORES`), so their layout times are those of a loaded machine. In the arbiter, line setup, rasterizer, interpolator and tile buffer the change spells out constants, shifts and parentheses for slang or removes an assertion, and their layouts came out with the same figures as before. The binner, depth and color units, draw table, primitive assembly and setup router were laid out on earlier RTL, which has not changed since, and the package around them is unchanged. Cells after layout count the buffers of timing repair, most of them hold buffers. The routed netlist is proved equal to the synthesized netlist, and that one to the RTL, from a reset. The thinnest setup slack is the tile buffer's, 0.039 ns at the slow corner on a path from its pass input to the signature unit, then the line setup's, 0.047 ns, and no hold slack is below 0.20 ns, the margin that hold repair keeps. The unit constraints take every port as if a register of the neighbouring unit sat behind it. The signature record's write data, which ran from the tile buffer's CRC states through the command processor to the arbiter without a register, now starts at a register of the command processor, and the AXI4-Lite handshakes that the register file counts come from registers at the top level. No other route between units was checked for a register at each end.
+All figures are from `make pnr`, and the report check passes on all fourteen units. The triangle setup, line setup and interpolator were laid out on the current RTL, each by its own `make pnr-UNIT` with the report check run over them, three at a time with two or three cores each (`PNR_CORES`) beside synthesis and the tests, so their layout times are those of a loaded machine. The command processor, arbiter, tile scheduler, rasterizer and tile buffer were laid out on the RTL before the perspective scale, which did not change them. The binner, depth and color units, draw table, primitive assembly and setup router were laid out on earlier RTL, which has not changed since. The package around all of them gained only the perspective scale's two functions. Cells after layout count the buffers of timing repair, most of them hold buffers. The routed netlist is proved equal to the synthesized netlist, and that one to the RTL, from a reset. The thinnest setup slack is the tile buffer's, 0.039 ns at the slow corner on a path from its pass input to the signature unit, then the interpolator's, 0.051 ns, and no hold slack is below 0.20 ns, the margin that hold repair keeps. The unit constraints take every port as if a register of the neighbouring unit sat behind it. The signature record's write data, which ran from the tile buffer's CRC states through the command processor to the arbiter without a register, now starts at a register of the command processor, and the AXI4-Lite handshakes that the register file counts come from registers at the top level. No other route between units was checked for a register at each end.
 
 `make gate` runs the full-size netlist of `make synth` in the simulator, with the kit's cell and SRAM models, from unknown start values. Every valid and ready output and `irq_o` is low in reset and known for the 64 cycles after it, and one frame of two triangles on a 64x64 target renders to the reference model's memory image.
 
