@@ -109,7 +109,7 @@ Targets are the customer's. Each figure names the make target that measured it, 
 | a triangle every 4 cycles into the binner | 3.99 cycles on a strip of constant-color triangles inside one tile; missed with longer records, 5.27 cycles on a Gouraud strip, whose 5-beat records the write port carries at one beat a cycle (listed in the known issues) | `make test` (`test_rast_sys.test_sys_setup_rate_strip`, `test_sys_setup_rate_gouraud`) |
 | the same on scattered tiles | 3.97 cycles on indexed strips of three triangles on scattered tiles, with index and vertex fetch running ahead across restarts and draws (6.26 in release 1.0), and 3.96 cycles in the binner's own testbench when every record misses its cache | `make test` (`test_rast_sys.test_sys_setup_rate_scattered`, `test_binner.test_rate_scattered_misses`) |
 | anti-aliased line coverage within 1/16 of the exact area | largest error 0.0118 | `make test` (`test_raster.test_smooth_lines`) |
-| 90 % of lines and branches, every cover point of the test plan | 93.1 % of lines, 97.1 % of branches, all 30 cover points hit (a drop under each depth function, a layer narrowed by a second primitive, a layer emptied without a range change, an anti-aliased line kept out of a layer, two blocks of one tile block in a row, a full fence queue, the 17th fence of a pass, an event kept behind a clear and SIG_FIRST decided behind an open write among them) | `make coverage` |
+| 90 % of lines and branches, every cover point of the test plan | 93.2 % of lines, 96.9 % of branches, all 30 cover points hit (a drop under each depth function, a layer narrowed by a second primitive, a layer emptied without a range change, an anti-aliased line kept out of a layer, two blocks of one tile block in a row, a full fence queue, the 17th fence of a pass, an event kept behind a clear and SIG_FIRST decided behind an open write among them) | `make coverage` |
 | proofs of ordering and bin-chain integrity, of the signature unit's intake and of the hierarchical-depth stage | 15 of 15 pass: six unbounded proofs (the hierarchical-depth stage passes every token exactly once and in order and drops only blocks, the signature unit takes every stored beat exactly once and in order, and its CRC matrices equal a bit-serial CRC-32, among them), five bounded (depths in `formal/README.rst`, the rasterizer's token order at 18 cycles, listed in the known issues) and four cover checks | `make formal` |
 | 30 mutants caught | 49 of 58 killed (30 drawn for release 1.0, 16 over the lines changed for release 1.1 and 13 over those changed for release 1.2, less row 34, whose line was rewritten); of the 9 survivors, 7 are proved equivalent by eqy and 2 are waived by argument against a limit of two (listed in the known issues) | `make mutants` |
 | 80 MHz at the slow corner, with 1 ns left for layout | met with 0.04 ns to spare beyond the 1 ns held back for layout (1,555,670 cells, 151,083 registers), on a path through the interpolator's fixed-point stage; the margin is thin, listed in the known issues | `make synth` |
