@@ -13,6 +13,8 @@ Each row is a failing test, a missed target or a feature not yet built, with its
      - Perspective-correct attributes near a second small 1/w miss the specification's tolerance, a limit of the binary32 plane format. Two triangles with two small 1/w (1.8e-5 and 1.2e-6 against 3.8 and 1.2) miss it at pixels on the edge between their two small vertices, where rhw(X, Y) falls to 1.6e-4 and 1.1e-5 of the largest vertex rhw, by up to 6.1 times. Binary32 planes about the reference vertex, rounded once from exact differences and evaluated exactly, miss it by up to 15.8 times on the same pixels, and two equally valid roundings of those planes differ by 2 bounds there. The clamp keeps every value within the vertex range (attribute ranges in the record). Planes relative to the smallest 1/w and the ranges were the second attempt at this target. Carrying wider gradients would take records of eight attributes past the 15 beats that a bin entry can hold.
    * - ``test_rast_persp.test_persp_long_sliver_limit``
      - Perspective-correct attributes far from the reference vertex of a long sliver miss the specification's tolerance, a limit of the binary32 plane format. A sliver with vertices at (-16384, -16384), (4.7701, 11.9117) and (6.0896, 13.0264) pixels, 1/w 1.0, 1.8598 and 1.0048, and attributes (0.5, 0.25), (1, 0) and (0, 1) misses it by 6.30 times at pixels far from its reference vertex (attribute 0 at pixel (4, 11) of a 32x32 target at 1x), where the gradients are large against the values. Binary32 planes rounded once from the exact planes and evaluated exactly miss it by 6.27 times on the same pixels.
+   * - ``test_rast_persp.test_persp_level_line``
+     - Perspective-correct attributes at covered pixels whose centre lies outside a triangle on the level line of its rhw plane through the reference vertex miss the specification's tolerance, a limit of the binary32 plane format. There rhw(X, Y) equals the smallest vertex rhw away from that vertex, so the rounding of the gradients, times the offset, is divided by it. Triangles with one rhw 2^10 to 2^60 below the two others, level lines at slopes 5:3 and 7:2, in conservative fill at 1x and 4x and at 4x without centroid: 511 of 25,728 values miss, all on level-line pixels, from 2 to 5 tolerances at an exponent gap of 11 up to 8,190 tolerances (the far end of the vertex range) at a gap of 49. Binary32 planes rounded once from the exact planes and evaluated exactly miss on 505 of them by as much, and every block value lies within 0.03 tolerances of planes one unit off in a word. Every value stays within the vertex range, or within a quarter of the bound of it where the record carries no range. On these pixels the model's double-precision reference itself cancels (4 values NaN), so the test checks against exact arithmetic as well.
    * - ``test_interp_persp.test_spread_two_small``
      - The same limit in the interpolator alone: triangles whose vertex 1/w are 1, 1e-5 and 1e-5, in every vertex order, miss the bound by up to 10.49 times on the edge between the two small vertices (attribute 2 at (1304, 1448): -2.9860325, exact -2.9939719). The test's planes, rounded once from double precision and evaluated exactly, give -2.9860256 there, 10.50 times the bound.
    * - ``test_rast_sys.test_sys_setup_rate_gouraud``

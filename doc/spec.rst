@@ -146,7 +146,7 @@ Outside the primitive (a conservative pixel whose centre lies outside it) the cl
 Perspective-correct attributes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With external shading, setup forms binary32 planes of ``q_i = a_i * rhw`` and of rhw (the vertex's 1/w) over subpixel positions relative to the perspective reference vertex, the one with the smallest rhw (the lowest-numbered of equal ones), which the header names in ``persp_ref``. A plane is exact only at its reference, so the vertex where both planes are smallest is the one where they cannot cancel. Setup first multiplies every rhw of the primitive by one power of two, which leaves each quotient ``q_i / rhw`` as it is, so the planes depend on the ratios of the primitive's rhw and not on where in the normal range they lie. With D the biased exponent of its largest rhw less that of its smallest, the largest rhw is brought into [2^-24, 2^-23) where D <= 90, and otherwise the smallest into [2^-114, 2^-113), with the largest kept below 2^128. The smallest rhw therefore stays normal, and so does its product with every attribute of magnitude 2^-12 or more. No plane value, difference or gradient overflows for attributes below ``2^(220 - D)`` in magnitude, which takes in every finite attribute while D <= 92. The record's rhw plane and q planes hold the scaled values. The interpolator evaluates at the pixel centre, or centroid as above, ``a_i = q_i(X, Y) / rhw(X, Y)``, and clamps the result to the range of the primitive's vertex values of ``a_i``. The value sent on ``sh_out`` must lie within ``2^-12 * max(1, max |a_i|)`` of the exact perspective-correct value, computed in double precision from the snapped vertex positions and clamped the same way. Binary32 planes cannot hold this bound far from the reference vertex of a long sliver, where the gradients are large against the values, nor near a second small rhw (below). There the error is that of the planes, and the clamp bounds the value. An attribute of ``2^(220 - D)`` or more in magnitude can overflow a gradient, and then carries any value on ``sh_out``. Pixels with no covered sample carry any value.
+With external shading, setup forms binary32 planes of ``q_i = a_i * rhw`` and of rhw (the vertex's 1/w) over subpixel positions relative to the perspective reference vertex, the one with the smallest rhw (the lowest-numbered of equal ones), which the header names in ``persp_ref``. A plane is exact only at its reference, so the vertex where both planes are smallest is the one where they cannot cancel. Setup first multiplies every rhw of the primitive by one power of two, which leaves each quotient ``q_i / rhw`` as it is, so the planes depend on the ratios of the primitive's rhw and not on where in the normal range they lie. With D the biased exponent of its largest rhw less that of its smallest, the largest rhw is brought into [2^-24, 2^-23) where D <= 90, and otherwise the smallest into [2^-114, 2^-113), with the largest kept below 2^128. The smallest rhw therefore stays normal, and so does its product with every attribute of magnitude 2^-12 or more. No plane value, difference or gradient overflows for attributes below ``2^(220 - D)`` in magnitude, which takes in every finite attribute while D <= 92. The record's rhw plane and q planes hold the scaled values. The interpolator evaluates at the pixel centre, or centroid as above, ``a_i = q_i(X, Y) / rhw(X, Y)``, and clamps the result to the range of the primitive's vertex values of ``a_i``. The value sent on ``sh_out`` must lie within ``2^-12 * max(1, max |a_i|)`` of the exact perspective-correct value, computed in double precision from the snapped vertex positions and clamped the same way. Binary32 planes cannot hold this bound far from the reference vertex of a long sliver, where the gradients are large against the values, nor near a second small rhw (below), nor at a covered pixel whose centre lies outside a triangle on the level line of its rhw plane through the reference vertex, where rhw(X, Y) is as small as at that vertex. There the error is that of the planes, and the clamp bounds the value. An attribute of ``2^(220 - D)`` or more in magnitude can overflow a gradient, and then carries any value on ``sh_out``. Pixels with no covered sample carry any value.
 
 The range is ordered as binary32 with both zeros equal, and subnormal values count as zeros. Where vertex values are equal in this order, either of their words can stand in the range. Without ``ranges`` in the header the interpolator takes the vertex values from its own planes at the vertex positions. There the rounding of each binary32 gradient is multiplied by the vertex's offset from the reference, which on a thin triangle, or where the rhw spread widely, can move a value read back by more than the bound. A triangle with external shading therefore carries its range in the record, with ``ranges`` set, when ``bitlen(W) + bitlen(H) - bitlen(|area2|) + E_max - E_mid >= 6``. W and H are the extents of its snapped vertex positions (largest less smallest X and Y, in subpixels), ``bitlen(n)`` is the number of bits of n without leading zeros, and E_max and E_mid are the biased exponents of its largest and its second smallest rhw. The rounding of the gradients moves a value read back by at most ``2^-9 * W*H / |area2| * rhw_max / rhw_mid`` times the bound, with rhw_max and rhw_mid those two rhw, so below the limit it stays under a quarter of the bound. A line's gradients run along it, so at its far end the rounding moves each plane by at most 2^-24 of the difference of its end values, and a line never needs ``ranges``. Near a second rhw far below the largest the planes also miss the bound on covered pixels, and ``ranges`` only keeps the values within the vertex range. Every rhw must be a positive normal binary32; for a primitive with any other rhw the attributes on ``sh_out`` carry any value, and coverage, depth and color are unaffected.
 

@@ -157,6 +157,8 @@ Test classes
      - ``test_rast_persp.test_persp_low_rhw_tris``, ``test_persp_low_rhw_lines``, ``test_persp_high_products``
    * - attributes on the reference vertex of fair triangles with every vertex on a pixel centre and one rhw 2^30 to 2^90 below the others, at 1x and at 4x with a sample on the vertex, with and without centroid, and of aliased and wide lines at slopes 0, 1, 2 and 1/2 with their ends on pixel centres
      - ``test_rast_persp.test_persp_vertex_small_rhw``
+   * - covered pixels outside triangles on the level line of the rhw plane through the reference vertex, at slopes 5:3 and 7:2 and their mirror images, with one rhw 2^10 to 2^60 below the others, in conservative fill at 1x and 4x and at 4x with and without centroid, every value also checked against exact arithmetic and against once-rounded planes (listed in the known issues)
+     - ``test_rast_persp.test_persp_level_line``
    * - the scaled perspective planes of setup: one triangle at every scale from 2^-126 to 2^126 with bit-identical records, fair triangles in the lowest and highest binades with attributes up to 2^127, both rules of the scale at their limit of 90 binades, the largest finite attributes of both signs on slivers across the guard band, the same for lines, points and outline edges in every line mode, with planes checked against exact planes of the scaled rhw
      - ``test_tri_setup.test_persp_scale_sweep``, ``test_persp_scale_binades``, ``test_persp_scale_spread``, ``test_persp_scale_extremes`` (``make unit-tri_setup``), ``test_line_setup.test_persp_scale_low``, ``test_persp_scale_invariant``, ``test_persp_scale_high`` (``make unit-line_setup``)
    * - the perspective stage on scaled records: fair primitives at both ends of the range, one rhw 2^-27 to 2^-100 against the largest at 2^-24 with lanes and samples on the reference vertex and on the caps of lines at slopes 0, 1, 2 and 1/2, a second small rhw (range only), flat planes whose gradients flush, attributes up to the largest binary32

@@ -6,13 +6,14 @@ import struct
 import sys
 from fractions import Fraction
 
+import numpy as np
 import pyuvm
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
 from env import RastTest  # noqa: E402
 from ring import (TOPO_LINE_STRIP, TOPO_LINES, TOPO_POINTS, TOPO_TRIS, DrawState, PassLayout, Scene, Vtx,  # noqa: E402
-                  bits_f32)
+                  bits_f32, f32_bits)
 
 POS4 = ((8, 8), (3, 5), (13, 6), (6, 13))
 CORNERS = ((0, 0), (15, 15), (15, 0), (0, 15))
@@ -1098,3 +1099,199 @@ class test_persp_vertex_small_rhw(PerspSweepTest):
                           for p, w in zip(ends, rhw)]
             sc.draw(TOPO_LINES, verts)
         return close(sc)
+
+
+# 22. LEVEL LINES OF THE 1/W PLANE THROUGH THE REFERENCE VERTEX
+
+LEVEL_STEPS = ((5, 3), (7, 2), (3, 5), (2, 7), (-5, 3), (7, -2), (-3, -5), (-2, 7))
+LEVEL_SPREADS = (10, 14, 17, 20, 24, 30, 40, 50, 60)
+
+
+def level_triangle(rng, step, spread):
+    """Snapped vertices and 1/w of a flat triangle (reference vertex, then the vertex ahead along step and
+    the one behind) whose 1/w plane is level along step through the reference vertex, to binary32 precision.
+    The reference 1/w lies about 2^spread below the others, and its vertex sits 0 to 3 times step (in
+    subpixels) short of a pixel centre, so that this centre and the centres 16 times step on either side lie
+    on the level line just outside the edges that meet there."""
+    dx, dy = step
+    side = rng.choice((-1, 1))
+    nx, ny = -side * dy, side * dx
+    while True:
+        ahead, rise = rng.randint(40, 60), rng.randint(2, 4)
+        behind, drop = rng.randint(30, 45), rng.randint(1, 4)
+        if 1 / 4 <= drop / rise <= 2:
+            break
+    cx, cy = rng.randrange(12, 52), rng.randrange(12, 52)
+    back = rng.randrange(4)
+    x0, y0 = 16 * cx + 8 - back * dx, 16 * cy + 8 - back * dy
+    pts = [(x0, y0), (x0 + ahead * dx + rise * nx, y0 + ahead * dy + rise * ny),
+           (x0 - behind * dx + drop * nx, y0 - behind * dy + drop * ny)]
+
+    # the plane is level along step when (rhw2 - rhw0) / (rhw1 - rhw0) = drop / rise
+    high = f32(2.0 ** rng.uniform(-4, 4))
+    low = f32(high * 2.0 ** -spread * rng.uniform(1.0, 2.0))
+    third = float(round32(Fraction(low) + (Fraction(high) - Fraction(low)) * Fraction(drop, rise)))
+    return pts, [low, high, third]
+
+
+def level_values(rng):
+    """Six attributes at the three vertices of level_triangle, at spans of 4, 300, 1, 10^-6 to 10^6, 10^5 and 40.
+    All but attributes 3 and 5 are equal at the two vertices away from the reference, so that their values on
+    the level line stay inside the range instead of clamping. Attribute 5 differs there by one unit in the last
+    place."""
+    vertices = ([], [], [])
+    for span in (4.0, 300.0, 1.0, None, 1e5, 40.0):
+        if span is None:
+            column = [rng.choice((-1, 1)) * 10 ** rng.uniform(-6, 6) for _ in range(3)]
+        else:
+            low = 0.0 if span == 1.0 else -span
+            column = [rng.uniform(low, span), f32(rng.uniform(low, span))]
+            column.append(from_bits(f32_bits(column[1]) + 1) if span == 40.0 else column[1])
+        for k in range(3):
+            vertices[k].append(f32(column[k]))
+    return [tuple(v) for v in vertices]
+
+
+def level_offset(verts, rhw, x, y):
+    """The exact 1/w at a point over that of the reference vertex, and its difference from the reference over
+    the sum of the magnitudes of the two gradient terms, which is about 2^-24 on the level line."""
+    ref = min(range(3), key=lambda k: (rhw[k], k))
+    (x0, y0), (x1, y1), (x2, y2) = verts
+    area2 = (x1 - x0) * (y2 - y0) - (x2 - x0) * (y1 - y0)
+    gx = Fraction((rhw[1] - rhw[0]) * (y2 - y0) - (rhw[2] - rhw[0]) * (y1 - y0)) / area2
+    gy = Fraction((rhw[2] - rhw[0]) * (x1 - x0) - (rhw[1] - rhw[0]) * (x2 - x0)) / area2
+    dx, dy = x - verts[ref][0], y - verts[ref][1]
+    terms = abs(gx * dx) + abs(gy * dy)
+    w = rhw[ref] + gx * dx + gy * dy
+    return w / rhw[ref], (abs(w - rhw[ref]) / terms if terms else Fraction(0))
+
+
+def evaluation_point(st, quad, p):
+    """Subpixel point where a pixel of a sh_out quad is evaluated, from its coverage."""
+    x, y = quad["x"] + (p & 1), quad["y"] + (p >> 1)
+    mask = quad["cov"] >> (4 * p) & 15
+    if st.msaa4 and st.centroid and mask != 15:
+        sx, sy = st.sample_pos[(mask & -mask).bit_length() - 1]
+        return x, y, 16 * x + sx, 16 * y + sy
+    return x, y, 16 * x + 8, 16 * y + 8
+
+
+@pyuvm.test()
+class test_persp_level_line(ClampTest):
+    # Flat triangles whose reference 1/w lies 2^10 to 2^60 below the two others, with the level line of the
+    # 1/w plane through the reference vertex at slopes 3:5, 2:7 and their mirror images, running just outside
+    # the two edges that meet there. Conservative fill in 1x and 4x, and 4x with and without centroid, so that
+    # centres on the level line are covered. Every sent value is compared with the exact value, and so are
+    # the model's double-precision value and binary32 planes rounded once from the exact planes and evaluated
+    # exactly. The test fails when a sent value misses the bound against the exact value, or lies outside
+    # the vertex range by more than the read-back of the vertex values allows.
+    def make_scene(self):
+        sc = one_pass(64, 64, clear_color=0xFF000000)
+        rng = random.Random(3122)
+        for st in (DrawState(shade_ext=1, attr_count=6, fill=1),
+                   DrawState(shade_ext=1, attr_count=6, fill=1, msaa4=1, centroid=1, sample_pos=CORNERS),
+                   DrawState(shade_ext=1, attr_count=6, msaa4=1, centroid=1, sample_pos=CORNERS),
+                   DrawState(shade_ext=1, attr_count=6, msaa4=1, sample_pos=CORNERS)):
+            sc.set_state(st)
+            verts = []
+            for k in range(18):
+                step, spread = LEVEL_STEPS[k % len(LEVEL_STEPS)], LEVEL_SPREADS[k % len(LEVEL_SPREADS)]
+                pts, rhw = level_triangle(rng, step, spread)
+                values = level_values(rng)
+
+                # the reference at each vertex in turn, in both windings
+                order = [(j + k) % 3 for j in range(3)]
+                if k // 3 % 2:
+                    order = [order[0], order[2], order[1]]
+                verts += [Vtx(0, 0, raw_xy=(16 * pts[j][0], 16 * pts[j][1]), rhw=rhw[j], attrs=values[j])
+                          for j in order]
+            sc.draw(TOPO_TRIS, verts)
+        return close(sc)
+
+    def check_ranges(self, env):
+        """Checks each value against the vertex range of its primitive. Where the record carries no range, the
+        vertex values are read back from the planes, and a value may lie outside by under a quarter of the
+        bound."""
+        records = env.model.passes[-1]["records"]
+        outside = {}
+        worst = (0.0, None)
+        for quad in self.sent:
+            rec = records[quad["seq"]]
+            n = rec.state.attr_count
+            allowance = 0.0 if env.model.record_ranges(rec) else 0.25
+            for p, values in sent_values(quad, n):
+                for i, got in enumerate(values):
+                    vertex = [flushed(bits_f32(v.attr_bits[i])) for v in rec.verts]
+                    tol = 2.0 ** -12 * max(1.0, max(abs(a) for a in vertex))
+                    excess = max(min(vertex) - flushed(got), flushed(got) - max(vertex), 0.0) / tol
+                    if not excess <= 0:
+                        x, y = quad["x"] + (p & 1), quad["y"] + (p >> 1)
+                        outside.setdefault((quad["seq"], i), []).append((x, y, got, excess, allowance))
+                        if not excess <= worst[0]:
+                            worst = (excess, (quad["seq"], x, y, i, allowance))
+        over = [e for pixels in outside.values() for e in pixels if not e[3] <= e[4]]
+        seq, x, y, i, allowance = worst[1] or (None, None, None, None, 0.0)
+        env.figure("range_excess", worst[0], "tolerances", allowance,
+                   f"largest distance of a value outside the vertex range, seq {seq} pixel ({x}, {y}) attribute {i}"
+                   if worst[1] else "every value inside its range")
+        if over:
+            x, y, got, excess, allowance = max(over, key=lambda e: e[3] - e[4])
+            env._fail(f"{len(over)} covered pixel values outside the vertex range by more than allowed, "
+                      f"worst ({x}, {y}) = {got!r}, {excess:.3f} tolerances against {allowance:.3f}")
+        return outside
+
+    async def scenario(self, env):
+        await super().scenario(env)
+        records = env.model.passes[-1]["records"]
+        rows = []
+        planes = {}
+        level = pixels = 0
+        for quad in self.sent:
+            rec = records[quad["seq"]]
+            st = rec.state
+            n = st.attr_count
+            verts = [(v.X, v.Y) for v in rec.verts]
+            rhw = [Fraction(v.rhw) for v in rec.verts]
+            for p, got in sent_values(quad, n):
+                px, py, x, y = evaluation_point(st, quad, p)
+                ratio, off = level_offset(verts, rhw, x, y)
+                on_line = off < Fraction(2) ** -16
+                level += on_line
+                pixels += 1
+                model = env.model._attr_ref(rec, np.array([[x]]), np.array([[y]]))
+                for i in range(n):
+                    values = [Fraction(bits_f32(v.attr_bits[i])) for v in rec.verts]
+                    tol = Fraction(2) ** -12 * max(1, max(abs(a) for a in values))
+                    if (quad["seq"], i) not in planes:
+                        planes[quad["seq"], i] = rounded_planes(verts, rhw, values)
+                    exact = exact_value(verts, rhw, values, x, y)
+                    sent = float(abs(Fraction(got[i]) - exact) / tol) if math.isfinite(got[i]) else math.inf
+                    plane = float(abs(plane_value(verts, rhw, values, planes[quad["seq"], i], x, y) - exact) / tol)
+                    double = float(model[i][0, 0])
+                    double = float(abs(Fraction(double) - exact) / tol) if math.isfinite(double) else math.inf
+                    rows.append((sent, plane, double, quad["seq"], px, py, i, x, y, float(ratio), on_line))
+
+        # per failing value, worst first
+        failing = sorted((r for r in rows if max(r[:3]) > 1), reverse=True)
+        for sent, plane, double, seq, px, py, i, x, y, ratio, on_line in failing[:30]:
+            env.log.info(f"level seq {seq} pixel ({px}, {py}) attribute {i} at ({x}, {y}): sh_out {sent:.3f}, "
+                         f"planes {plane:.3f}, model {double:.3f} tolerances; rhw {ratio:.6g} of the reference"
+                         + (", on the level line" if on_line else ""))
+        missed = [r for r in rows if r[0] > 1]
+        env.log.info(f"{len(rows)} values on {pixels} covered pixels, {level} of them on a level line; over "
+                     f"the bound: sh_out {len(missed)}, planes {sum(r[1] > 1 for r in rows)}, "
+                     f"model {sum(r[2] > 1 for r in rows)}; sh_out over where the planes hold "
+                     f"{sum(r[1] <= 1 for r in missed)}")
+
+        worst = max(rows, default=None)
+        if worst:
+            env.figure("block_error", worst[0], "tolerances", 1.0,
+                       f"largest error of sh_out against the exact value, seq {worst[3]} pixel {worst[4:6]} "
+                       f"attribute {worst[6]}, where the planes give {worst[1]:.3f}")
+            env.figure("plane_error", max(r[1] for r in rows), "tolerances", 1.0,
+                       "binary32 planes rounded once from the exact planes and evaluated exactly, same pixels")
+            env.figure("model_error", max(r[2] for r in rows), "tolerances", 1.0,
+                       "double-precision value of the model against the exact value, same pixels")
+        if missed:
+            env._fail(f"{len(missed)} covered pixel values miss the bound against the exact value, worst "
+                      f"{worst[0]:.3f} tolerances at seq {worst[3]} pixel {worst[4:6]} attribute {worst[6]}")

@@ -101,7 +101,7 @@ Targets are the customer's. Each figure names the make target that measured it, 
 | every tile within 64 + 6 per primitive + 1 per covered quad | met on every tile of every test but those of four tests built to exceed it, with the quads of dropped blocks counted where hierarchical depth is on. Records of 6 beats or more and thin primitives over empty blocks exceed it, and the specification states the bound that holds for them, which the monitor checks on every tile (worst margin 14 cycles, 297 of 311). Missed, and listed in the known issues: 2,178 cycles against 1,864 (stated bound 2,244) for 300 slivers or points with 7-beat records, 1,879 against 1,864 (1,944) with 6-beat records, and 815 against 664 (864) for 100 slivers over seven empty blocks each. The tile of small triangles with eight attributes takes 150 of 155. | `make test` (`test_rast_flow.test_bound_slivers_four_attrs`, `test_bound_points_four_attrs`, `test_bound_slivers_three_attrs`, `test_bound_diagonal_blocks`, `test_attr_eight_small`) |
 | the window of an empty tile behind a shading stall within the same bound | at most 40 of 64 cycles over 19 cases, with the first or last quad of a dense tile held for up to 400 cycles | `make test` (`test_rast_pass.test_pass_stall_empty_tiles`) |
 | a frame time that can be computed: the gap before every window and every render phase within the specification's bound | met on every complete pass (worst margin 39 cycles, 358 of 397) and before every window (worst margin 5 cycles, 19 of 24, the first window of a pass whose first tile is empty) | `make test` (`test_rast_feat.test_feat_empty_first_tile`, `test_feat_empty_first_tile_color_load`, `test_rast_phase`, `test_rast_sig_fault.test_sig_record_time`) |
-| perspective-correct attributes within the specification's tolerance | met on every test, with every rhw of a primitive anywhere in the normal range and products a_i * rhw past the binary32 range among them, but two cases where binary32 planes themselves miss it: pixels on the edge between two vertices whose 1/w lie far below the third, up to 6.1 times the tolerance at the top level and 10.5 times in the interpolator's bench, and pixels of a long sliver far from its reference vertex, 6.30 times (both listed in the known issues). Every value lies within the vertex range where the record carries its range, and otherwise within the tolerance of it, since setup carries the range wherever the planes could read a vertex value back more than a quarter of the tolerance off | `make test` (`test_rast_persp`, among them `test_persp_low_rhw_tris`, `test_persp_low_rhw_lines`, `test_persp_high_products` and `test_persp_vertex_small_rhw`, `test_rast_feat.test_feat_perspective_range`, `test_interp_persp.test_spread_two_small`, `test_tri_setup.test_range_random`) |
+| perspective-correct attributes within the specification's tolerance | met on every test, with every rhw of a primitive anywhere in the normal range and products a_i * rhw past the binary32 range among them, but three cases where binary32 planes themselves miss it: pixels on the edge between two vertices whose 1/w lie far below the third, up to 6.1 times the tolerance at the top level and 10.5 times in the interpolator's bench, pixels of a long sliver far from its reference vertex, 6.30 times, and covered pixels outside a triangle on the level line of its 1/w plane through the reference vertex, up to 8,190 times where one 1/w lies 2^49 below the others (all three listed in the known issues). Every value lies within the vertex range where the record carries its range, and otherwise within the tolerance of it, since setup carries the range wherever the planes could read a vertex value back more than a quarter of the tolerance off | `make test` (`test_rast_persp`, among them `test_persp_low_rhw_tris`, `test_persp_low_rhw_lines`, `test_persp_high_products`, `test_persp_vertex_small_rhw` and `test_persp_level_line`, `test_rast_feat.test_feat_perspective_range`, `test_interp_persp.test_spread_two_small`, `test_tri_setup.test_range_random`) |
 | 0.9 quads per clock, 4x, depth test and blending, from the first window open to the last color write | 0.984 at depth complexity 3 and 0.973 at depth complexity 1 with Gouraud bypass | `make test` (`test_rast_sys.test_sys_quads_per_clock`, `test_sys_quads_per_clock_depth1`) |
 | the same with external shading at 16 cycles | 0.971 at depth complexity 3 and 0.958 at depth complexity 1 | `make test` (`test_rast_sys.test_sys_quads_per_clock_shaded`, `test_sys_quads_per_clock_shaded_depth1`) |
 | the same on 120 random 4x triangles with external shading, which do not cover their tiles | 0.841 (no target: the triangles leave most quads of a tile empty) | `make test` (`test_rast_flow.test_dense_msaa_blend`) |
