@@ -4,6 +4,10 @@ from fractions import Fraction
 
 NAN = "nan"
 
+# Setup's scale of the rhw of a primitive, as PerspTop and PerspLow in mdr_fp_pkg
+PERSP_TOP = 103
+PERSP_LOW = 13
+
 
 def decode(bits):
     """Value of a binary32 word as a Fraction, 'inf'/'-inf', NaN, or a signed zero tuple."""
@@ -92,3 +96,11 @@ def same(got, want):
     if want == NAN:
         return ((got >> 23) & 0xFF) == 0xFF and (got & 0x7FFFFF) != 0
     return got == want
+
+
+def persp_shift(*rhws):
+    """s of the scale 2^s that setup applies to every rhw word of a primitive: the largest goes to the binade of
+    2^(PERSP_TOP - 127), or, where the rhw spread more than PERSP_TOP - PERSP_LOW binades, the smallest to that
+    of 2^(PERSP_LOW - 127), never past the largest binade."""
+    exps = [(w >> 23) & 0xFF for w in rhws]
+    return min(max(PERSP_TOP - max(exps), PERSP_LOW - min(exps)), 254 - max(exps))

@@ -622,9 +622,10 @@ async def test_top_cases(dut):
 
 # SCALED RECORDS
 # Setup scales the 1/w of a primitive by one power of two that brings the largest into
-# [2^-24, 2^-23). The records below take their planes from exact arithmetic on the scaled
+# [2^-24, 2^-23), or, past a spread of 90 binades, the smallest into [2^-114, 2^-113)
+# (fp_model.persp_shift). The records below take their planes from exact arithmetic on the scaled
 # vertex values, each word rounded once and flushed below 2^-126 as setup flushes it.
-PERSP_TOP = 103
+PERSP_TOP = fp_model.PERSP_TOP
 FLT_MAX = bits_f32(0x7F7FFFFF)
 
 
@@ -636,7 +637,7 @@ def exact(word):
 
 def scale_words(rhw):
     """1/w words multiplied by the power of two of setup, flushed below 2^-126."""
-    shift = PERSP_TOP - max((w >> 23) & 0xFF for w in rhw)
+    shift = fp_model.persp_shift(*rhw)
     out = []
     for w in rhw:
         biased = ((w >> 23) & 0xFF) + shift

@@ -2,11 +2,14 @@
 
 import math
 import struct
+import sys
 from fractions import Fraction
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "interp_persp"))
+from fp_model import encode, persp_shift  # noqa: E402, F401
 
 GUARD = 16384 * 256
-PERSP_TOP = 103  # biased exponent of the largest rhw of a primitive after scaling
-PERSP_LOW = 13   # that of the smallest, where the rhw spread more than PERSP_TOP - PERSP_LOW binades
 
 
 def signed(value, width):
@@ -22,38 +25,12 @@ def f32_bits(value):
     return struct.unpack("<I", struct.pack("<f", value))[0]
 
 
-def round_f32(value):
-    """Binary32 bits of a positive Fraction: nearest even, then below 2^-126 flushed to zero."""
-    e = value.numerator.bit_length() - value.denominator.bit_length()
-    if value < Fraction(2) ** e:
-        e -= 1
-    mant = value / Fraction(2) ** (e - 23)
-    n = math.floor(mant)
-    rest = mant - n
-    if rest > Fraction(1, 2) or (rest == Fraction(1, 2) and n & 1):
-        n += 1
-    if n == 1 << 24:
-        n >>= 1
-        e += 1
-    biased = e + 127
-    if biased >= 255:
-        return 0xFF << 23
-    if biased <= 0:
-        return 0
-    return (biased << 23) | (n - (1 << 23))
-
-
 def mul_f32(a, b):
     """Product of two finite binary32 words, subnormal inputs taken as zeros."""
     sign = ((a ^ b) >> 31) & 1
     if (a >> 23) & 0xFF == 0 or (b >> 23) & 0xFF == 0:
         return sign << 31
-    return (sign << 31) | round_f32(Fraction(f32(a & 0x7FFFFFFF)) * Fraction(f32(b & 0x7FFFFFFF)))
-
-
-def persp_shift(*rhws):
-    exps = [(r >> 23) & 0xFF for r in rhws]
-    return min(max(PERSP_TOP - max(exps), PERSP_LOW - min(exps)), 254 - max(exps))
+    return (sign << 31) | encode(Fraction(f32(a & 0x7FFFFFFF)) * Fraction(f32(b & 0x7FFFFFFF)))
 
 
 def scale_f32(bits, shift):

@@ -5,6 +5,8 @@ from fractions import Fraction
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "recip"))
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "interp_persp"))
+from fp_model import persp_shift  # noqa: E402
 from recip_model import gradient, recip  # noqa: E402
 
 GUARD = 16384 * 256
@@ -260,8 +262,6 @@ def setup(prim, width, height):
 
 
 # PERSPECTIVE PLANES
-PERSP_TOP = 103
-PERSP_LOW = 13
 MIN_NORMAL = Fraction(1, 2**126)
 
 
@@ -273,14 +273,6 @@ def f32_value(bits):
     if exp == 0:
         return Fraction(0)
     return Fraction(bits_f32(bits))
-
-
-def persp_shift(vs):
-    """s of the scale 2^s: the largest rhw of the primitive goes to the binade of 2^(PerspTop - 127), or,
-    where the rhw spread more than PerspTop - PerspLow binades, the smallest to that of 2^(PerspLow - 127),
-    never past the largest binade."""
-    exps = [(v["rhw"] >> 23) & 0xFF for v in vs]
-    return min(max(PERSP_TOP - max(exps), PERSP_LOW - min(exps)), 254 - max(exps))
 
 
 def scaled_rhw(bits, shift):
@@ -297,7 +289,7 @@ def persp_planes(vs, attr_count, dx1, dy1, dx2, dy2, area2, ref=0):
     words = [v["rhw"] for v in vs] + [v["attr"][i] for v in vs for i in range(attr_count)]
     if any(f32_value(w) is None for w in words):
         return None
-    shift = persp_shift(vs)
+    shift = persp_shift(*(v["rhw"] for v in vs))
     rhw = [scaled_rhw(v["rhw"], shift) for v in vs]
     # Gradient weight of each vertex value: gx = sum(q_i * wy_i) / area2, the same for gy with wx
     wy = [dy1 - dy2, dy2, -dy1]
